@@ -1,0 +1,201 @@
+Erythrite-ESD architecture
+==========================
+
+The block is a pipeline that runs once per safety cycle. Four receivers
+write the channel frames of cycle k into one bank of their image stores
+while the evaluation of cycle k-1 reads the other bank. A sequencer
+starts the evaluation when every expected frame has ended or the window
+closes, and drives one sweep engine through three passes over the
+banks. The comparers, the cross-check and the analog selector listen to
+the sweep. The health managers decide between the first and the second
+pass, and the voters and the output controller work on the third. Every
+unit runs on ``clk_i``. The test access port will run on ``tck_i``.
+
+.. code-block:: text
+
+   ch_rx[0..3] --> chan_rx --> image_store (2 banks) --+
+                                                       |
+                        cycle_seq --> sweep <----------+
+                                        |
+           +-------------+--------------+--------------+
+           |             |              |              |
+        compare       xcheck       analog_sel       voter A/B --> out_ctrl --> om_tx
+           |             |              |              ^              ^
+           +------> health A/B <--------+              |              |
+                         |       agreed_store <--------+        safe_state --> out_enable
+                         |            |
+                         +--------> chan_tx --> ch_tx[0..3]
+
+   regfile (APB4) : configuration banks, commands, status, analog table
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Unit
+     - Count
+     - Function
+   * - ``ery_chan_rx``
+     - 4
+     - frame parse, CRC-32C, header and window checks, image writes,
+       per-cycle verdict, STATE and LOOPBACK side stream
+   * - ``ery_image_store``
+     - 4
+     - two banks of 226 words with SECDED, receiver write port, sweep
+       read port, raw test port
+   * - ``ery_cycle_seq``
+     - 1
+     - cycle timer, windows, evaluation start, pass sequence,
+       configuration boundary, latency measurement, timebase
+   * - ``ery_sweep``
+     - 1
+     - lockstep reads of the four banks, one word address per clock
+   * - ``ery_compare``
+     - 1
+     - state hash majority, demand dissenters, majority match
+   * - ``ery_xcheck``
+     - 1
+     - input cross-check with filter counters, agreed input image
+   * - ``ery_analog_sel``
+     - 1
+     - analog selection, deviation filters, trip comparison, group trips,
+       agreed analog values
+   * - ``ery_agreed_store``
+     - 1
+     - agreed data of the last four evaluations, shared read port
+   * - ``ery_chan_tx``
+     - 4
+     - SYNC frames and command frames towards the channels
+   * - ``ery_health``
+     - 2
+     - channel states, mode, degraded timer, health trip requests
+   * - ``ery_voter``
+     - 2
+     - 32 outputs per clock
+   * - ``ery_dup_cmp``
+     - 1
+     - compares the two copies of health manager and voter every clock
+   * - ``ery_out_ctrl``
+     - 1
+     - output image, output and trip frames, readback compare, pulse
+       test command and result
+   * - ``ery_safe_state``
+     - 1
+     - trip latch, watchdog, acknowledge, maintenance, enable pair
+   * - ``ery_regfile``
+     - 1
+     - APB4 slave, configuration banks and commits, analog and job
+       tables, commands, interrupts
+
+The resync engine, the diagnostics scheduler with its self-test, march
+and configuration CRC jobs, the proof-test tracker, the event recorder
+and the secured diagnostic port are not built yet.
+
+Per-cycle timeline
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Clocks
+   * - tick k
+     - SYNC k leaves on every link, with the agreed data of cycle k-2
+   * - window k
+     - frames of cycle k are written into bank k mod 2
+   * - evaluation start
+     - last expected frame ended, or the clock after window close
+   * - compare pass
+     - 226 addresses, plus pipeline depth
+   * - health decision
+     - at most 16 clocks
+   * - agreed pass
+     - 192 addresses, plus pipeline depth
+   * - vote pass
+     - 32 addresses; the output frame starts with it
+   * - configuration boundary
+     - after the last vote word
+   * - idle time
+     - from the boundary to the opening of window k+1
+
+The three passes take about 450 address clocks plus the pipeline
+depths of the consumers, against the 1,024 clocks allowed from
+evaluation start to the first beat of the output frame.
+
+Internal interfaces
+-------------------
+
+The sequencer pulses ``sweep_start`` with the pass held. The sweep
+reads the banks of the read set one address per clock and hands each
+address on as one ``sweep_word_t`` (pass, address, four data words,
+uncorrectable flags, last). The read set is the compare set in the
+compare pass and the new voting set afterwards, and channels outside
+it read as zero. Each consumer pulses ``done`` once it has processed
+the last word of a pass, and the sequencer waits for every consumer of
+the pass before it goes on. Results hold from ``done`` until the same
+pass of the next evaluation.
+
+The health decision samples its inputs on the clock of ``decide`` and
+takes the pending software commands in that same clock, so a command
+written on any later clock waits for the next decision. Its outputs
+change once, with ``decide_done``, within 16 clocks.
+
+The voters take one vote word per clock and answer two clocks later.
+The output controller stores the 32 image words and streams the frame
+from them, so backpressure on the output link never stalls the sweep.
+
+The four transmitters request agreed words through a round-robin read
+port of the agreed store. Each keeps a small FIFO filled ahead of its
+link.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 16 30
+
+   * - RAM
+     - Words x data bits
+     - Ports
+     - Owner
+   * - image banks (8)
+     - 226 x 32
+     - single
+     - ``ery_image_store``
+   * - agreed data
+     - 768 x 32
+     - 1R1W
+     - ``ery_agreed_store``
+   * - input filter counters
+     - 2,048 x 4 bits, packed
+     - 1R1W
+     - ``ery_xcheck``
+   * - analog deviation counters
+     - 128 x 32
+     - 1R1W
+     - ``ery_analog_sel``
+   * - analog point table (4)
+     - 128 x 64
+     - single
+     - ``ery_regfile``
+   * - job table (2)
+     - 128 x 64
+     - single
+     - ``ery_regfile``
+
+Every RAM carries SECDED through the wrapper, which clears it to valid
+codewords after reset. Arrays above 4,096 bits map to the IHP SG13G2
+SRAM macros, smaller ones stay in flops.
+
+Clocks and resets
+-----------------
+
+``rst_ni`` is synchronized by ``ery_rst_sync`` and resets every unit of
+the ``clk_i`` domain. ``trst_ni`` will reset the TCK domain alone.
+Every crossing between the two domains will go through the bit
+synchronizer or the asynchronous FIFO wrapper.

@@ -1,0 +1,1386 @@
+Erythrite-ESD interface specification
+=====================================
+
+Erythrite-ESD receives one frame per safety cycle from each of four
+redundant channel processors, checks and compares the frames, decides
+which channels may vote, votes 1,024 de-energize-to-trip outputs and
+sends the voted output frame to the output modules. This document
+specifies everything that can be seen at the ports and registers of
+``ery_top``. Sizes and encodings are named constants in ``ery_pkg``,
+and the names below are those constants.
+
+A bit value of 1 in an output image or demand word means *energize*. An
+output is de-energized, which is the safe state, by a 0.
+
+Clocks and resets
+-----------------
+
+``clk_i`` is the 64 MHz system clock. Every port except the JTAG port
+belongs to it. ``tck_i`` is the JTAG clock, up to 8 MHz and asynchronous
+to ``clk_i``.
+
+``rst_ni`` resets the ``clk_i`` domain. It is asserted asynchronously
+and released through a two-flop synchronizer, so the logic leaves reset
+on the second rising edge of ``clk_i`` after ``rst_ni`` rises.
+``trst_ni`` resets the TCK domain in the same way. The behaviour of
+each port during and after a reset is given in `Resets`_.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 10 12 44
+
+   * - Port
+     - Dir
+     - Width
+     - Reset
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     -
+     - system clock
+   * - ``rst_ni``
+     - in
+     - 1
+     -
+     - system reset, active low
+   * - ``ch_rx_tvalid_i[c]``
+     - in
+     - 4
+     -
+     - channel c to hub, AXI4-Stream ``tvalid``
+   * - ``ch_rx_tready_o[c]``
+     - out
+     - 4
+     - 0
+     - high whenever the domain is out of reset
+   * - ``ch_rx_tdata_i[c]``
+     - in
+     - 4 x 32
+     -
+     - frame word
+   * - ``ch_rx_tlast_i[c]``
+     - in
+     - 4
+     -
+     - last word of a frame
+   * - ``ch_tx_tvalid_o[c]``
+     - out
+     - 4
+     - 0
+     - hub to channel c, AXI4-Stream
+   * - ``ch_tx_tready_i[c]``
+     - in
+     - 4
+     -
+     - channel backpressure
+   * - ``ch_tx_tdata_o[c]``
+     - out
+     - 4 x 32
+     - 0
+     -
+   * - ``ch_tx_tlast_o[c]``
+     - out
+     - 4
+     - 0
+     -
+   * - ``om_tx_tvalid_o``, ``om_tx_tdata_o[31:0]``, ``om_tx_tlast_o``
+     - out
+     - 34
+     - 0
+     - output frames to the output modules
+   * - ``om_tx_tready_i``
+     - in
+     - 1
+     -
+     - output module backpressure
+   * - ``om_rx_tvalid_i``, ``om_rx_tdata_i[31:0]``, ``om_rx_tlast_i``
+     - in
+     - 34
+     -
+     - readback frames from the output modules
+   * - ``om_rx_tready_o``
+     - out
+     - 1
+     - 0
+     - high whenever the domain is out of reset
+   * - ``out_enable_o``
+     - out
+     - 1
+     - 0
+     - output enable, high only while not tripped
+   * - ``out_enable_n_o``
+     - out
+     - 1
+     - 1
+     - complement of ``out_enable_o``
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 3
+     -
+     - APB4 control
+   * - ``paddr_i[15:0]``, ``pwdata_i[31:0]``, ``pstrb_i[3:0]``, ``pprot_i[2:0]``
+     - in
+     - 55
+     -
+     - APB4 request
+   * - ``prdata_o[31:0]``, ``pready_o``, ``pslverr_o``
+     - out
+     - 34
+     - 0
+     - APB4 response; ``pready_o`` is low during reset
+   * - ``irq_o``
+     - out
+     - 1
+     - 0
+     - level interrupt
+   * - ``tck_i``, ``tms_i``, ``tdi_i``, ``trst_ni``
+     - in
+     - 4
+     -
+     - IEEE 1149.1 test access port
+   * - ``tdo_o``, ``tdo_oe_o``
+     - out
+     - 2
+     - 0
+     - TDO and its enable
+   * - ``trng_data_i[31:0]``, ``trng_valid_i``, ``trng_health_ok_i``
+     - in
+     - 34
+     -
+     - entropy source
+   * - ``trng_ready_o``
+     - out
+     - 1
+     - 0
+     - entropy word taken
+   * - ``otp_key_i[79:0]``, ``otp_key_valid_i``
+     - in
+     - 81
+     -
+     - key store, static once valid
+
+Every AXI4-Stream port follows the usual rules. A beat transfers on a
+rising edge of ``clk_i`` where ``tvalid`` and ``tready`` are both high.
+A source holds ``tvalid``, ``tdata`` and ``tlast`` until the transfer.
+No side band signals are used.
+
+Frames
+------
+
+Every frame on a channel link or an output module link is a sequence of
+32-bit words. The first three words form the header, and the last word
+is the CRC-32C of every word before it.
+
+.. list-table:: Header
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:24
+     - frame type (``frame_type_e``)
+   * - 0
+     - 23:16
+     - channel ID (0 to 3) on channel links, 0 on output module links
+   * - 0
+     - 15:0
+     - link sequence number
+   * - 1
+     - 31:0
+     - safety cycle number
+   * - 2
+     - 15:0
+     - payload length L in words; the frame is L + 4 words long
+   * - 2
+     - 23:16
+     - chunk index (STATE and forwarded STATE frames, else 0)
+   * - 2
+     - 31
+     - last chunk flag (STATE and forwarded STATE frames, else 0)
+
+.. list-table:: Frame types
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - Type
+     - Code
+     - Direction
+     - Payload
+   * - ``FT_CYCLE``
+     - 0x01
+     - channel to hub
+     - 226 words, layout below
+   * - ``FT_STATE``
+     - 0x02
+     - channel to hub
+     - one snapshot chunk, up to 256 words
+   * - ``FT_LOOPBACK``
+     - 0x03
+     - channel to hub
+     - echo of a loopback pattern, up to 64 words
+   * - ``FT_SYNC``
+     - 0x11
+     - hub to channel
+     - 194 words, layout below
+   * - ``FT_SNAP_REQ``
+     - 0x12
+     - hub to donor
+     - word 0: snapshot cycle
+   * - ``FT_CREDIT``
+     - 0x13
+     - hub to donor
+     - word 0: index of the chunk that may be sent
+   * - ``FT_START``
+     - 0x14
+     - hub to rejoiner
+     - word 0: snapshot cycle, word 1: donor channel ID
+   * - ``FT_STATE_FWD``
+     - 0x15
+     - hub to rejoiner
+     - the payload of one STATE chunk, index and last flag copied
+   * - ``FT_COMMIT``
+     - 0x16
+     - hub to rejoiner
+     - word 0: snapshot cycle
+   * - ``FT_ABORT``
+     - 0x17
+     - hub to rejoiner
+     - word 0: snapshot cycle
+   * - ``FT_LOOP_PAT``
+     - 0x18
+     - hub to channel
+     - loopback pattern, 1 to 64 words
+   * - ``FT_OUTPUT``
+     - 0x21
+     - hub to output modules
+     - 34 words, layout below
+   * - ``FT_READBACK``
+     - 0x22
+     - output modules to hub
+     - 34 words, layout below
+
+The link sequence number of a link counts every frame sent on that link,
+whatever its type, and wraps from 65,535 to 0. The hub starts each of
+its links at 0 after reset. A cut frame (see `Output frames`_) also
+counts.
+
+Cycle frame
+~~~~~~~~~~~
+
+A channel sends exactly one ``FT_CYCLE`` frame for each safety cycle k.
+Word 1 holds k, word 2 holds 226. The frame is 230 words long. Payload
+word p is stored in the image bank at address p.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Payload words
+     - Content
+   * - 0 to 31
+     - output demand; bit b of word w is output 32w + b
+   * - 32 to 95
+     - input image; bit b of word 32 + w is input point 32w + b
+   * - 96 to 223
+     - analog values; word 96 + w holds point 2w in bits 15:0 and point
+       2w + 1 in bits 31:16, both signed two's complement
+   * - 224, 225
+     - state hash, bits 31:0 in word 224 and bits 63:32 in word 225
+
+The state hash is the CRC-64 of the channel's application state at the
+start of cycle k.
+
+SYNC frame
+~~~~~~~~~~
+
+At every tick k the hub sends one ``FT_SYNC`` frame on each channel
+link. Word 1 holds k and word 2 holds 194.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Payload words
+     - Content
+   * - 0
+     - bits 2:0 system mode (``sys_mode_e``), bit 3 tripped, bit 4 no
+       voting channel, bit 8 agreed data valid, bits 31:16 zero
+   * - 1
+     - channel states, bits 4c+2:4c for channel c (``chan_state_e``)
+   * - 2 to 65
+     - agreed input image of cycle k-2, same bit order as the cycle frame
+   * - 66 to 193
+     - agreed analog values of cycle k-2, same layout as the cycle frame
+
+Mode and channel states are those decided by the newest health decision
+before the tick. The agreed data is that of the evaluation of cycle k-2.
+Where cycle k-2 was never evaluated (the first two ticks after reset)
+or had no voting channel, the agreed words are zero and bit 8 of word 0
+is 0.
+
+A channel computes its cycle k from its own state and the agreed data
+in SYNC k alone, so that replicated channels stay in step whatever the
+skew between their raw inputs.
+
+The four transmitters share one read port of the agreed data store, so
+with every link ready the four SYNC frames of a tick end within about
+800 clocks of the tick. ``WIN_OPEN`` should leave the channels that
+time and their own computation. Each link sends its
+frames in order and waits on backpressure. A SYNC frame is never cut.
+If a SYNC frame is still waiting to start at the next tick, it is
+replaced by the newer one and the ``SYNC_SKIPPED`` count of that link
+rises. The agreed data of cycle k-2 stays in the store until the
+evaluation of cycle k+2 writes its slot (four slots, cycle mod 4), so a
+SYNC frame held by backpressure longer than that can carry mixed data.
+Its channel has then missed at least two cycle frames and is isolated.
+
+Output frame
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Payload words
+     - Content
+   * - 0
+     - bit 0 trip flag, bit 1 pulse test valid, bits 12:8 pulse test
+       group
+   * - 1
+     - pulse test mask, 1 marks an output of the group to be pulsed
+   * - 2 to 33
+     - output image, output 32w + b in bit b of word 2 + w
+
+Word 1 of the header holds the evaluated cycle. A trip frame has the
+trip flag set, no pulse test and an all-zero image.
+
+Readback frame
+~~~~~~~~~~~~~~
+
+The output modules answer every output frame they accept whole with one
+``FT_READBACK`` frame. Word 1 holds the cycle number of the frame it
+answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Payload words
+     - Content
+   * - 0
+     - bit 0 trip flag of the answered frame, bit 1 pulse result valid,
+       bit 2 pulse test passed
+   * - 1
+     - pulse fail mask, 1 marks an output of the pulsed group that failed
+   * - 2 to 33
+     - measured output states, same layout as the output image
+
+Check codes
+-----------
+
+CRC-32C is the Castagnoli CRC (polynomial 0x1EDC6F41, reflected input
+and output, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF). Each 32-bit
+word enters as four bytes, bits 7:0 first. The CRC word of a frame
+covers every word before it, header included, and a frame is good when
+its last word equals that CRC. The check value of the ASCII string
+``123456789`` is 0xE3069283.
+
+CRC-64 is CRC-64/XZ (ECMA-182 polynomial 0x42F0E1EBA9EA3693, reflected,
+initial value and final XOR all ones, check value 0x995DC9BBDF1939FA),
+over words in the same byte order. It forms the state hash and checks a
+resync snapshot.
+
+The configuration banks are checked with CRC-32C over their words in
+address order, in the same byte order.
+
+Every RAM holds its words with a single-error-correcting,
+double-error-detecting Hsiao code, (39,32) for 32-bit words and (72,64)
+for 64-bit words, with the check masks of ``ery_ecc_pkg``. A corrected
+error is counted. An uncorrectable error in data that is in use trips
+the system (cause ``TC_ECC``). After reset every RAM is written with
+the codeword of zero before it is used, which takes at most 4,096
+clocks.
+
+Safety cycle
+------------
+
+The cycle timer counts ``PERIOD`` clocks (64,000 to 6,400,000, that is
+1 ms to 100 ms). The first tick comes ``FirstTickDelay`` (8,192) clocks
+after the domain leaves reset and starts cycle 1. Every later tick comes
+``PERIOD`` clocks after the previous one and increments the cycle
+number. Cycle numbers are 32 bits wide and wrap.
+
+Window k opens ``WIN_OPEN`` clocks after tick k and closes ``WIN_CLOSE``
+clocks after it. A beat belongs to window k when it transfers on a clock
+c with ``tick + WIN_OPEN <= c <= tick + WIN_CLOSE``, where the tick is
+clock 0. The close clock belongs to the window, so a last beat landing
+on that clock is in time.
+
+Evaluation of cycle k starts on the first of these clocks:
+
+* the clock after the last expected channel's cycle-k frame has ended
+  with its last beat inside the window,
+* the clock after the window-close clock.
+
+An evaluation never starts before the previous one has reached its
+configuration boundary; a start that falls earlier waits for it. A
+channel is expected when it is ACTIVE, SUSPECT or PROBATION. A frame
+has ended when its last beat has transferred, whatever its verdict. If
+no channel is expected, evaluation starts after the window-close clock.
+
+Evaluation
+~~~~~~~~~~
+
+Evaluation runs in four steps.
+
+1. Compare pass. The image banks of cycle k are read for every channel
+   of the compare set (expected channels whose frame passed). State
+   hashes and demands are compared, the input cross-check filters and
+   the analog deviation filters are updated.
+2. Health decision. Channel states, the voting set and the system mode
+   are decided for cycle k in one step, from the receiver verdicts,
+   the comparison results, the resync result and the software commands.
+3. Agreed pass. The input image and the analog values are read again
+   for the new voting set, the agreed input image and the agreed analog
+   values are formed and stored, and the analog trip comparison is made.
+4. Vote pass. The 32 demand words are read again and voted, and the
+   output frame is sent.
+
+Because the agreed data is formed after the decision, a channel
+isolated at a decision never contributes to the agreed data, the trip
+comparison or the vote of that cycle.
+
+The output frame of cycle k starts (first ``om_tx_tvalid_o``) no later
+than 1,024 clocks after evaluation starts. The configuration boundary
+of cycle k is the clock after the last vote word of the cycle has been
+formed. Idle time runs from the configuration boundary to the opening
+of window k+1.
+
+Changes to ``PERIOD``, ``WIN_OPEN`` and ``WIN_CLOSE`` take effect from
+the first tick after the configuration boundary at which they are
+committed. Every other configuration field takes effect at the boundary.
+
+Receivers
+---------
+
+Every receiver keeps ``tready`` high outside reset and takes every beat,
+so a link never holds up another unit.
+
+A receiver checks each frame as follows. The CRC is checked over every
+word before the last beat against the last beat. When the CRC fails,
+only the CRC fault is recorded, because no header field can be trusted.
+When the CRC is good, these header checks are made:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Fault
+     - Condition
+   * - ``id``
+     - word 0 bits 23:16 differ from the receiver's channel number
+   * - ``ftype``
+     - the frame type is not ``FT_CYCLE``, ``FT_STATE`` or ``FT_LOOPBACK``
+   * - ``seq``
+     - the sequence number is not the last accepted one plus 1
+   * - ``cycle``
+     - a cycle frame whose word 1 differs from the window's cycle
+   * - ``length``
+     - the frame length is not L + 4, or a cycle frame with L not 226,
+       a STATE frame with L above 256 or a LOOPBACK frame with L above 64
+
+The sequence number is learned, without a fault, from the first
+good-CRC frame after reset, after a CRC fault and after a rejoin; later
+frames must follow it. A frame with any fault still updates the
+expected sequence number when its CRC is good.
+
+For cycle frames these arrival rules apply in addition:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Fault
+     - Condition
+   * - ``window``
+     - the first beat of a cycle frame is outside every window
+   * - ``late``
+     - a cycle frame begun in window k whose last beat comes after the
+       close clock
+   * - ``missing``
+     - no cycle frame has ended in window k by the start of evaluation
+   * - ``babble``
+     - a second cycle frame begins in window k after one has ended
+
+Payload words of a cycle frame begun in window k are written into bank
+k mod 2 as they arrive, at their payload address. Beats outside the
+window are never written, and neither is a babble frame. A frame that
+fails leaves its bank content unused.
+
+After reset a receiver discards beats up to and including the first
+``tlast`` without recording any fault, so a link cut in mid-frame finds
+the next frame boundary.
+
+The verdict of cycle k is taken when evaluation of cycle k starts. It
+holds every fault seen since the previous verdict and the ``frame_ok``
+bit, which is set only when a cycle-k frame begun in the window ended
+in it and the verdict holds no fault at all. Faults found on the clock
+of the verdict or after it (a babble frame after an early start, the
+end of a late frame, a faulty STATE or LOOPBACK frame) go into the
+verdict of cycle k+1 and fail it. A late frame therefore fails cycle k,
+and its end fails cycle k+1 as well.
+
+The frame type in the first beat decides whether a frame is a cycle
+frame, even when its CRC later fails, so a CRC-bad cycle frame that ends
+in the window counts as ended, and a second one after it is babble. A
+frame of fewer than four words records only a ``length`` fault. The
+cycle number is compared with the cycle of the window open at the
+frame's second beat.
+
+STATE and LOOPBACK frames are passed on to the resync engine and the
+diagnostics with their verdict. They are never written into an image
+bank and are no babble.
+
+Comparison and attribution
+--------------------------
+
+The compare set is the set of expected channels whose frame passed. The
+reference set R is the set of voting channels (ACTIVE or SUSPECT) in
+the compare set. When R is empty, the start-up rules below apply and R
+is the compare set.
+
+State hash. The hashes of R fall into groups of equal value. If one
+group is larger than every other group and has at least two members, it
+is the majority group. Every channel of R outside it is attributed a
+hash fault. When R holds voting channels, R has at least three members
+and there is no majority group, the system trips (``TC_HASH_SPLIT``),
+which covers a two-against-two split and three or four different
+hashes. With two voting channels that differ, nothing is attributed and
+the 1oo2 vote goes on.
+
+Demand. For every demand bit, the reference value is the value held by
+at least two channels of R and by more channels of R than the other
+value. A channel of R is a demand dissenter when, on some bit, it alone
+differs from all the other channels of R and they number at least two.
+A dissenter stays in the vote. It is attributed a disagreement, which
+makes an ACTIVE channel SUSPECT.
+
+A compared channel matches the majority when its hash equals the hash of
+the majority group and its demand equals the reference value on every
+bit that has one.
+
+Input cross-check. For every input point, the voting channels of the
+compare set are compared. Where they do not all agree, the point's
+discrepancy counter rises by one (saturating at 15), and otherwise it
+returns to 0. A point is in alarm while its counter is at least
+``XCHECK_FILTER`` (1 to 15). A channel is attributed an input
+disagreement when a point is in alarm and the channel alone differs from
+at least two agreeing channels on it in this cycle.
+
+Analog deviation. For every analog point and every voting channel of
+the compare set, the channel is out of band when its value differs from
+the point's selected value (see `Analog selection`_, made from the same
+channels) by more than the point's band. The channel's deviation
+counter for that point rises by one when it is out of band (saturating
+at 15) and returns to 0 otherwise. The pair is in alarm while the
+counter is at least the point's filter count (a filter count of 0 acts
+as 1). The channel is attributed an analog disagreement when it is in
+alarm on a point and every other voting channel of the compare set, at
+least two, is within band on that point in this cycle. Disabled points
+are not checked.
+
+Attribution needs three voting channels. With two, a difference raises
+an alarm and is never attributed.
+
+Channel health
+--------------
+
+Each channel is in one of five states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - State
+     - Votes
+     - Meaning
+   * - ``CH_ACTIVE``
+     - yes
+     - healthy
+   * - ``CH_SUSPECT``
+     - yes
+     - an attributed disagreement has been seen
+   * - ``CH_ISOLATED``
+     - no
+     - failed, frames ignored
+   * - ``CH_RESYNC``
+     - no
+     - receiving a state snapshot
+   * - ``CH_PROBATION``
+     - no
+     - compared, must show 16 clean cycles
+
+After reset every channel is in PROBATION with a count of 0.
+
+The decision takes, for each channel, the rules below in order. A hard
+fault is a failed frame (``frame_ok`` is 0) or an attributed hash fault.
+A disagreement is an attributed demand, input or analog disagreement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - From
+     - Condition
+     - Outcome
+   * - any but ISOLATED
+     - software isolate
+     - ISOLATED
+   * - ACTIVE
+     - hard fault
+     - ISOLATED
+   * - ACTIVE
+     - disagreement
+     - SUSPECT with a persistence count of 1, or ISOLATED when
+       ``PERSIST_LIMIT`` is 1
+   * - SUSPECT
+     - hard fault
+     - ISOLATED
+   * - SUSPECT
+     - software resync request
+     - RESYNC
+   * - SUSPECT
+     - disagreement
+     - count plus 1; ISOLATED when it reaches ``PERSIST_LIMIT``
+   * - SUSPECT
+     - no disagreement
+     - stays, count back to 0
+   * - ISOLATED
+     - software resync request, or ``AUTO_RESYNC`` set for the channel
+     - RESYNC
+   * - RESYNC
+     - resync committed
+     - PROBATION with a count of 0
+   * - RESYNC
+     - resync aborted
+     - ISOLATED
+   * - PROBATION
+     - failed frame
+     - ISOLATED
+   * - PROBATION
+     - R holds at least two voting channels with a majority group, and
+       the channel matches the majority
+     - count plus 1; ACTIVE when it reaches 16
+   * - PROBATION
+     - R holds at least two voting channels with a majority group, and
+       the channel does not match it
+     - ISOLATED
+   * - PROBATION
+     - otherwise
+     - count holds
+
+A channel's state therefore never rises except along ISOLATED, RESYNC,
+PROBATION and ACTIVE, and a channel re-enters the vote only after a
+resync and 16 clean probation cycles. SUSPECT is left only by isolation
+or by a software-requested resync.
+
+Start-up rules apply at every decision that begins with no voting
+channel. For every PROBATION channel, the count rises by one (holding
+at 16) when its frame passed and it matches the majority of the compare
+set, and otherwise returns to 0. No channel is isolated by these rules.
+When at least two channels have a count of 16, all channels with a
+count of 16 become ACTIVE together. A channel that reaches 16 alone
+waits at 16 for a second one.
+
+The system mode follows from the number of voting channels after the
+decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Voting channels
+     - Mode
+     - Trip quorum
+   * - 4
+     - ``MODE_2OO4``
+     - two demands
+   * - 3
+     - ``MODE_2OO3``
+     - two demands
+   * - 2
+     - ``MODE_1OO2``
+     - one demand
+   * - 1
+     - ``MODE_1OO1``
+     - one demand
+   * - 0
+     - ``MODE_NONE``
+     - every output de-energized
+
+Two failures in one cycle from 2oo4 therefore land in 1oo2 at once.
+
+Degraded timer. At the decision that enters 1oo1, the remaining count is
+loaded from ``DEGRADED_CYCLES``. At every later decision in 1oo1 it
+falls by one, stopping at 0. The cause ``TC_DEGRADED`` is present while
+the mode is 1oo1 and the count is 0, so a value of 0 trips at once.
+Leaving 1oo1 clears the timer.
+
+The cause ``TC_NO_VOTER`` is present while the mode is ``MODE_NONE``.
+The cause ``TC_HASH_SPLIT`` is present from the decision that found the
+split to the next decision.
+
+Software commands
+~~~~~~~~~~~~~~~~~
+
+``CHAN_CMD`` writes a command into a pending set, and the next decision
+takes every pending command at once and clears the set. A command
+written while a decision is being made waits for the next one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Command
+     - Effect at the decision
+   * - isolate
+     - the named channels go to ISOLATED
+   * - resync
+     - the named channels go from ISOLATED or SUSPECT to RESYNC; other
+       states ignore it
+   * - restart
+     - taken only while the system is tripped: every channel goes to
+       PROBATION with a count of 0, leaving the vote, so that start-up
+       probation runs again; refused otherwise, and the refusal is shown
+       in ``CMD_STATUS``
+
+Isolate wins over resync for the same channel at the same decision, and
+restart wins over both. Isolate and restart also win over a resync
+result taken at the same decision, which is then an abort. A command
+written on the clock on which the decision samples its inputs waits for
+the next decision.
+
+Voting
+------
+
+For every output, the voters count the voting channels that demand it
+de-energized (demand bit 0). An output is de-energized when the count
+reaches the trip quorum of the mode. A group of 32 outputs with its bit
+set in ``GROUP_1OO2`` is de-energized when any voting channel demands
+it. An analog point in trip state de-energizes every output of its
+group when its group is enabled. With no voting channel every output is
+de-energized. While the system is tripped the output image is all zero.
+
+The agreed input bit is the value held by most channels of the voting
+set, with a tie giving 0.
+
+Voter and health manager run twice, the second copy with every state
+register complemented. The copies are compared on every clock, and any
+difference trips the system (``TC_DUP``). An output is energized only
+when both voters say so.
+
+Analog selection
+----------------
+
+Each of the 256 analog points has an entry in the analog point table
+(see `Analog point table`_). The values of the selecting channels are
+sorted, v1 <= v2 <= ... <= vN.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - N
+     - Selected value
+   * - 4
+     - v3 for a high trip, v2 for a low trip
+   * - 3
+     - v2
+   * - 2
+     - v2 for a high trip, v1 for a low trip
+   * - 1
+     - v1
+   * - 0
+     - 0
+
+Of two candidate values, the one nearer the trip is taken whatever its
+distance from the setpoint. With readings of 900, 990, 32,767 and 32,767
+against a high trip at 1,000, the selected value is 32,767 and the point
+trips, as two of four channels are past the setpoint.
+
+The trip comparison uses the selected value of the agreed pass. For a
+high trip the point enters trip state when the value is at least the
+setpoint, and leaves it when the value is below the setpoint minus the
+hysteresis. For a low trip the point enters trip state when the value is
+at most the setpoint, and leaves it when the value is above the setpoint
+plus the hysteresis. The arithmetic is exact (no wrap). Trip states are
+0 after reset, held while no channel votes, and 0 for a disabled point.
+
+Safe state
+----------
+
+The system trips when any cause is latched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Cause
+     - Source
+   * - 0
+     - ``TC_NO_VOTER``
+     - mode is ``MODE_NONE`` (present while so)
+   * - 1
+     - ``TC_DEGRADED``
+     - 1oo1 timer expired (present while so)
+   * - 2
+     - ``TC_HASH_SPLIT``
+     - no majority among three or more voting hashes
+   * - 3
+     - ``TC_WATCHDOG``
+     - window watchdog
+   * - 4
+     - ``TC_DUP``
+     - voter or health copies differ (present while so)
+   * - 5
+     - ``TC_ECC``
+     - uncorrectable error in data in use
+   * - 6
+     - ``TC_CFG_CRC``
+     - configuration CRC check failed
+   * - 7
+     - ``TC_SOFTWARE``
+     - write to ``SW_TRIP``
+   * - 8
+     - ``TC_RESET``
+     - set by reset
+
+A trip drives ``out_enable_o`` low and ``out_enable_n_o`` high, and
+forces the output image to zero, within 64 clocks of the cause whatever
+the output link does. The trip
+latches until it is acknowledged. The system is tripped after reset
+with ``TC_RESET`` latched.
+
+Watchdog. The window watchdog measures the clocks between the ends of
+consecutive per-cycle output frames (the last beat of the frame
+transferred). An interval shorter than ``WDOG_MIN`` or longer than
+``WDOG_MAX`` latches ``TC_WATCHDOG``. The watchdog starts at the end of
+the first output frame after reset and runs whether or not the system
+is tripped.
+
+Acknowledge. The trip is released by two APB writes: the key
+0xA5A5_5A5A to ``ACK_ARM``, then the key 0x5A5A_A5A5 to
+``ACK_CONFIRM`` within ``ACK_WINDOW`` clocks. The confirm is accepted
+only when the arm is still valid, no cause is present in the clock of
+the confirm, and the trip frame has been accepted by the output module.
+A cause that appears while armed disarms. A refused confirm leaves the
+trip latched and is shown in the acknowledge status, ``STATUS`` bits
+11:8: bit 8 armed, bit 9 last confirm refused for a present cause, bit
+10 refused because the trip frame was not accepted, bit 11 refused
+because the arm was missing or had expired. Bits 11:9 clear at the next
+arm. Both writes are accepted
+from APB alone; the diagnostic port is refused on both. On release the
+latched causes are cleared, and the outputs are enabled at the end of
+the first per-cycle output frame without the trip flag that the output
+module accepts after the release.
+
+Maintenance mode is entered and left by the same kind of two-step
+write: the key 0x4D41_494E to ``MAINT_ARM``, then 0x434F_4E46 to
+``MAINT_CONFIRM`` within ``ACK_WINDOW`` clocks, each from APB alone.
+Each accepted pair toggles the mode. Maintenance mode only widens what
+the diagnostic port may write.
+
+Output frames
+-------------
+
+One per-cycle output frame is sent for every evaluation, starting at
+the vote pass, with the trip flag set and an all-zero image while
+tripped. A pending pulse test command rides in it.
+
+When a cause is newly latched, any output frame in flight is cut: its
+next beat carries zero data with ``tlast`` high, so that the module
+sees a frame of the wrong length and discards it. Within 64 clocks of
+the cause a trip frame is offered. It is sent whole, and
+``STATUS.TRIP_FRAME`` is set once its last beat has transferred. A
+later cause cuts and restarts it, clearing the flag.
+
+Each readback frame is compared with the frame it answers, which must
+be the last frame sent whole. A mismatch of any bit of a group sets the
+group's bit in ``READBACK_ALARM``, which holds the result of the latest
+compare. A readback frame with a bad CRC, a wrong type or length, or a
+cycle number other than that of the last frame sent whole is counted in
+``READBACK_FAULTS`` and not compared. The pulse result of the answered
+frame goes into ``PULSE_RESULT`` when that frame carried a pulse test.
+
+Register map
+------------
+
+The register file is an APB4 slave with 32-bit registers at byte
+addresses. Register accesses complete with no wait state. Accesses to
+the analog and job table windows take one to three wait states, and
+are held, ``pready_o`` low, while their RAM is being cleared after
+reset. An access to an unmapped address, a write with ``pprot_i[0]``
+low to a register marked S or A, a write to a locked shadow bank, a
+write with other than all four strobes to a key register, and a
+diagnostic port write refused by the safety gate all complete with
+``pslverr_o`` high and no effect. Byte strobes apply to every other
+write.
+
+Access: RO read only, RW read and write, WO write only (reads 0), W1C
+write 1 to clear. Attribute: S safety register, writable from the
+diagnostic port only while the system is tripped or in maintenance
+mode; A APB only, never writable from the diagnostic port.
+
+.. list-table:: Control and status
+   :header-rows: 1
+   :widths: 10 18 8 6 58
+
+   * - Offset
+     - Name
+     - Access
+     - Attr
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     -
+     - 0x4552_5944
+   * - 0x004
+     - ``VERSION``
+     - RO
+     -
+     - 0x0000_0100
+   * - 0x008
+     - ``STATUS``
+     - RO
+     -
+     - [0] tripped, [1] maintenance, [4:2] mode, [5] no voting channel,
+       [7] trip frame accepted, [11:8] ack status
+   * - 0x00C
+     - ``CYCLE``
+     - RO
+     -
+     - current cycle number
+   * - 0x010
+     - ``EVAL_CYCLE``
+     - RO
+     -
+     - cycle of the latest evaluation
+   * - 0x014
+     - ``CHAN_STATE``
+     - RO
+     -
+     - [4c+2:4c] state of channel c
+   * - 0x018
+     - ``VOTING``
+     - RO
+     -
+     - [3:0] voting channels, [7:4] compare set of the latest evaluation
+   * - 0x01C
+     - ``TRIP_CAUSE``
+     - RO
+     -
+     - [8:0] latched causes
+   * - 0x020
+     - ``TRIP_PRESENT``
+     - RO
+     -
+     - [8:0] causes present now
+   * - 0x024
+     - ``ACK_ARM``
+     - WO
+     - A
+     - key 0xA5A5_5A5A
+   * - 0x028
+     - ``ACK_CONFIRM``
+     - WO
+     - A
+     - key 0x5A5A_A5A5
+   * - 0x02C
+     - ``SW_TRIP``
+     - WO
+     -
+     - [0] 1 latches ``TC_SOFTWARE``
+   * - 0x030
+     - ``MAINT_ARM``
+     - WO
+     - A
+     - key 0x4D41_494E
+   * - 0x034
+     - ``MAINT_CONFIRM``
+     - WO
+     - A
+     - key 0x434F_4E46
+   * - 0x038
+     - ``CHAN_CMD``
+     - WO
+     - S
+     - [3:0] channel mask, [5:4] command: 1 isolate, 2 resync, 3 restart
+   * - 0x03C
+     - ``CMD_STATUS``
+     - RO
+     -
+     - [3:0] pending isolate, [7:4] pending resync, [8] pending restart,
+       [9] last restart refused
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     -
+     - [0] trip, [1] trip released, [2] mode change, [3] channel state
+       change, [4] commit done, [5] commit rejected, [6] readback alarm,
+       [7] acknowledge refused
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     -
+     - same bits; ``irq_o`` is high while any enabled status bit is set
+   * - 0x048
+     - ``PULSE_CMD``
+     - RW
+     - S
+     - [4:0] group, [31] armed; the armed bit clears when the command is
+       taken into an output frame
+   * - 0x04C
+     - ``PULSE_MASK``
+     - RW
+     - S
+     - outputs of the group to pulse
+   * - 0x050
+     - ``PULSE_RESULT``
+     - RO
+     -
+     - [0] valid, [1] passed, [6:2] group
+   * - 0x054
+     - ``PULSE_FAIL``
+     - RO
+     -
+     - fail mask of the latest pulse result
+   * - 0x060 + 4c
+     - ``RX_STATUS[c]``
+     - RO
+     -
+     - verdict of channel c in the latest evaluation: [11] frame ok,
+       [10] done, [9] crc, [8] seq, [7] cycle, [6] length, [5] id,
+       [4] ftype, [3] window, [2] late, [1] missing, [0] babble
+   * - 0x070
+     - ``CMP_STATUS``
+     - RO
+     -
+     - [3:0] compare set, [7:4] hash attributed, [11:8] hash majority,
+       [12] hash split, [19:16] demand dissenters, [23:20] demand
+       matches reference, [27:24] input attributed, [31:28] analog
+       attributed
+   * - 0x074
+     - ``ALARMS``
+     - RO
+     -
+     - [15:0] input points in alarm, [31:16] analog points in alarm
+   * - 0x078
+     - ``PROBATION``
+     - RO
+     -
+     - [5c+4:5c] probation count of channel c
+   * - 0x07C
+     - ``PERSIST``
+     - RO
+     -
+     - [8c+7:8c] persistence count of channel c
+   * - 0x080
+     - ``DEGRADED``
+     - RO
+     -
+     - remaining 1oo1 cycles
+   * - 0x084
+     - ``LATENCY``
+     - RO
+     -
+     - [15:0] clocks from evaluation start to output frame start in the
+       latest cycle, [31:16] largest since reset
+   * - 0x088
+     - ``ECC``
+     - RO
+     -
+     - [15:0] corrected, [31:16] uncorrectable errors in image reads
+   * - 0x08C
+     - ``READBACK_ALARM``
+     - RO
+     -
+     - group mismatch of the latest readback compare
+   * - 0x090
+     - ``READBACK_FAULTS``
+     - RO
+     -
+     - [15:0] rejected readback frames
+   * - 0x094
+     - ``OUT_FRAMES``
+     - RO
+     -
+     - output frames sent whole
+
+Counters saturate. The status registers hold the result of the latest
+evaluation until the next one replaces it.
+
+Configuration banks
+~~~~~~~~~~~~~~~~~~~
+
+Three shadow banks hold configuration that takes effect only through a
+commit: the core bank, the analog point table and the diagnostics job
+table. Software writes a whole shadow bank and its expected CRC-32C, and
+writes ``COMMIT_CTRL``. The bank is locked from that write. The
+hardware computes the CRC of the shadow bank and checks the core bank's
+rules. On a match, the bank waits for the next configuration boundary,
+is swapped in there and unlocks. On a mismatch or a failed rule, it is
+rejected and unlocks at once. While locked, writes to the bank and to
+its expected CRC fail with ``pslverr_o``, and a second ``COMMIT_CTRL``
+request for it also fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 6 58
+
+   * - Offset
+     - Name
+     - Access
+     - Attr
+     - Fields
+   * - 0x100
+     - ``COMMIT_CTRL``
+     - WO
+     - S
+     - [0] core bank, [1] analog table, [2] job table
+   * - 0x104
+     - ``COMMIT_STATUS``
+     - RO
+     -
+     - per bank b in bits 4b+3:4b: [1:0] 0 idle, 1 checking, 2 waiting
+       for the boundary; [3:2] last result 0 none, 1 committed, 2 CRC
+       mismatch, 3 rule failed
+   * - 0x108
+     - ``CORE_CRC``
+     - RW
+     - S
+     - expected CRC of the core bank
+   * - 0x10C
+     - ``ANALOG_CRC``
+     - RW
+     - S
+     - expected CRC of the analog table
+   * - 0x110
+     - ``JOBS_CRC``
+     - RW
+     - S
+     - expected CRC of the job table
+   * - 0x114 to 0x11C
+     - ``*_CRC_CALC``
+     - RO
+     -
+     - CRC computed at the latest check, core, analog, jobs
+   * - 0x200 to 0x230
+     - core shadow
+     - RW
+     - S
+     - core bank fields below
+   * - 0x300 to 0x330
+     - core active
+     - RO
+     -
+     - the core bank in use
+   * - 0x1000 to 0x17FC
+     - analog shadow
+     - RW
+     - S
+     - analog point table, two words per point
+   * - 0x2000 to 0x23FC
+     - job shadow
+     - RW
+     - S
+     - job table, two words per job
+
+Core bank
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 16 54
+
+   * - Offset
+     - Field
+     - Reset
+     - Meaning
+   * - 0x00
+     - ``PERIOD``
+     - 64,000
+     - safety cycle in clocks, 64,000 to 6,400,000
+   * - 0x04
+     - ``WIN_OPEN``
+     - 2,000
+     - window open, clocks after the tick
+   * - 0x08
+     - ``WIN_CLOSE``
+     - 48,000
+     - window close clock, after the tick
+   * - 0x0C
+     - ``PERSIST_LIMIT``
+     - 3
+     - cycles of disagreement that isolate, 1 to 255
+   * - 0x10
+     - ``XCHECK_FILTER``
+     - 3
+     - input discrepancy filter, 1 to 15
+   * - 0x14
+     - ``GROUP_1OO2``
+     - 0
+     - bit g sets group g to 1oo2-trip
+   * - 0x18
+     - ``AUTO_RESYNC``
+     - 0
+     - bit c sends channel c from ISOLATED to RESYNC by itself
+   * - 0x1C
+     - ``POSTTRIP_RECORDS``
+     - 64
+     - event records kept after a trip
+   * - 0x20
+     - ``DEGRADED_CYCLES``
+     - 1,000
+     - 1oo1 cycles before the trip
+   * - 0x24
+     - ``WDOG_MIN``
+     - 16,000
+     - shortest frame interval in clocks
+   * - 0x28
+     - ``WDOG_MAX``
+     - 112,000
+     - longest frame interval in clocks
+   * - 0x2C
+     - ``ACK_WINDOW``
+     - 640,000
+     - clocks allowed between the two steps of a two-step write
+   * - 0x30
+     - ``RESYNC_TIMEOUT``
+     - 16
+     - ticks allowed for a resync transfer
+
+The core bank's rules are: ``PERIOD`` in range, ``WIN_OPEN`` below
+``WIN_CLOSE``, ``WIN_CLOSE`` below ``PERIOD``, a window of at least
+1,024 clocks, ``PERSIST_LIMIT`` and ``XCHECK_FILTER`` in range,
+``WDOG_MIN`` below ``WDOG_MAX`` and a nonzero ``ACK_WINDOW``. The
+shadow core bank holds the reset values after reset, and a commit copies
+it into the active bank.
+
+Analog point table
+~~~~~~~~~~~~~~~~~~
+
+Point p uses the words at 0x1000 + 8p (word 0) and 0x1004 + 8p (word 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - setpoint, signed
+   * - 0
+     - 31:16
+     - hysteresis, unsigned
+   * - 1
+     - 15:0
+     - band, unsigned
+   * - 1
+     - 23:16
+     - filter count (bits 3:0 used)
+   * - 1
+     - 28:24
+     - output group
+   * - 1
+     - 29
+     - group enable
+   * - 1
+     - 30
+     - 1 high trip, 0 low trip
+   * - 1
+     - 31
+     - point enable
+
+The analog and job tables are held in two banks each. A commit swaps
+the banks, so that after it the shadow window shows the table that was
+in use before. Both banks are zero after reset, so every point is
+disabled.
+
+Job table
+~~~~~~~~~
+
+Job j uses the words at 0x2000 + 8j and 0x2004 + 8j: word 0 bits 3:0
+type (``job_type_e``), bits 15:8 target, bits 31:16 parameter; word 1
+bits 15:0 interval in cycles, bits 27:16 budget in clocks, bits 31:28
+weight. The diagnostics scheduler that reads it is not built yet.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests
+     - Outcome
+   * - APB and diagnostic port on one register in one clock
+     - APB first, then the port; both take effect in that order
+   * - APB write to a shadow bank during its commit check
+     - refused with ``pslverr_o``, the bank is locked from the commit
+       request to the swap or rejection
+   * - commit against evaluation
+     - a matched commit waits for the configuration boundary, which is
+       never inside an evaluation
+   * - acknowledge confirm and a new cause in one clock
+     - the cause wins, the confirm is refused
+   * - last beat on the window-close clock
+     - in time
+   * - first beat of cycle k+1 frame before window k+1 opens
+     - ``window`` fault for cycle k+1, frame not written
+   * - software command during a decision
+     - taken by the next decision
+   * - restart while not tripped
+     - refused at the decision
+   * - two commands for one channel at one decision
+     - restart, then isolate, then resync
+   * - readback arriving while an output frame is in flight
+     - compared against the last frame sent whole
+   * - trip during a trip frame
+     - the trip frame is cut and offered again
+
+Resets
+------
+
+While ``rst_ni`` is low, and until the domain leaves reset, every
+output of the ``clk_i`` domain holds its reset value in the port table,
+so no port accepts a transfer: ``ch_rx_tready_o``, ``om_rx_tready_o``
+and ``pready_o`` are low, and no ``tvalid`` is high. The ready outputs
+rise on the first clock after the domain leaves reset. A frame in flight
+on any link is abandoned without its tail. After reset the receivers
+discard up to the first ``tlast``, the link sequence numbers restart,
+every channel is in PROBATION, the system is tripped with ``TC_RESET``
+latched, the configuration returns to its reset values, and the first
+tick comes 8,192 clocks later. An APB access in the first clock after
+reset completes normally.
+
+A reset of the TCK domain alone leaves the safety function running.
+
+Not built yet
+-------------
+
+The resync engine, the diagnostics scheduler with its jobs, the proof
+test tracker, the sequence-of-events recorder and the secured diagnostic
+port are not built. Until they are, no channel leaves RESYNC, no
+STATE, loopback or command frame is sent, ``tdo_oe_o`` and
+``trng_ready_o`` stay low, and the diagnostic port inputs of the
+register file are idle.

@@ -1,0 +1,393 @@
+package ery_pkg;
+
+  // sizes
+  localparam int unsigned NumChan = 4;
+  localparam int unsigned ChanIdWidth = 2;
+  localparam int unsigned WordWidth = 32;
+  localparam int unsigned NumOutputs = 1024;
+  localparam int unsigned NumInputs = 2048;
+  localparam int unsigned NumAnalog = 256;
+  localparam int unsigned GroupSize = 32;
+  localparam int unsigned NumGroups = NumOutputs / GroupSize;
+  localparam int unsigned GroupWidth = $clog2(NumGroups);
+  localparam int unsigned AnalogWidth = 16;
+  localparam int unsigned ProbationCycles = 16;
+
+  // cycle frame payload layout, word addresses in the image bank
+  localparam int unsigned DemandWords = NumOutputs / WordWidth;
+  localparam int unsigned InputWords = NumInputs / WordWidth;
+  localparam int unsigned AnalogWords = NumAnalog / 2;
+  localparam int unsigned HashWords = 2;
+  localparam int unsigned DemandBase = 0;
+  localparam int unsigned InputBase = DemandBase + DemandWords;
+  localparam int unsigned AnalogBase = InputBase + InputWords;
+  localparam int unsigned HashBase = AnalogBase + AnalogWords;
+  localparam int unsigned CyclePayloadWords = HashBase + HashWords;
+  localparam int unsigned ImageAddrWidth = $clog2(CyclePayloadWords);
+  localparam int unsigned HeaderWords = 3;
+  localparam int unsigned CycleFrameWords = HeaderWords + CyclePayloadWords + 1;
+
+  // agreed data: inputs then analog, four cycle slots
+  localparam int unsigned AgreedWords = InputWords + AnalogWords;
+  localparam int unsigned AgreedSlots = 4;
+  localparam int unsigned AgreedAddrWidth = $clog2(AgreedWords * AgreedSlots);
+
+  // sync frame payload: status, channel states, agreed data
+  localparam int unsigned SyncPayloadWords = 2 + AgreedWords;
+
+  // output frame payload: flags, pulse command, output image
+  localparam int unsigned OutPayloadWords = 2 + DemandWords;
+
+  // resync and loopback limits
+  localparam int unsigned StateChunkMaxWords = 256;
+  localparam int unsigned SnapshotMaxWords = 16384;
+  localparam int unsigned SnapshotMaxChunks = SnapshotMaxWords / StateChunkMaxWords;
+  localparam int unsigned LoopbackMaxWords = 64;
+
+  // timing limits in clocks of clk_i
+  localparam int unsigned ClkPerUs = 64;
+  localparam int unsigned PeriodMin = 64_000;
+  localparam int unsigned PeriodMax = 6_400_000;
+  localparam int unsigned WindowMin = 1024;
+  localparam int unsigned FirstTickDelay = 8192;
+  localparam int unsigned TripLatencyMax = 64;
+  localparam int unsigned OutputLatencyMax = 1024;
+
+  // frame types, word 0 bits 31:24
+  typedef enum logic [7:0] {
+    FT_CYCLE     = 8'h01,
+    FT_STATE     = 8'h02,
+    FT_LOOPBACK  = 8'h03,
+    FT_SYNC      = 8'h11,
+    FT_SNAP_REQ  = 8'h12,
+    FT_CREDIT    = 8'h13,
+    FT_START     = 8'h14,
+    FT_STATE_FWD = 8'h15,
+    FT_COMMIT    = 8'h16,
+    FT_ABORT     = 8'h17,
+    FT_LOOP_PAT  = 8'h18,
+    FT_OUTPUT    = 8'h21,
+    FT_READBACK  = 8'h22
+  } frame_type_e;
+
+  typedef struct packed {
+    frame_type_e ftype;
+    logic [7:0]  id;
+    logic [15:0] seq;
+  } hdr_word0_t;
+
+  typedef struct packed {
+    logic        last_chunk;
+    logic [6:0]  reserved;
+    logic [7:0]  chunk_index;
+    logic [15:0] length;
+  } hdr_word2_t;
+
+  // channel health
+  typedef enum logic [2:0] {
+    CH_INVALID   = 3'd0,
+    CH_ACTIVE    = 3'd1,
+    CH_SUSPECT   = 3'd2,
+    CH_ISOLATED  = 3'd3,
+    CH_RESYNC    = 3'd4,
+    CH_PROBATION = 3'd5
+  } chan_state_e;
+
+  typedef enum logic [2:0] {
+    MODE_NONE = 3'd0,
+    MODE_1OO1 = 3'd1,
+    MODE_1OO2 = 3'd2,
+    MODE_2OO3 = 3'd3,
+    MODE_2OO4 = 3'd4
+  } sys_mode_e;
+
+  // receiver verdict of one channel for one cycle
+  typedef struct packed {
+    logic frame_ok;
+    logic done;
+    logic crc;
+    logic seq;
+    logic cycle;
+    logic length;
+    logic id;
+    logic ftype;
+    logic window;
+    logic late;
+    logic missing;
+    logic babble;
+  } rx_status_t;
+
+  localparam int unsigned RxStatusWidth = $bits(rx_status_t);
+
+  // comparison results of one cycle, per channel bit
+  typedef struct packed {
+    logic [NumChan-1:0] compared;
+    logic [NumChan-1:0] hash_attr;
+    logic [NumChan-1:0] hash_major;
+    logic               hash_split;
+    logic [NumChan-1:0] demand_attr;
+    logic [NumChan-1:0] demand_major;
+    logic [NumChan-1:0] input_attr;
+    logic [NumChan-1:0] analog_attr;
+  } cmp_result_t;
+
+  // software channel commands
+  typedef enum logic [1:0] {
+    CMD_NONE    = 2'd0,
+    CMD_ISOLATE = 2'd1,
+    CMD_RESYNC  = 2'd2,
+    CMD_RESTART = 2'd3
+  } chan_cmd_e;
+
+  typedef struct packed {
+    logic [NumChan-1:0] isolate;
+    logic [NumChan-1:0] resync;
+    logic               restart;
+  } sw_cmd_t;
+
+  // resync engine result at a decision
+  typedef struct packed {
+    logic                   committed;
+    logic                   aborted;
+    logic [ChanIdWidth-1:0] chan;
+  } resync_result_t;
+
+  // health decision outcome
+  typedef struct packed {
+    chan_state_e [NumChan-1:0] state;
+    logic [NumChan-1:0]        voting;
+    sys_mode_e                 mode;
+    logic                      startup;
+    logic                      trip_no_voter;
+    logic                      trip_degraded;
+    logic                      trip_hash_split;
+  } health_out_t;
+
+  // trip causes, bit positions of TRIP_CAUSE
+  typedef enum int unsigned {
+    TC_NO_VOTER   = 0,
+    TC_DEGRADED   = 1,
+    TC_HASH_SPLIT = 2,
+    TC_WATCHDOG   = 3,
+    TC_DUP        = 4,
+    TC_ECC        = 5,
+    TC_CFG_CRC    = 6,
+    TC_SOFTWARE   = 7,
+    TC_RESET      = 8
+  } trip_cause_e;
+
+  localparam int unsigned NumTripCauses = 9;
+
+  // vote pass inputs of one clock
+  typedef struct packed {
+    logic [GroupWidth-1:0]                 group;
+    logic [NumChan-1:0][WordWidth-1:0]     demand;
+    logic                                  last;
+  } vote_word_t;
+
+  // analog point table entry, two words
+  typedef struct packed {
+    logic                  enable;
+    logic                  high_trip;
+    logic                  group_en;
+    logic [GroupWidth-1:0] group;
+    logic [7:0]            filter;
+    logic [15:0]           band;
+    logic [15:0]           hysteresis;
+    logic signed [15:0]    setpoint;
+  } analog_entry_t;
+
+  // diagnostics job table entry, two words
+  typedef enum logic [3:0] {
+    JOB_NONE     = 4'd0,
+    JOB_PULSE    = 4'd1,
+    JOB_SELFTEST = 4'd2,
+    JOB_MARCH    = 4'd3,
+    JOB_CFG_CRC  = 4'd4,
+    JOB_LOOPBACK = 4'd5
+  } job_type_e;
+
+  typedef struct packed {
+    logic [3:0]  weight;
+    logic [11:0] budget;
+    logic [15:0] interval;
+    logic [15:0] param;
+    logic [7:0]  target;
+    logic [3:0]  reserved;
+    job_type_e   jtype;
+  } job_entry_t;
+
+  localparam int unsigned NumJobs = 128;
+
+  // sequence-of-events record
+  typedef enum logic [5:0] {
+    EV_NONE        = 6'd0,
+    EV_SECOND      = 6'd1,
+    EV_TRIP        = 6'd2,
+    EV_TRIP_CLEAR  = 6'd3,
+    EV_MODE        = 6'd4,
+    EV_CHAN_STATE  = 6'd5,
+    EV_CHAN_FAULT  = 6'd6,
+    EV_OUT_CHANGE  = 6'd7,
+    EV_RESYNC      = 6'd8,
+    EV_DIAG_FAIL   = 6'd9,
+    EV_PORT_REFUSE = 6'd10,
+    EV_READBACK    = 6'd11,
+    EV_CFG_COMMIT  = 6'd12,
+    EV_ACK_REFUSE  = 6'd13
+  } event_type_e;
+
+  typedef struct packed {
+    event_type_e etype;
+    logic [5:0]  aux;
+    logic [19:0] usec;
+    logic [31:0] data;
+  } event_t;
+
+  localparam int unsigned SoeDepth = 4096;
+
+  // event offered by a unit to the recorder
+  typedef struct packed {
+    event_type_e etype;
+    logic [5:0]  aux;
+    logic [31:0] data;
+  } event_req_t;
+
+  // core configuration bank, word order of the register map
+  typedef struct packed {
+    logic [31:0] resync_timeout;
+    logic [31:0] ack_window;
+    logic [31:0] wdog_max;
+    logic [31:0] wdog_min;
+    logic [31:0] degraded_cycles;
+    logic [31:0] posttrip_records;
+    logic [31:0] auto_resync;
+    logic [31:0] group_1oo2;
+    logic [31:0] xcheck_filter;
+    logic [31:0] persist_limit;
+    logic [31:0] win_close;
+    logic [31:0] win_open;
+    logic [31:0] period;
+  } core_cfg_t;
+
+  localparam int unsigned CoreCfgWords = $bits(core_cfg_t) / 32;
+
+  // word order of core_cfg_t, last word first
+  localparam core_cfg_t CoreCfgReset = {
+    32'd16,  // resync_timeout
+    32'd640_000,  // ack_window
+    32'd112_000,  // wdog_max
+    32'd16_000,  // wdog_min
+    32'd1000,  // degraded_cycles
+    32'd64,  // posttrip_records
+    32'd0,  // auto_resync
+    32'd0,  // group_1oo2
+    32'd3,  // xcheck_filter
+    32'd3,  // persist_limit
+    32'd48_000,  // win_close
+    32'd2_000,  // win_open
+    32'd64_000  // period
+  };
+
+  // evaluation passes of the sweep
+  typedef enum logic [1:0] {
+    PASS_COMPARE = 2'd0,
+    PASS_AGREED  = 2'd1,
+    PASS_VOTE    = 2'd2
+  } pass_e;
+
+  // one word address of the four banks, as the sweep hands it on
+  typedef struct packed {
+    pass_e                             pass;
+    logic [ImageAddrWidth-1:0]         addr;
+    logic [NumChan-1:0][WordWidth-1:0] data;
+    logic [NumChan-1:0]                uncorr;
+    logic                              last;
+  } sweep_word_t;
+
+  // agreed data word written to the agreed store
+  typedef struct packed {
+    logic [AgreedAddrWidth-3:0] index;
+    logic [WordWidth-1:0]       data;
+  } agreed_word_t;
+
+  // one voted group of 32 outputs, 1 means energize
+  typedef struct packed {
+    logic [GroupWidth-1:0] group;
+    logic [WordWidth-1:0]  energize;
+    logic                  last;
+  } vote_out_t;
+
+  // pulse-test command riding in the output frame
+  typedef struct packed {
+    logic                  valid;
+    logic [GroupWidth-1:0] group;
+    logic [WordWidth-1:0]  mask;
+  } pulse_cmd_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  pass;
+    logic [GroupWidth-1:0] group;
+    logic [WordWidth-1:0]  fail_mask;
+  } pulse_result_t;
+
+  // health manager state, also loaded through the test port
+  typedef struct packed {
+    chan_state_e [NumChan-1:0] state;
+    logic [NumChan-1:0][7:0]   persist;
+    logic [NumChan-1:0][4:0]   probation;
+    logic [31:0]               degraded_remaining;
+    sys_mode_e                 mode;
+    logic                      startup;
+  } health_state_t;
+
+  // health manager inputs of one decision
+  typedef struct packed {
+    logic                              decide;
+    logic [NumChan-1:0][RxStatusWidth-1:0] rx_status;
+    cmp_result_t                       cmp;
+    resync_result_t                    resync;
+    sw_cmd_t                           cmd;
+    logic                              tripped;
+  } health_in_t;
+
+  // voter inputs of one clock
+  typedef struct packed {
+    logic               valid;
+    vote_word_t         word;
+    logic [NumChan-1:0] voting;
+    sys_mode_e          mode;
+    logic               group_1oo2;
+    logic               group_trip;
+  } vote_in_t;
+
+  // status gathered for the register file
+  typedef struct packed {
+    logic [31:0]                   cycle;
+    logic [31:0]                   eval_cycle;
+    health_out_t                   health;
+    logic [NumChan-1:0][4:0]       probation_count;
+    logic [NumChan-1:0][7:0]       persist_count;
+    logic [31:0]                   degraded_remaining;
+    logic                          tripped;
+    logic                          maintenance;
+    logic [NumTripCauses-1:0]      trip_latched;
+    logic [NumTripCauses-1:0]      trip_present;
+    logic                          trip_frame_accepted;
+    logic [3:0]                    ack_status;
+    logic [NumChan-1:0][RxStatusWidth-1:0] rx_status;
+    cmp_result_t                   cmp;
+    logic [15:0]                   xcheck_alarms;
+    logic [15:0]                   analog_alarms;
+    logic [15:0]                   eval_latency;
+    logic [15:0]                   eval_latency_max;
+    logic [15:0]                   ecc_corrected;
+    logic [15:0]                   ecc_uncorrectable;
+    logic [NumGroups-1:0]          readback_alarm;
+    logic [15:0]                   readback_faults;
+    pulse_result_t                 pulse_result;
+    logic [31:0]                   output_frames;
+  } status_t;
+
+endpackage
