@@ -1,0 +1,24 @@
+`include "ery_assert.svh"
+
+module ery_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] stage_q;
+
+  // asserted at once, released on the second clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= 2'b00;
+    end else begin
+      stage_q <= {stage_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = stage_q[1];
+
+  `ERY_ASSERT_KNOWN(OutputKnown_A, rst_no, clk_i, rst_ni)
+
+endmodule
