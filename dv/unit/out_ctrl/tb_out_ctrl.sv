@@ -1,0 +1,1171 @@
+module tb_out_ctrl;
+  import ery_pkg::*;
+
+  localparam int unsigned Seed = 32'h0C7_0001;
+  localparam int unsigned FrameLen = 38;
+  localparam int unsigned ImageBeat = 5;
+  localparam int unsigned TripLatencyLimit = 63;
+  localparam longint unsigned WatchdogClocks = 4_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // stimulus
+  logic vote_start = 1'b0;
+  logic [31:0] eval_cycle = '0;
+  logic vote_a_valid = 1'b0;
+  vote_out_t vote_a = '0;
+  logic vote_b_valid = 1'b1;
+  vote_out_t vote_b = '1;
+  logic tripped = 1'b1;
+  logic trip_new = 1'b0;
+  pulse_cmd_t pulse_cmd = '0;
+  logic m_tready = 1'b1;
+  logic s_tvalid = 1'b0;
+  logic [31:0] s_tdata = '0;
+  logic s_tlast = 1'b0;
+
+  // results
+  logic pulse_cmd_taken;
+  logic m_tvalid;
+  logic [31:0] m_tdata;
+  logic m_tlast;
+  logic s_tready;
+  logic vote_done;
+  logic frame_start;
+  logic frame_end;
+  logic frame_end_tripflag;
+  logic trip_frame_accepted;
+  logic [NumGroups-1:0] readback_alarm;
+  logic [15:0] readback_faults;
+  pulse_result_t pulse_result;
+  logic [31:0] output_frames;
+  logic event_valid;
+  event_req_t event_out;
+
+  ery_out_ctrl dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .vote_start_i         (vote_start),
+      .eval_cycle_i         (eval_cycle),
+      .vote_a_valid_i       (vote_a_valid),
+      .vote_a_i             (vote_a),
+      .vote_b_valid_i       (vote_b_valid),
+      .vote_b_i             (vote_b),
+      .tripped_i            (tripped),
+      .trip_new_i           (trip_new),
+      .pulse_cmd_i          (pulse_cmd),
+      .pulse_cmd_taken_o    (pulse_cmd_taken),
+      .m_tvalid_o           (m_tvalid),
+      .m_tready_i           (m_tready),
+      .m_tdata_o            (m_tdata),
+      .m_tlast_o            (m_tlast),
+      .s_tvalid_i           (s_tvalid),
+      .s_tready_o           (s_tready),
+      .s_tdata_i            (s_tdata),
+      .s_tlast_i            (s_tlast),
+      .vote_done_o          (vote_done),
+      .frame_start_o        (frame_start),
+      .frame_end_o          (frame_end),
+      .frame_end_tripflag_o (frame_end_tripflag),
+      .trip_frame_accepted_o(trip_frame_accepted),
+      .readback_alarm_o     (readback_alarm),
+      .readback_faults_o    (readback_faults),
+      .pulse_result_o       (pulse_result),
+      .output_frames_o      (output_frames),
+      .event_valid_o        (event_valid),
+      .event_o              (event_out)
+  );
+
+  int errors = 0;
+  int unsigned seed_value = Seed;
+  longint unsigned cycles = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycles, msg);
+  endtask
+
+  // CRC-32C, byte at a time
+  function automatic logic [31:0] crc_bytes(logic [31:0] crc, logic [31:0] word);
+    for (int b = 0; b < 4; b++) begin
+      crc = crc ^ {24'h0, word[8*b+:8]};
+      for (int i = 0; i < 8; i++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+      end
+    end
+    return crc;
+  endfunction
+
+  // CRC of the first words of one of the word queues, the queue picked by number
+  localparam int QBeats = 0;
+  localparam int QReadback = 1;
+  localparam int QAnswer = 2;
+
+  logic [31:0] beats[$];
+  logic [31:0] rx_words[$];
+  logic [31:0] rb_words[$];
+
+  function automatic logic [31:0] crc_frame(int queue, int count);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) begin
+      case (queue)
+        QBeats: crc = crc_bytes(crc, beats[i]);
+        QReadback: crc = crc_bytes(crc, rx_words[i]);
+        default: crc = crc_bytes(crc, rb_words[i]);
+      endcase
+    end
+    return ~crc;
+  endfunction
+
+  initial begin
+    #(10.0 * WatchdogClocks);
+    $error("watchdog expired");
+    $finish;
+  end
+
+  // --------------------------------------------------------------------------------------------
+  // reference model, updated on every clock edge from the values seen before it
+
+  // vote pass
+  logic [31:0] image_m[NumGroups];
+  int store_index;
+  bit pass_tripped;
+  bit vote_done_due;
+  bit change_due;
+  logic [5:0] change_aux;
+  logic [31:0] change_data;
+
+  // frame requests
+  bit trip_pending;
+  bit cycle_pending;
+  logic [31:0] pending_cycle;
+  bit load_flag_prev;
+  pulse_cmd_t pulse_prev;
+  logic [31:0] eval_prev;
+  longint unsigned last_trip_time;
+  longint unsigned last_vote_start;
+  longint unsigned trip_latency_max;
+  bit check_latency;
+
+  // current frame on the bus
+  bit open;
+  bit last_shown;
+  bit held;
+  int rst_age;
+  bit is_trip;
+  bit frame_flag;
+  pulse_cmd_t frame_pulse;
+  logic [31:0] frame_cycle;
+  int presented;
+  int cut_len;
+  longint unsigned frame_load_time;
+  logic [31:0] prev_data;
+  bit prev_last;
+  logic [15:0] seq_m;
+
+  // last frame sent whole
+  bit last_valid;
+  logic [31:0] last_cycle;
+  bit last_flag;
+  bit last_pulse;
+  logic [GroupWidth-1:0] last_group;
+  logic [31:0] last_image[NumGroups];
+  longint unsigned last_load_time;
+  longint unsigned last_done_time;
+  logic [31:0] frames_m;
+  bit accepted_m;
+
+  // readback
+  longint unsigned rx_first_time;
+  logic [NumGroups-1:0] alarm_m;
+  logic [15:0] faults_m;
+  pulse_result_t pulse_m;
+  logic [NumGroups-1:0] rb_pending_m;
+  logic [NumGroups-1:0] rb_set_prev;
+  logic [NumGroups-1:0] rb_set_now;
+  logic [31:0] rb_cycle_m;
+  int good_readbacks;
+  int bad_readbacks;
+  int whole_frames;
+  int cut_frames;
+  int trip_frames;
+  int out_change_events;
+  int readback_events;
+
+  // whole frames for the output module model, one entry per frame in each queue
+  logic [31:0] answer_cycle[$];
+  logic [1:0] answer_flags[$];
+  logic [NumGroups*32-1:0] answer_image[$];
+
+  task automatic model_reset();
+    for (int g = 0; g < NumGroups; g++) begin
+      image_m[g]    = '0;
+      last_image[g] = '0;
+    end
+    store_index     = NumGroups;
+    pass_tripped    = 1'b0;
+    vote_done_due   = 1'b0;
+    change_due      = 1'b0;
+    trip_pending    = 1'b1;
+    cycle_pending   = 1'b0;
+    pending_cycle   = '0;
+    load_flag_prev  = 1'b0;
+    pulse_prev      = '0;
+    eval_prev       = '0;
+    last_trip_time  = cycles;
+    last_vote_start = 0;
+    open            = 1'b0;
+    last_shown      = 1'b0;
+    held            = 1'b0;
+    rst_age         = 0;
+    beats.delete();
+    cut_len    = 0;
+    seq_m      = '0;
+    last_valid = 1'b0;
+    frames_m   = '0;
+    accepted_m = 1'b0;
+    rx_words.delete();
+    alarm_m      = '0;
+    faults_m     = '0;
+    pulse_m      = '0;
+    rb_pending_m = '0;
+    rb_set_prev  = '0;
+    rb_set_now   = '0;
+    rb_cycle_m   = '0;
+    answer_cycle.delete();
+    answer_flags.delete();
+    answer_image.delete();
+  endtask
+
+  function automatic bit agree(logic a_valid, vote_out_t a, logic b_valid, vote_out_t b, int index);
+    return a_valid && !b_valid && (a.group == ~b.group) && (a.last == !b.last) &&
+        (int'(a.group) == index) && (a.last == (index == NumGroups - 1));
+  endfunction
+
+  task automatic check_whole_frame();
+    logic [31:0] flags_word;
+    if (beats.size() != FrameLen) begin
+      fail($sformatf("frame of %0d words without a cut", beats.size()));
+      return;
+    end
+    if (beats[FrameLen-1] != crc_frame(QBeats, FrameLen - 1)) begin
+      fail($sformatf(
+           "frame CRC %08x, expected %08x", beats[FrameLen-1], crc_frame(QBeats, FrameLen - 1)));
+    end
+    if (beats[1] != frame_cycle) begin
+      fail($sformatf("frame cycle %0d, expected %0d", beats[1], frame_cycle));
+    end
+    if (beats[2] != 32'd34) begin
+      fail($sformatf("length word %08x", beats[2]));
+    end
+    flags_word = '0;
+    flags_word[0] = frame_flag;
+    flags_word[1] = frame_pulse.valid;
+    flags_word[12:8] = frame_pulse.valid ? frame_pulse.group : '0;
+    if (beats[3] != flags_word) begin
+      fail($sformatf("flags word %08x, expected %08x", beats[3], flags_word));
+    end
+    if (beats[4] != (frame_pulse.valid ? frame_pulse.mask : '0)) begin
+      fail($sformatf("pulse mask %08x, expected %08x", beats[4], frame_pulse.mask));
+    end
+  endtask
+
+  task automatic answer_push();
+    logic [NumGroups*32-1:0] image;
+    for (int g = 0; g < NumGroups; g++) begin
+      image[32*g+:32] = beats[ImageBeat+g];
+    end
+    answer_cycle.push_back(frame_cycle);
+    answer_flags.push_back({frame_pulse.valid, frame_flag});
+    answer_image.push_back(image);
+  endtask
+
+  task automatic close_frame();
+    if (cut_len != 0) begin
+      cut_frames++;
+      if (beats.size() != cut_len) begin
+        fail($sformatf("cut frame of %0d words, expected %0d", beats.size(), cut_len));
+      end
+      if (beats[beats.size()-1] != '0) begin
+        fail("cut beat carries data");
+      end
+    end else begin
+      check_whole_frame();
+      whole_frames++;
+      if (is_trip) begin
+        trip_frames++;
+      end
+      last_valid     = 1'b1;
+      last_cycle     = frame_cycle;
+      last_flag      = frame_flag;
+      last_pulse     = frame_pulse.valid;
+      last_group     = frame_pulse.group;
+      last_load_time = frame_load_time;
+      last_done_time = cycles;
+      for (int g = 0; g < NumGroups; g++) begin
+        last_image[g] = beats[ImageBeat+g];
+      end
+      if (frames_m != '1) begin
+        frames_m++;
+      end
+      answer_push();
+    end
+    open = 1'b0;
+    last_shown = 1'b0;
+    beats.delete();
+    cut_len = 0;
+  endtask
+
+  // readback frame ended on this clock, judged against the last frame sent whole
+  task automatic judge_readback();
+    bit good;
+    bit stale;
+    bit moved;
+    logic [NumGroups-1:0] mismatch;
+    logic [31:0] header;
+    logic [31:0] length;
+    logic [31:0] flags;
+    int n;
+    n = rx_words.size();
+    header = rx_words[0];
+    length = (n > 2) ? rx_words[2] : '0;
+    flags = (n > 3) ? rx_words[3] : '0;
+    stale = !last_flag && (last_vote_start > last_load_time);
+    moved = last_valid && (last_done_time >= rx_first_time);
+    good = (n == FrameLen) && (rx_words[n-1] == crc_frame(QReadback, n - 1)) &&
+        (header[31:24] == 8'h22) && (length[15:0] == 16'd34) && last_valid &&
+        (rx_words[1] == last_cycle) && !stale && !moved;
+    if (!good) begin
+      bad_readbacks++;
+      if (faults_m != '1) begin
+        faults_m++;
+      end
+      return;
+    end
+    good_readbacks++;
+    mismatch = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      mismatch[g] = rx_words[ImageBeat+g] != (last_flag ? 32'h0 : last_image[g]);
+    end
+    alarm_m      = mismatch;
+    rb_pending_m = rb_pending_m | mismatch;
+    rb_set_now   = mismatch;
+    rb_cycle_m   = rx_words[1];
+    if (last_pulse) begin
+      pulse_m.valid     = flags[1];
+      pulse_m.pass      = flags[2];
+      pulse_m.group     = last_group;
+      pulse_m.fail_mask = rx_words[4];
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      bit new_beat;
+      bit transfer;
+      bit whole_end;
+      bit exp_taken;
+      bit store_now;
+      logic [31:0] store_value;
+
+      // outputs driven by registers match the model of the previous clock
+      if (output_frames != frames_m) begin
+        fail($sformatf("output_frames %0d, expected %0d", output_frames, frames_m));
+      end
+      if (trip_frame_accepted != accepted_m) begin
+        fail($sformatf("trip_frame_accepted %0b, expected %0b", trip_frame_accepted, accepted_m));
+      end
+      if (readback_alarm != alarm_m) begin
+        fail($sformatf("readback_alarm %08x, expected %08x", readback_alarm, alarm_m));
+      end
+      if (readback_faults != faults_m) begin
+        fail($sformatf("readback_faults %0d, expected %0d", readback_faults, faults_m));
+      end
+      if (pulse_result != pulse_m) begin
+        fail($sformatf("pulse_result %p, expected %p", pulse_result, pulse_m));
+      end
+      if (vote_done != vote_done_due) begin
+        fail($sformatf("vote_done %0b, expected %0b", vote_done, vote_done_due));
+      end
+      if (!s_tready && rst_age > 0) begin
+        fail("readback tready low outside reset");
+      end
+      rst_age++;
+      rb_set_now = '0;
+
+      // events
+      if (change_due) begin
+        if (!event_valid || event_out.etype != EV_OUT_CHANGE || event_out.aux != change_aux ||
+            event_out.data != change_data) begin
+          fail($sformatf("missing output change event for group %0d", change_aux));
+        end else begin
+          out_change_events++;
+        end
+      end else if (event_valid) begin
+        if (event_out.etype == EV_READBACK) begin
+          if (!rb_pending_m[event_out.aux[GroupWidth-1:0]] || event_out.aux[5] ||
+              event_out.data != rb_cycle_m) begin
+            fail($sformatf("unexpected readback event group %0d", event_out.aux));
+          end
+          // a group set again in the clock it was emitted stays pending, as the set wins
+          if (!rb_set_prev[event_out.aux[GroupWidth-1:0]]) begin
+            rb_pending_m[event_out.aux[GroupWidth-1:0]] = 1'b0;
+          end
+          readback_events++;
+        end else begin
+          fail($sformatf("unexpected event type %0d", event_out.etype));
+        end
+      end
+
+      // output stream hold rule
+      if (held && (!m_tvalid || m_tdata != prev_data || m_tlast != prev_last)) begin
+        fail("output beat changed before it was taken");
+      end
+      new_beat  = m_tvalid && !held;
+      transfer  = m_tvalid && m_tready;
+      whole_end = 1'b0;
+      exp_taken = 1'b0;
+
+      if (new_beat && !open) begin
+        open = 1'b1;
+        presented = 0;
+        cut_len = 0;
+        frame_load_time = cycles - 1;
+        if (trip_pending) begin
+          is_trip = 1'b1;
+          trip_pending = 1'b0;
+          frame_cycle = eval_prev;
+          frame_flag = 1'b1;
+          frame_pulse = '0;
+          if (check_latency && (cycles - last_trip_time > longint'(TripLatencyLimit))) begin
+            fail($sformatf("trip frame offered %0d clocks after the trip", cycles - last_trip_time
+                 ));
+          end
+          if (check_latency && cycles - last_trip_time > trip_latency_max) begin
+            trip_latency_max = cycles - last_trip_time;
+          end
+        end else if (cycle_pending) begin
+          is_trip = 1'b0;
+          cycle_pending = 1'b0;
+          frame_cycle = pending_cycle;
+          frame_flag = load_flag_prev;
+          frame_pulse = (!frame_flag && pulse_prev.valid) ? pulse_prev : '0;
+          exp_taken = frame_pulse.valid;
+        end else begin
+          fail("frame with no request");
+          is_trip = 1'b0;
+          frame_flag = 1'b0;
+          frame_pulse = '0;
+        end
+        if (m_tdata != {8'h21, 8'h00, seq_m}) begin
+          fail($sformatf("header %08x, expected %08x", m_tdata, {8'h21, 8'h00, seq_m}));
+        end
+        seq_m++;
+      end
+      if (frame_start != (new_beat && presented == 0 && open && !is_trip)) begin
+        fail($sformatf("frame_start %0b", frame_start));
+      end
+      if (pulse_cmd_taken != exp_taken) begin
+        fail($sformatf("pulse_cmd_taken %0b, expected %0b", pulse_cmd_taken, exp_taken));
+      end
+
+      if (new_beat && open) begin
+        // image words are checked when offered, before a later pass can touch the model
+        if (presented >= ImageBeat && presented < FrameLen - 1 &&
+            !(cut_len != 0 && presented == cut_len - 1)) begin
+          logic [31:0] expected;
+          expected = frame_flag ? 32'h0 : image_m[presented-ImageBeat];
+          if (m_tdata != expected) begin
+            fail($sformatf(
+                 "image word %0d is %08x, expected %08x", presented - ImageBeat, m_tdata, expected
+                 ));
+          end
+        end
+        if (m_tlast && cut_len == 0 && presented != FrameLen - 1) begin
+          fail($sformatf("tlast on word %0d without a cut", presented));
+        end
+        if (m_tlast) begin
+          last_shown = 1'b1;
+        end
+        presented++;
+      end
+
+      // readback frames end before output frames so that a frame completing in the same
+      // clock is not yet the basis
+      if (s_tvalid && s_tready) begin
+        if (rx_words.size() == 0) begin
+          rx_first_time = cycles;
+        end
+        rx_words.push_back(s_tdata);
+        if (s_tlast) begin
+          judge_readback();
+          rx_words.delete();
+        end
+      end
+
+      if (transfer && open) begin
+        beats.push_back(m_tdata);
+        if (m_tlast) begin
+          whole_end = cut_len == 0;
+          if (whole_end && is_trip) begin
+            accepted_m = 1'b1;
+          end
+          if (frame_end != (whole_end && !is_trip) ||
+              (frame_end && frame_end_tripflag != frame_flag)) begin
+            fail("frame_end does not match the frame");
+          end
+          close_frame();
+        end else if (frame_end) begin
+          fail("frame_end mid frame");
+        end
+      end else if (frame_end) begin
+        fail("frame_end without a transfer");
+      end
+
+      // a new cause or a new pass cuts the open frame after the beat on the bus
+      if (open && !last_shown && cut_len == 0 && (trip_new || (vote_start && !is_trip))) begin
+        cut_len = beats.size() + ((m_tvalid && !transfer) ? 1 : 0) + 1;
+        if (transfer && !m_tlast) begin
+          cut_len = beats.size() + 1;
+        end
+      end
+
+      // requests
+      if (trip_new) begin
+        trip_pending = 1'b1;
+        accepted_m = 1'b0;
+        last_trip_time = cycles;
+      end
+      load_flag_prev = tripped || (pass_tripped && !vote_start);
+      if (vote_start) begin
+        cycle_pending   = 1'b1;
+        pending_cycle   = eval_cycle;
+        store_index     = 0;
+        pass_tripped    = tripped;
+        last_vote_start = cycles;
+      end
+      pulse_prev    = pulse_cmd;
+      eval_prev     = eval_cycle;
+
+      // vote words
+      store_now     = !vote_start && store_index < NumGroups && (vote_a_valid || !vote_b_valid);
+      vote_done_due = 1'b0;
+      change_due    = 1'b0;
+      if (store_now) begin
+        bit blocked;
+        blocked = tripped || pass_tripped;
+        store_value = (agree(vote_a_valid, vote_a, vote_b_valid, vote_b, store_index) && !blocked) ?
+            (vote_a.energize & ~vote_b.energize) : '0;
+        if (store_value != image_m[store_index]) begin
+          change_due  = 1'b1;
+          change_aux  = 6'(store_index);
+          change_data = store_value;
+        end
+        image_m[store_index] = store_value;
+        store_index++;
+        vote_done_due = store_index == NumGroups;
+      end
+      if (!vote_start) begin
+        pass_tripped = pass_tripped || tripped;
+      end
+
+      held = m_tvalid && !m_tready;
+      prev_data = m_tdata;
+      prev_last = m_tlast;
+      rb_set_prev = rb_set_now;
+    end
+    cycles++;
+  end
+
+  // --------------------------------------------------------------------------------------------
+  // drivers
+
+  int ready_mode = 0;
+  bit ready_hold = 1'b0;
+  int answer_rate = 85;
+  int fault_rate = 15;
+  int flip_rate = 20;
+  bit answering = 1'b1;
+  bit answer_busy = 1'b0;
+
+  // output module backpressure, applied after the stimulus of the same clock
+  always @(posedge clk) begin
+    #2;
+    if (ready_hold) begin
+      m_tready <= 1'b0;
+    end else begin
+      case (ready_mode)
+        0: m_tready <= 1'b1;
+        1: m_tready <= ($urandom_range(99) < 50);
+        2: m_tready <= ($urandom_range(99) < 85);
+        default: m_tready <= ($urandom_range(99) < 10);
+      endcase
+    end
+  end
+
+  // pulse command register model, the armed bit clears when taken
+  always @(posedge clk) begin
+    if (pulse_cmd_taken) begin
+      #1;
+      pulse_cmd.valid <= 1'b0;
+    end
+  end
+
+  task automatic send_readback(int gap_rate);
+    int draw;
+    for (int i = 0; i < rb_words.size(); i++) begin
+      draw = int'($urandom_range(99));
+      while (draw < gap_rate) begin
+        s_tvalid <= 1'b0;
+        @(posedge clk);
+        #1;
+        draw = int'($urandom_range(99));
+      end
+      s_tvalid <= 1'b1;
+      s_tdata  <= rb_words[i];
+      s_tlast  <= (i == rb_words.size() - 1);
+      @(posedge clk);
+      #1;
+    end
+    s_tvalid <= 1'b0;
+    s_tlast  <= 1'b0;
+  endtask
+
+  task automatic build_readback(logic [31:0] cycle, logic [1:0] flags,
+                                logic [NumGroups*32-1:0] image, int fault);
+    rb_words.delete();
+    rb_words.push_back({(fault == 1) ? 8'h21 : 8'h22, 8'h00, cycle[15:0]});
+    rb_words.push_back(cycle);
+    rb_words.push_back(32'd34);
+    rb_words.push_back({29'h0, ($urandom_range(1) == 1), flags});
+    rb_words.push_back(flags[1] ? $urandom : 32'h0);
+    for (int g = 0; g < NumGroups; g++) begin
+      logic [31:0] word;
+      word = image[32*g+:32];
+      if ($urandom_range(99) < flip_rate && $urandom_range(7) == 0) begin
+        word ^= 32'(1) << $urandom_range(31);
+      end
+      rb_words.push_back(word);
+    end
+    case (fault)
+      2: rb_words[2] = 32'd33;
+      3: rb_words[1] = cycle + 1;
+      default: ;
+    endcase
+    rb_words.push_back(crc_frame(QAnswer, rb_words.size()));
+    case (fault)
+      4: rb_words[rb_words.size()-1] ^= 32'h0000_0100;
+      5: rb_words.delete(10);
+      6: rb_words.insert(10, 32'h1234_5678);
+      default: ;
+    endcase
+    if (fault == 5 || fault == 6) begin
+      rb_words[rb_words.size()-1] = crc_frame(QAnswer, rb_words.size() - 1);
+    end
+  endtask
+
+  // output module model, answers whole frames in order
+  initial begin
+    logic [31:0] cycle;
+    logic [1:0] flags;
+    logic [NumGroups*32-1:0] image;
+    int fault;
+    forever begin
+      @(posedge clk);
+      #1;
+      if (rst_n && answering && answer_cycle.size() != 0) begin
+        cycle = answer_cycle.pop_front();
+        flags = answer_flags.pop_front();
+        image = answer_image.pop_front();
+        if ($urandom_range(99) < answer_rate) begin
+          answer_busy = 1'b1;
+          fault = ($urandom_range(99) < fault_rate) ? int'($urandom_range(1, 6)) : 0;
+          repeat ($urandom_range(8)) @(posedge clk);
+          #1;
+          build_readback(cycle, flags, image, fault);
+          send_readback(20);
+          answer_busy = 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------------------------
+  // stimulus
+
+  logic [31:0] energize_last[NumGroups];
+  logic [31:0] next_cycle = 32'd100;
+  int disagree_rate = 0;
+
+  task automatic clock(int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic trip();
+    trip_new <= 1'b1;
+    tripped  <= 1'b1;
+    clock();
+    trip_new <= 1'b0;
+  endtask
+
+  // the safe-state unit releases only after the trip frame has been taken
+  task automatic release_trip();
+    while (!trip_frame_accepted) clock();
+    tripped <= 1'b0;
+    clock();
+  endtask
+
+  // Words follow the start by two clocks and come one per clock. A late start or gaps make
+  // the frame catch up with the words.
+  task automatic vote_pass(int late = 0, int gap_rate = 0, bit fresh = 1'b0);
+    vote_out_t a;
+    vote_out_t b;
+    int draw;
+    vote_start <= 1'b1;
+    eval_cycle <= next_cycle;
+    next_cycle++;
+    clock();
+    vote_start <= 1'b0;
+    clock(1 + late);
+    for (int g = 0; g < NumGroups; g++) begin
+      draw = int'($urandom_range(99));
+      while (draw < gap_rate) begin
+        vote_a_valid <= 1'b0;
+        vote_b_valid <= 1'b1;
+        clock();
+        draw = int'($urandom_range(99));
+      end
+      a.group = GroupWidth'(g);
+      a.last = (g == NumGroups - 1);
+      a.energize = ($urandom_range(1) == 1 && !fresh) ? energize_last[g] : ($urandom | 32'h1);
+      energize_last[g] = a.energize;
+      b = ~a;
+      if ($urandom_range(99) < disagree_rate) begin
+        draw = int'($urandom_range(3));
+        case (draw)
+          0: b.energize ^= 32'(1) << $urandom_range(31);
+          1: b.group ^= 5'h1;
+          2: b.last = !b.last;
+          default: a.energize = '1;
+        endcase
+      end
+      vote_a_valid <= 1'b1;
+      vote_a <= a;
+      vote_b_valid <= 1'b0;
+      vote_b <= b;
+      clock();
+    end
+    vote_a_valid <= 1'b0;
+    vote_a <= '0;
+    vote_b_valid <= 1'b1;
+    vote_b <= '1;
+  endtask
+
+  task automatic wait_idle(int limit = 5000);
+    int n;
+    n = 0;
+    while ((open || trip_pending || cycle_pending || m_tvalid) && n < limit) begin
+      clock();
+      n++;
+    end
+    if (n >= limit) begin
+      fail("output stream did not drain");
+    end
+  endtask
+
+  task automatic arm_pulse(int group, logic [31:0] mask);
+    pulse_cmd.valid <= 1'b1;
+    pulse_cmd.group <= GroupWidth'(group);
+    pulse_cmd.mask  <= mask;
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    clock(3);
+    if (m_tvalid || s_tready) begin
+      fail("ports active during reset");
+    end
+    tripped <= 1'b1;
+    rst_n   <= 1'b1;
+    clock();
+  endtask
+
+  // trip while a frame is held by the output module
+  task automatic trip_under_hold(int hold, int after_beats);
+    check_latency = 1'b1;
+    ready_mode = 0;
+    fork
+      vote_pass();
+    join_none
+    while (beats.size() < after_beats) clock();
+    ready_hold = 1'b1;
+    clock();
+    trip();
+    clock(hold > 0 ? hold - 1 : 0);
+    ready_hold = 1'b0;
+    wait fork;
+    wait_idle();
+    check_latency = 1'b0;
+    release_trip();
+  endtask
+
+  // bus holds in clocks for the trip frame timing, up to the longest that still meets it
+  localparam logic [5*32-1:0] Holds = {32'd61, 32'd30, 32'd10, 32'd1, 32'd0};
+  localparam logic [71:0] CheckText = "123456789";
+
+  initial begin
+    logic [31:0] check_crc;
+    if ($value$plusargs("seed=%d", seed_value)) begin
+      seed_value = seed_value ^ Seed;
+    end
+    void'($urandom(seed_value));
+    for (int g = 0; g < NumGroups; g++) begin
+      energize_last[g] = '0;
+    end
+    trip_latency_max = 0;
+    check_latency = 1'b0;
+
+    begin
+      check_crc = 32'hFFFF_FFFF;
+      for (int i = 0; i < 9; i++) begin
+        check_crc = check_crc ^ {24'h0, CheckText[8*(8-i)+:8]};
+        for (int k = 0; k < 8; k++) begin
+          check_crc = check_crc[0] ? ((check_crc >> 1) ^ 32'h82F6_3B78) : (check_crc >> 1);
+        end
+      end
+      if (~check_crc != 32'hE306_9283) begin
+        fail("testbench CRC-32C check value");
+      end
+    end
+
+    clock(4);
+    rst_n <= 1'b1;
+    clock();
+
+    // start-up trip frame, then release
+    release_trip();
+    wait_idle();
+    if (trip_frames != 1) begin
+      fail("no trip frame after reset");
+    end
+
+    // plain passes with no backpressure, then random backpressure
+    for (int i = 0; i < 10; i++) begin
+      vote_pass();
+      clock($urandom_range(60, 120));
+    end
+    for (int mode = 1; mode <= 2; mode++) begin
+      ready_mode = mode;
+      for (int i = 0; i < 40; i++) begin
+        vote_pass();
+        clock($urandom_range(40, 200));
+      end
+    end
+    ready_mode = 0;
+    wait_idle();
+
+    // trip frame offered in time with the bus held at several lengths
+    begin
+      for (int i = 0; i < 5; i++) begin
+        trip_under_hold(int'(Holds[32*i+:32]), 8 + i);
+        clock(100);
+      end
+    end
+
+    // trip while the frame waits for its first image word
+    fork
+      vote_pass();
+    join_none
+    clock(2);
+    trip();
+    wait fork;
+    wait_idle();
+    release_trip();
+    clock(50);
+
+    // trip during a trip frame restarts it
+    ready_mode = 2;
+    fork
+      vote_pass();
+    join_none
+    clock(12);
+    trip();
+    while (!(open && is_trip && beats.size() > 6)) clock();
+    trip();
+    wait fork;
+    wait_idle();
+    if (trip_frame_accepted != 1'b1) begin
+      fail("restarted trip frame not accepted");
+    end
+    release_trip();
+    ready_mode = 0;
+    clock(100);
+
+    // bus held for a long time, the held beat must stay
+    fork
+      vote_pass();
+    join_none
+    while (beats.size() < 12) clock();
+    ready_hold = 1'b1;
+    clock(5);
+    trip();
+    clock(500);
+    ready_hold = 1'b0;
+    wait fork;
+    wait_idle();
+    release_trip();
+    clock(100);
+
+    // next pass arrives while the previous frame is still held
+    fork
+      vote_pass();
+    join_none
+    while (beats.size() < 6) clock();
+    ready_hold = 1'b1;
+    wait fork;
+    clock(50);
+    vote_pass();
+    clock(20);
+    ready_hold = 1'b0;
+    wait_idle();
+    clock(100);
+
+    // a frame that has to wait catches up with the vote words
+    for (int i = 0; i < 10; i++) begin
+      vote_pass(int'($urandom_range(4, 12)), 25);
+      clock(150);
+    end
+    wait_idle();
+
+    // a release between the start of a pass and the start of its frame keeps the trip flag
+    trip();
+    while (!trip_frame_accepted) clock();
+    fork
+      vote_pass();
+    join_none
+    while (!(open && presented == FrameLen - 1)) clock();
+    ready_hold = 1'b1;
+    wait fork;
+    clock(10);
+    fork
+      vote_pass();
+    join_none
+    clock(4);
+    tripped <= 1'b0;
+    wait fork;
+    ready_hold = 1'b0;
+    wait_idle();
+    clock(100);
+
+    // pulse tests, one taken while not tripped and one held over a trip
+    arm_pulse(7, 32'h0000_F00F);
+    vote_pass();
+    wait_idle();
+    clock(200);
+    trip();
+    arm_pulse(19, 32'h8000_0001);
+    vote_pass();
+    wait_idle();
+    if (pulse_cmd.valid != 1'b1) begin
+      fail("pulse command taken into a tripped frame");
+    end
+    release_trip();
+    vote_pass();
+    wait_idle();
+    clock(200);
+    if (pulse_cmd.valid) begin
+      fail("pulse command never taken");
+    end
+
+    // readback faults of every kind
+    answer_rate = 100;
+    fault_rate  = 100;
+    for (int i = 0; i < 24; i++) begin
+      vote_pass();
+      wait_idle();
+      clock(150);
+    end
+    fault_rate = 0;
+    flip_rate  = 100;
+    for (int i = 0; i < 10; i++) begin
+      vote_pass();
+      wait_idle();
+      clock(150);
+    end
+    flip_rate = 20;
+    fault_rate = 15;
+    answer_rate = 85;
+
+    // copies that disagree
+    disagree_rate = 30;
+    for (int i = 0; i < 10; i++) begin
+      vote_pass();
+      clock(120);
+    end
+    disagree_rate = 0;
+
+    // a trip and a new pass in the same clock, the trip frame goes first
+    wait_idle();
+    clock(20);
+    fork
+      vote_pass();
+      trip();
+    join
+    wait_idle();
+    release_trip();
+    clock(100);
+
+    // a pass begun while the end beat of a frame is held leaves that frame no readback basis
+    answer_rate = 100;
+    fault_rate  = 0;
+    flip_rate   = 0;
+    fork
+      vote_pass();
+    join_none
+    while (!(open && presented == FrameLen - 1)) clock();
+    ready_hold = 1'b1;
+    wait fork;
+    clock(5);
+    vote_pass();
+    ready_hold = 1'b0;
+    clock();
+    ready_hold = 1'b1;
+    clock(150);
+    ready_hold = 1'b0;
+    wait_idle();
+    clock(200);
+
+    // readback events wait behind a pass of output changes and are all sent later
+    answering = 1'b0;
+    while (answer_busy) clock();
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    clock(50);
+    trip();
+    while (!trip_frame_accepted) clock();
+    ready_hold = 1'b1;
+    fork
+      begin
+        build_readback(last_cycle, 2'b01, '1, 0);
+        send_readback(0);
+        build_readback(last_cycle, 2'b01, {{(NumGroups - 1) * 32{1'b0}}, 32'h1}, 0);
+        send_readback(0);
+      end
+      begin
+        clock(34);
+        vote_pass();
+      end
+    join
+    clock(100);
+    ready_hold = 1'b0;
+    wait_idle();
+    release_trip();
+    clock(50);
+    if (rb_pending_m != '0) begin
+      fail("readback events lost behind output changes");
+    end
+    answering   = 1'b1;
+    answer_rate = 85;
+    fault_rate  = 15;
+    flip_rate   = 20;
+    clock(100);
+
+    // the fault count saturates
+    answering = 1'b0;
+    while (answer_busy) clock();
+    s_tvalid <= 1'b1;
+    s_tdata  <= 32'h0;
+    s_tlast  <= 1'b1;
+    clock(65_540);
+    s_tvalid <= 1'b0;
+    s_tlast  <= 1'b0;
+    clock(5);
+    if (readback_faults != 16'hFFFF) begin
+      fail("readback fault count did not saturate");
+    end
+    answering = 1'b1;
+
+    // random traffic with trips and pulses
+    for (int i = 0; i < 300; i++) begin
+      ready_mode = int'($urandom_range(2));
+      if ($urandom_range(9) == 0) begin
+        arm_pulse(int'($urandom_range(31)), $urandom);
+      end
+      fork
+        vote_pass(($urandom_range(3) == 0) ? int'($urandom_range(8)) : 0, 5);
+      join_none
+      if ($urandom_range(9) == 0) begin
+        clock($urandom_range(1, 60));
+        trip();
+      end
+      wait fork;
+      clock($urandom_range(30, 200));
+      if (tripped && $urandom_range(1) == 0) begin
+        wait_idle();
+        release_trip();
+      end
+    end
+    ready_mode = 0;
+    wait_idle();
+    if (tripped) begin
+      release_trip();
+    end
+
+    // reset in the middle of a frame
+    clock(100);
+    if (rb_pending_m != '0) begin
+      fail("readback events missing before reset");
+    end
+    fork
+      vote_pass();
+    join_none
+    while (beats.size() < 9) clock();
+    disable fork;
+    vote_a_valid <= 1'b0;
+    vote_b_valid <= 1'b1;
+    vote_b <= '1;
+    answering = 1'b0;
+    s_tvalid <= 1'b0;
+    reset_dut();
+    answering = 1'b1;
+    release_trip();
+    for (int i = 0; i < 5; i++) begin
+      vote_pass();
+      clock(150);
+    end
+    wait_idle();
+    clock(300);
+
+    if (rb_pending_m != '0) begin
+      fail("readback events missing");
+    end
+    if (whole_frames < 400 || cut_frames < 8 || good_readbacks < 100 || bad_readbacks < 20 ||
+        out_change_events < 1000 || readback_events < 10) begin
+      fail($sformatf(
+           "coverage short: %0d whole, %0d cut, %0d good, %0d bad readbacks",
+           whole_frames,
+           cut_frames,
+           good_readbacks,
+           bad_readbacks
+           ));
+    end
+    $display("frames: %0d whole (%0d trip), %0d cut; readbacks: %0d good, %0d rejected",
+             whole_frames, trip_frames, cut_frames, good_readbacks, bad_readbacks);
+    $display("events: %0d output change, %0d readback; trip frame offered within %0d clocks",
+             out_change_events, readback_events, trip_latency_max);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

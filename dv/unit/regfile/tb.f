@@ -1,0 +1,8 @@
++incdir+rtl
+-f rtl/ery_lib.f
+-f rtl/ery_sram_models.f
+rtl/ery_pkg.sv
+rtl/ery_regfile_walk.sv
+rtl/ery_regfile_cfg.sv
+rtl/ery_regfile.sv
+dv/unit/regfile/tb_regfile.sv

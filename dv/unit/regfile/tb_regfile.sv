@@ -1,0 +1,1364 @@
+module tb_regfile;
+  import ery_pkg::*;
+
+  localparam int unsigned Seed = 32'h4E6_0001;
+  localparam longint unsigned WatchdogClocks = 2_000_000;
+  localparam int unsigned CoreWords = 13;
+  localparam int unsigned AnalogPoints = 256;
+  localparam int unsigned Jobs = 128;
+
+  // register offsets, typed in from the register map
+  localparam logic [15:0] RegId = 16'h000;
+  localparam logic [15:0] RegVersion = 16'h004;
+  localparam logic [15:0] RegStatus = 16'h008;
+  localparam logic [15:0] RegAckArm = 16'h024;
+  localparam logic [15:0] RegAckConfirm = 16'h028;
+  localparam logic [15:0] RegSwTrip = 16'h02C;
+  localparam logic [15:0] RegMaintArm = 16'h030;
+  localparam logic [15:0] RegMaintConfirm = 16'h034;
+  localparam logic [15:0] RegChanCmd = 16'h038;
+  localparam logic [15:0] RegCmdStatus = 16'h03C;
+  localparam logic [15:0] RegIrqStatus = 16'h040;
+  localparam logic [15:0] RegIrqEnable = 16'h044;
+  localparam logic [15:0] RegPulseCmd = 16'h048;
+  localparam logic [15:0] RegPulseMask = 16'h04C;
+  localparam logic [15:0] RegCommitCtrl = 16'h100;
+  localparam logic [15:0] RegCommitStatus = 16'h104;
+  localparam logic [15:0] RegCrcBase = 16'h108;
+  localparam logic [15:0] RegCrcCalcBase = 16'h114;
+  localparam logic [15:0] RegCoreShadow = 16'h200;
+  localparam logic [15:0] RegCoreActive = 16'h300;
+  localparam logic [15:0] RegAnalogBase = 16'h1000;
+  localparam logic [15:0] RegJobsBase = 16'h2000;
+
+  localparam logic [31:0] KeyAckArm = 32'hA5A5_5A5A;
+  localparam logic [31:0] KeyAckConfirm = 32'h5A5A_A5A5;
+  localparam logic [31:0] KeyMaintArm = 32'h4D41_494E;
+  localparam logic [31:0] KeyMaintConfirm = 32'h434F_4E46;
+
+  localparam logic [2:0] Privileged = 3'b001;
+  localparam logic [2:0] User = 3'b000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic dap_req = 1'b0;
+  logic dap_we = 1'b0;
+  logic [15:0] dap_addr = '0;
+  logic [31:0] dap_wdata = '0;
+  logic dap_gnt;
+  logic dap_rvalid;
+  logic [31:0] dap_rdata;
+  logic dap_err;
+  status_t status = '0;
+  logic cfg_boundary = 1'b0;
+  core_cfg_t core_cfg;
+  logic atab_re = 1'b0;
+  logic [6:0] atab_addr = '0;
+  analog_entry_t [1:0] atab_rdata;
+  logic atab_uncorr;
+  sw_cmd_t cmd;
+  logic cmd_taken = 1'b0;
+  logic sw_trip;
+  logic ack_arm;
+  logic ack_confirm;
+  logic maint_arm;
+  logic maint_confirm;
+  pulse_cmd_t pulse_cmd;
+  logic pulse_cmd_taken = 1'b0;
+  logic ecc_uncorr;
+  logic irq;
+
+  ery_regfile dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pprot_i          (pprot),
+      .prdata_o         (prdata),
+      .pready_o         (pready),
+      .pslverr_o        (pslverr),
+      .dap_req_i        (dap_req),
+      .dap_we_i         (dap_we),
+      .dap_addr_i       (dap_addr),
+      .dap_wdata_i      (dap_wdata),
+      .dap_gnt_o        (dap_gnt),
+      .dap_rvalid_o     (dap_rvalid),
+      .dap_rdata_o      (dap_rdata),
+      .dap_err_o        (dap_err),
+      .status_i         (status),
+      .cfg_boundary_i   (cfg_boundary),
+      .core_cfg_o       (core_cfg),
+      .atab_re_i        (atab_re),
+      .atab_addr_i      (atab_addr),
+      .atab_rdata_o     (atab_rdata),
+      .atab_uncorr_o    (atab_uncorr),
+      .cmd_o            (cmd),
+      .cmd_taken_i      (cmd_taken),
+      .sw_trip_o        (sw_trip),
+      .ack_arm_o        (ack_arm),
+      .ack_confirm_o    (ack_confirm),
+      .maint_arm_o      (maint_arm),
+      .maint_confirm_o  (maint_confirm),
+      .pulse_cmd_o      (pulse_cmd),
+      .pulse_cmd_taken_i(pulse_cmd_taken),
+      .ecc_uncorr_o     (ecc_uncorr),
+      .irq_o            (irq)
+  );
+
+  int errors = 0;
+  int unsigned seed_value = Seed;
+  longint unsigned cycles = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycles, msg);
+  endtask
+
+  initial begin
+    #(10.0 * WatchdogClocks);
+    $error("watchdog expired");
+    $finish;
+  end
+
+  function automatic logic [31:0] crc_word(logic [31:0] crc, logic [31:0] word);
+    for (int b = 0; b < 4; b++) begin
+      crc = crc ^ {24'h0, word[8*b+:8]};
+      for (int i = 0; i < 8; i++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic int offset(logic [15:0] addr, logic [15:0] base);
+    return int'(addr) - int'(base);
+  endfunction
+
+  function automatic logic [31:0] merge(logic [31:0] old_word, logic [31:0] new_word,
+                                        logic [3:0] strb);
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b]) begin
+        old_word[8*b+:8] = new_word[8*b+:8];
+      end
+    end
+    return old_word;
+  endfunction
+
+  // --------------------------------------------------------------------------------------------
+  // register model
+
+  logic [31:0] core_shadow[CoreWords];
+  logic [31:0] core_active[CoreWords];
+  logic [31:0] crc_expected[3];
+  logic [31:0] crc_calc[3];
+  int commit_state[3];
+  int commit_result[3];
+  logic [31:0] commit_crc[3];
+  int commit_outcome[3];
+  logic [63:0] analog_m[2][AnalogPoints];
+  logic [63:0] jobs_m[2][Jobs];
+  int analog_active;
+  int jobs_active;
+  logic [7:0] irq_m;
+  logic [7:0] irq_enable_m;
+  bit pulse_armed;
+  logic [4:0] pulse_group;
+  logic [31:0] pulse_mask;
+  logic [3:0] cmd_isolate;
+  logic [3:0] cmd_resync;
+  bit cmd_restart;
+  bit restart_refused;
+  int pulses_expected[5];
+  int pulses_seen[5];
+  int table_reads;
+  int table_writes;
+  int refused_writes;
+  int commits_done;
+  int commits_rejected;
+  int dap_accesses;
+
+  task automatic core_reset_values();
+    logic [31:0] values[CoreWords];
+    values[0]  = 32'd64_000;
+    values[1]  = 32'd2_000;
+    values[2]  = 32'd48_000;
+    values[3]  = 32'd3;
+    values[4]  = 32'd3;
+    values[5]  = 32'd0;
+    values[6]  = 32'd0;
+    values[7]  = 32'd64;
+    values[8]  = 32'd1_000;
+    values[9]  = 32'd16_000;
+    values[10] = 32'd112_000;
+    values[11] = 32'd640_000;
+    values[12] = 32'd16;
+    for (int i = 0; i < CoreWords; i++) begin
+      core_shadow[i] = values[i];
+      core_active[i] = values[i];
+    end
+  endtask
+
+  task automatic model_reset();
+    core_reset_values();
+    for (int b = 0; b < 3; b++) begin
+      crc_expected[b] = '0;
+      crc_calc[b] = '0;
+      commit_state[b] = 0;
+      commit_result[b] = 0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      for (int p = 0; p < AnalogPoints; p++) analog_m[k][p] = '0;
+      for (int j = 0; j < Jobs; j++) jobs_m[k][j] = '0;
+    end
+    analog_active = 0;
+    jobs_active = 0;
+    irq_m = '0;
+    irq_enable_m = '0;
+    pulse_armed = 1'b0;
+    pulse_group = '0;
+    pulse_mask = '0;
+    cmd_isolate = '0;
+    cmd_resync = '0;
+    cmd_restart = 1'b0;
+    restart_refused = 1'b0;
+  endtask
+
+  function automatic bit core_rules_ok();
+    longint unsigned period;
+    longint unsigned open_at;
+    longint unsigned close_at;
+    period   = longint'(core_shadow[0]);
+    open_at  = longint'(core_shadow[1]);
+    close_at = longint'(core_shadow[2]);
+    return period >= 64_000 && period <= 6_400_000 && open_at < close_at && close_at < period &&
+        close_at - open_at + 1 >= 1024 && core_shadow[3] >= 1 && core_shadow[3] <= 255 &&
+        core_shadow[4] >= 1 && core_shadow[4] <= 15 && core_shadow[9] < core_shadow[10] &&
+        core_shadow[11] != 0;
+  endfunction
+
+  function automatic logic [31:0] bank_crc(int bank);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    case (bank)
+      0: for (int i = 0; i < CoreWords; i++) crc = crc_word(crc, core_shadow[i]);
+      1: begin
+        for (int p = 0; p < AnalogPoints; p++) begin
+          crc = crc_word(crc, analog_m[1-analog_active][p][31:0]);
+          crc = crc_word(crc, analog_m[1-analog_active][p][63:32]);
+        end
+      end
+      default: begin
+        for (int j = 0; j < Jobs; j++) begin
+          crc = crc_word(crc, jobs_m[1-jobs_active][j][31:0]);
+          crc = crc_word(crc, jobs_m[1-jobs_active][j][63:32]);
+        end
+      end
+    endcase
+    return ~crc;
+  endfunction
+
+  // register kinds
+  localparam logic [2:0] K_NONE = 3'd0;
+  localparam logic [2:0] K_RO = 3'd1;
+  localparam logic [2:0] K_WO = 3'd2;
+  localparam logic [2:0] K_RW = 3'd3;
+  localparam logic [2:0] K_KEY = 3'd4;
+  localparam logic [2:0] K_TABLE = 3'd5;
+
+  typedef struct packed {
+    logic mapped;
+    logic [2:0] kind;
+    logic safety;
+    logic apb_only;
+    logic banked;
+    logic [1:0] bank;
+  } reg_info_t;
+
+  function automatic reg_info_t info(logic [15:0] addr);
+    reg_info_t r;
+    r.mapped = 1'b1;
+    r.kind = K_RO;
+    r.safety = 1'b0;
+    r.apb_only = 1'b0;
+    r.banked = 1'b0;
+    r.bank = '0;
+    addr[1:0] = 2'b00;
+    if (addr <= 16'h020 || addr == RegCmdStatus || (addr >= 16'h050 && addr <= 16'h054) ||
+        (addr >= 16'h060 && addr <= 16'h06C) || (addr >= 16'h070 && addr <= 16'h094) ||
+        addr == RegCommitStatus || (addr >= 16'h114 && addr <= 16'h11C) ||
+        (addr >= RegCoreActive && addr < RegCoreActive + 16'(4 * CoreWords))) begin
+      r.kind = K_RO;
+    end else if (addr == RegAckArm || addr == RegAckConfirm || addr == RegMaintArm ||
+                 addr == RegMaintConfirm) begin
+      r.kind = K_KEY;
+      r.apb_only = 1'b1;
+    end else if (addr == RegSwTrip) begin
+      r.kind = K_WO;
+    end else if (addr == RegChanCmd || addr == RegCommitCtrl) begin
+      r.kind   = K_WO;
+      r.safety = 1'b1;
+    end else if (addr == RegIrqStatus || addr == RegIrqEnable) begin
+      r.kind = K_RW;
+    end else if (addr == RegPulseCmd || addr == RegPulseMask) begin
+      r.kind   = K_RW;
+      r.safety = 1'b1;
+    end else if (addr >= RegCrcBase && addr <= RegCrcBase + 8) begin
+      r.kind   = K_RW;
+      r.safety = 1'b1;
+      r.banked = 1'b1;
+      r.bank   = 2'(offset(addr, RegCrcBase) / 4);
+    end else if (addr >= RegCoreShadow && addr < RegCoreShadow + 16'(4 * CoreWords)) begin
+      r.kind   = K_RW;
+      r.safety = 1'b1;
+      r.banked = 1'b1;
+      r.bank   = 2'd0;
+    end else if (addr >= RegAnalogBase && addr < RegAnalogBase + 16'h800) begin
+      r.kind   = K_TABLE;
+      r.safety = 1'b1;
+      r.banked = 1'b1;
+      r.bank   = 2'd1;
+    end else if (addr >= RegJobsBase && addr < RegJobsBase + 16'h400) begin
+      r.kind   = K_TABLE;
+      r.safety = 1'b1;
+      r.banked = 1'b1;
+      r.bank   = 2'd2;
+    end else begin
+      r.mapped = 1'b0;
+      r.kind   = K_NONE;
+    end
+    return r;
+  endfunction
+
+  function automatic bit write_refused(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
+                                       logic [2:0] prot, bit from_dap);
+    reg_info_t r;
+    int bank;
+    r = info(addr);
+    if (!r.mapped) return 1'b1;
+    if (!from_dap && (r.safety || r.apb_only) && !prot[0]) return 1'b1;
+    if (from_dap && r.apb_only) return 1'b1;
+    if (from_dap && r.safety && !(status.tripped || status.maintenance)) return 1'b1;
+    if (r.kind == K_KEY && strb != 4'hF) return 1'b1;
+    bank = int'(r.bank);
+    if (r.banked && commit_state[bank] != 0) return 1'b1;
+    if (addr[15:2] == RegCommitCtrl[15:2] && strb[0]) begin
+      for (int b = 0; b < 3; b++) begin
+        if (data[b] && commit_state[b] != 0) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // flat views of the per-channel status fields
+  logic [11:0] status_states;
+  logic [47:0] status_rx;
+
+  assign status_states = status.health.state;
+  assign status_rx = status.rx_status;
+
+  // value a read must return, from the status inputs and the model
+  function automatic logic [31:0] read_value(logic [15:0] addr);
+    logic [31:0] v;
+    logic [63:0] e;
+    v = '0;
+    addr[1:0] = 2'b00;
+    case (addr)
+      RegId: v = 32'h4552_5944;
+      RegVersion: v = 32'h0000_0100;
+      RegStatus: begin
+        v[0] = status.tripped;
+        v[1] = status.maintenance;
+        v[4:2] = status.health.mode;
+        v[5] = status.health.voting == 4'b0;
+        v[7] = status.trip_frame_accepted;
+        v[11:8] = status.ack_status;
+      end
+      16'h00C: v = status.cycle;
+      16'h010: v = status.eval_cycle;
+      16'h014: for (int c = 0; c < 4; c++) v[4*c+:3] = status_states[3*c+:3];
+      16'h018: v = {24'h0, status.cmp.compared, status.health.voting};
+      16'h01C: v = {23'h0, status.trip_latched};
+      16'h020: v = {23'h0, status.trip_present};
+      RegCmdStatus: v = {22'h0, restart_refused, cmd_restart, cmd_resync, cmd_isolate};
+      RegIrqStatus: v = {24'h0, irq_m};
+      RegIrqEnable: v = {24'h0, irq_enable_m};
+      RegPulseCmd: v = {pulse_armed, 26'h0, pulse_group};
+      RegPulseMask: v = pulse_mask;
+      16'h050:
+      v = {25'h0, status.pulse_result.group, status.pulse_result.pass, status.pulse_result.valid};
+      16'h054: v = status.pulse_result.fail_mask;
+      16'h060, 16'h064, 16'h068, 16'h06C: v = {20'h0, status_rx[12*(offset(addr, 16'h060)/4)+:12]};
+      16'h070:
+      v = {
+        status.cmp.analog_attr,
+        status.cmp.input_attr,
+        status.cmp.demand_major,
+        status.cmp.demand_attr,
+        3'h0,
+        status.cmp.hash_split,
+        status.cmp.hash_major,
+        status.cmp.hash_attr,
+        status.cmp.compared
+      };
+      16'h074: v = {status.analog_alarms, status.xcheck_alarms};
+      16'h078: begin
+        v[19:0] = status.probation_count;
+      end
+      16'h07C: begin
+        v = status.persist_count;
+      end
+      16'h080: v = status.degraded_remaining;
+      16'h084: v = {status.eval_latency_max, status.eval_latency};
+      16'h088: v = {status.ecc_uncorrectable, status.ecc_corrected};
+      16'h08C: v = status.readback_alarm;
+      16'h090: v = {16'h0, status.readback_faults};
+      16'h094: v = status.output_frames;
+      RegCommitStatus: begin
+        for (int b = 0; b < 3; b++) begin
+          v[4*b+:4] = {2'(commit_result[b]), 2'(commit_state[b])};
+        end
+      end
+      default: begin
+        if (addr >= RegCrcBase && addr <= RegCrcBase + 8) begin
+          v = crc_expected[offset(addr, RegCrcBase)/4];
+        end else if (addr >= RegCrcCalcBase && addr <= RegCrcCalcBase + 8) begin
+          v = crc_calc[offset(addr, RegCrcCalcBase)/4];
+        end else if (addr >= RegCoreShadow && addr < RegCoreShadow + 16'(4 * CoreWords)) begin
+          v = core_shadow[offset(addr, RegCoreShadow)/4];
+        end else if (addr >= RegCoreActive && addr < RegCoreActive + 16'(4 * CoreWords)) begin
+          v = core_active[offset(addr, RegCoreActive)/4];
+        end else if (addr >= RegAnalogBase && addr < RegAnalogBase + 16'h800) begin
+          e = analog_m[1-analog_active][offset(addr, RegAnalogBase)/8];
+          v = addr[2] ? e[63:32] : e[31:0];
+        end else if (addr >= RegJobsBase && addr < RegJobsBase + 16'h400) begin
+          e = jobs_m[1-jobs_active][offset(addr, RegJobsBase)/8];
+          v = addr[2] ? e[63:32] : e[31:0];
+        end
+      end
+    endcase
+    return v;
+  endfunction
+
+  // write effect on the model, only for a write that was not refused
+  task automatic apply_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] mask;
+    int p;
+    int j;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    addr[1:0] = 2'b00;
+    case (addr)
+      RegAckArm: if (data == KeyAckArm) pulses_expected[0]++;
+      RegAckConfirm: if (data == KeyAckConfirm) pulses_expected[1]++;
+      RegMaintArm: if (data == KeyMaintArm) pulses_expected[2]++;
+      RegMaintConfirm: if (data == KeyMaintConfirm) pulses_expected[3]++;
+      RegSwTrip: if (strb[0] && data[0]) pulses_expected[4]++;
+      RegChanCmd: begin
+        if (strb[0]) begin
+          case (data[5:4])
+            2'd1: cmd_isolate |= data[3:0];
+            2'd2: cmd_resync |= data[3:0];
+            2'd3: cmd_restart = 1'b1;
+            default: ;
+          endcase
+        end
+      end
+      // interrupt registers follow the bus in the clock-by-clock model
+      RegIrqStatus, RegIrqEnable: ;
+      RegPulseCmd: begin
+        if (strb[0]) pulse_group = data[4:0];
+        if (strb[3]) pulse_armed = data[31];
+      end
+      RegPulseMask: pulse_mask = merge(pulse_mask, data, strb);
+      RegCommitCtrl: begin
+        if (strb[0]) begin
+          for (int b = 0; b < 3; b++) begin
+            if (data[b]) begin
+              commit_state[b] = 1;
+              commit_crc[b] = bank_crc(b);
+              commit_outcome[b] = (commit_crc[b] != crc_expected[b]) ? 2 :
+                  (b == 0 && !core_rules_ok()) ? 3 : 0;
+            end
+          end
+        end
+      end
+      default: begin
+        if (addr >= RegCrcBase && addr <= RegCrcBase + 8) begin
+          crc_expected[offset(addr, RegCrcBase)/4] =
+              merge(crc_expected[offset(addr, RegCrcBase)/4], data, strb);
+        end else if (addr >= RegCoreShadow && addr < RegCoreShadow + 16'(4 * CoreWords)) begin
+          core_shadow[offset(addr, RegCoreShadow)/4] =
+              merge(core_shadow[offset(addr, RegCoreShadow)/4], data, strb);
+        end else if (addr >= RegAnalogBase && addr < RegAnalogBase + 16'h800) begin
+          p = offset(addr, RegAnalogBase) / 8;
+          if (addr[2]) begin
+            analog_m[1-analog_active][p][63:32] =
+                merge(analog_m[1-analog_active][p][63:32], data, strb);
+          end else begin
+            analog_m[1-analog_active][p][31:0] =
+                merge(analog_m[1-analog_active][p][31:0], data, strb);
+          end
+        end else if (addr >= RegJobsBase && addr < RegJobsBase + 16'h400) begin
+          j = offset(addr, RegJobsBase) / 8;
+          if (addr[2]) begin
+            jobs_m[1-jobs_active][j][63:32] = merge(jobs_m[1-jobs_active][j][63:32], data, strb);
+          end else begin
+            jobs_m[1-jobs_active][j][31:0] = merge(jobs_m[1-jobs_active][j][31:0], data, strb);
+          end
+        end
+      end
+    endcase
+  endtask
+
+  // --------------------------------------------------------------------------------------------
+  // interrupt sources, followed clock by clock from the status inputs and the bus
+
+  bit prev_valid;
+  status_t prev;
+  logic [7:0] commit_irq;
+  int irq_edges;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      prev_valid = 1'b0;
+      commit_irq = '0;
+    end else begin
+      logic [ 7:0] events;
+      logic [31:0] mask;
+      events = '0;
+      if (prev_valid) begin
+        events[0] = (status.trip_latched & ~prev.trip_latched) != '0;
+        events[1] = prev.tripped && !status.tripped;
+        events[2] = status.health.mode != prev.health.mode;
+        events[3] = status.health.state != prev.health.state;
+        events[6] = (status.readback_alarm & ~prev.readback_alarm) != '0;
+        events[7] = (status.ack_status[3:1] & ~prev.ack_status[3:1]) != '0;
+      end
+      if (events != '0) irq_edges++;
+
+      // W1C and enable writes complete on the bus in this clock
+      for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{pstrb[b]}};
+      if (psel && penable && pready && pwrite && !pslverr) begin
+        if (paddr == RegIrqStatus) irq_m &= ~(pwdata[7:0] & mask[7:0]);
+        if (paddr == RegIrqEnable) irq_enable_m = 8'(merge({24'h0, irq_enable_m}, pwdata, pstrb));
+      end
+      if (dap_gnt && dap_we && dap_addr == RegIrqStatus) irq_m &= ~dap_wdata[7:0];
+      if (dap_gnt && dap_we && dap_addr == RegIrqEnable) irq_enable_m = dap_wdata[7:0];
+      irq_m |= events | commit_irq;
+      commit_irq = '0;
+
+      // commands taken by the decision
+      if (cmd_taken) begin
+        if (cmd_restart) restart_refused = !status.tripped;
+        cmd_isolate = '0;
+        cmd_resync  = '0;
+        cmd_restart = 1'b0;
+      end
+      if (pulse_cmd_taken) pulse_armed = 1'b0;
+
+      prev = status;
+      prev_valid = 1'b1;
+
+      // one-clock pulses
+      if (ack_arm) pulses_seen[0]++;
+      if (ack_confirm) pulses_seen[1]++;
+      if (maint_arm) pulses_seen[2]++;
+      if (maint_confirm) pulses_seen[3]++;
+      if (sw_trip) pulses_seen[4]++;
+    end
+    cycles++;
+  end
+
+  // outputs that follow the model every clock
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (core_cfg.period != core_active[0] || core_cfg.win_open != core_active[1] ||
+          core_cfg.win_close != core_active[2] || core_cfg.persist_limit != core_active[3] ||
+          core_cfg.xcheck_filter != core_active[4] || core_cfg.group_1oo2 != core_active[5] ||
+          core_cfg.auto_resync != core_active[6] || core_cfg.posttrip_records != core_active[7] ||
+          core_cfg.degraded_cycles != core_active[8] || core_cfg.wdog_min != core_active[9] ||
+          core_cfg.wdog_max != core_active[10] || core_cfg.ack_window != core_active[11] ||
+          core_cfg.resync_timeout != core_active[12]) begin
+        fail("core_cfg_o differs from the active bank");
+      end
+      if (ecc_uncorr || atab_uncorr) begin
+        fail("uncorrectable error flagged");
+      end
+      if (pready && !(psel && penable)) begin
+        fail("pready outside an access phase");
+      end
+    end
+  end
+
+  // analog table reader port
+  logic atab_re_q = 1'b0;
+  logic [6:0] atab_addr_q;
+  int atab_reads;
+
+  always @(posedge clk) begin
+    logic [63:0] e;
+    if (rst_n && atab_re_q) begin
+      for (int k = 0; k < 2; k++) begin
+        e = analog_m[analog_active][2*atab_addr_q+k];
+        if (atab_rdata[k].setpoint != e[15:0] || atab_rdata[k].hysteresis != e[31:16] ||
+            atab_rdata[k].band != e[47:32] || atab_rdata[k].filter != e[55:48] ||
+            atab_rdata[k].group != e[60:56] || atab_rdata[k].group_en != e[61] ||
+            atab_rdata[k].high_trip != e[62] || atab_rdata[k].enable != e[63]) begin
+          fail($sformatf("analog point %0d read %p", 2 * atab_addr_q + k, atab_rdata[k]));
+        end
+      end
+      atab_reads++;
+    end
+    atab_re_q   <= atab_re && rst_n;
+    atab_addr_q <= atab_addr;
+  end
+
+  // --------------------------------------------------------------------------------------------
+  // bus functional models
+
+  bit init_done_seen;
+
+  task automatic clock(int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic apb(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                     logic [2:0] prot, output logic [31:0] rdata, output bit err, output int waits);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = write ? strb : 4'h0;
+    pprot = prot;
+    clock();
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      waits++;
+      if (waits > 2000) begin
+        fail($sformatf("APB access to %04x never completed", addr));
+        break;
+      end
+    end
+    rdata = prdata;
+    err   = pslverr;
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic check_waits(logic [15:0] addr, bit err, int waits);
+    reg_info_t r;
+    r = info(addr);
+    if (r.kind == K_TABLE && !err) begin
+      if (init_done_seen && (waits < 1 || waits > 3)) begin
+        fail($sformatf("table access at %04x took %0d wait states", addr, waits));
+      end
+    end else if (waits != 0) begin
+      fail($sformatf("register access at %04x took %0d wait states", addr, waits));
+    end
+  endtask
+
+  task automatic wr(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
+                    logic [2:0] prot = Privileged);
+    logic [31:0] rdata;
+    bit err;
+    bit expect_err;
+    int waits;
+    reg_info_t r;
+    expect_err = write_refused(addr, data, strb, prot, 1'b0);
+    apb(1'b1, addr, data, strb, prot, rdata, err, waits);
+    if (err != expect_err) begin
+      fail($sformatf(
+           "write %04x=%08x strb %04b prot %03b: pslverr %0b, expected %0b",
+           addr,
+           data,
+           strb,
+           prot,
+           err,
+           expect_err
+           ));
+    end
+    check_waits(addr, err, waits);
+    r = info(addr);
+    if (!expect_err) begin
+      if (r.kind != K_RO) apply_write(addr, data, strb);
+      if (r.kind == K_TABLE) table_writes++;
+    end else begin
+      refused_writes++;
+    end
+  endtask
+
+  task automatic rd(logic [15:0] addr);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    logic [31:0] expected;
+    reg_info_t r;
+    r = info(addr);
+    apb(1'b0, addr, '0, '0, 3'b000, rdata, err, waits);
+    expected = (r.kind == K_WO || r.kind == K_KEY) ? 32'h0 : read_value(addr);
+    if (err != !r.mapped) begin
+      fail($sformatf("read %04x: pslverr %0b", addr, err));
+    end
+    // a bank still under check may finish at any time, so its nibble is not compared
+    if (addr == RegCommitStatus) begin
+      for (int b = 0; b < 3; b++) begin
+        if (commit_state[b] == 1) begin
+          rdata[4*b+:4] = expected[4*b+:4];
+        end
+      end
+    end
+    if (r.mapped && rdata != expected) begin
+      fail($sformatf("read %04x = %08x, expected %08x", addr, rdata, expected));
+    end
+    check_waits(addr, err, waits);
+    if (r.kind == K_TABLE) table_reads++;
+  endtask
+
+  task automatic dap(bit write, logic [15:0] addr, logic [31:0] data);
+    bit expect_err;
+    logic [31:0] expected;
+    int n;
+    reg_info_t r;
+    n = 0;
+    r = info(addr);
+    expect_err = write ? write_refused(addr, data, 4'hF, 3'b000, 1'b1) : !r.mapped;
+    dap_req = 1'b1;
+    dap_we = write;
+    dap_addr = addr;
+    dap_wdata = data;
+    forever begin
+      @(posedge clk);
+      if (dap_gnt) break;
+      if (++n > 2000) begin
+        fail("port request never granted");
+        break;
+      end
+    end
+    #1;
+    dap_req = 1'b0;
+    if (write && !expect_err) begin
+      apply_write(addr, data, 4'hF);
+    end
+    forever begin
+      @(posedge clk);
+      if (dap_rvalid) break;
+    end
+    expected = (write || expect_err || r.kind == K_WO || r.kind == K_KEY) ? 32'h0 :
+        read_value(addr);
+    if (dap_err != expect_err || dap_rdata != expected) begin
+      fail($sformatf(
+           "port %s %04x: err %0b data %08x, expected %0b %08x",
+           write ? "write" : "read",
+           addr,
+           dap_err,
+           dap_rdata,
+           expect_err,
+           expected
+           ));
+    end
+    dap_accesses++;
+    #1;
+  endtask
+
+  task automatic check_pulses();
+    clock(2);
+    for (int i = 0; i < 5; i++) begin
+      if (pulses_seen[i] != pulses_expected[i]) begin
+        fail($sformatf(
+             "pulse %0d seen %0d times, expected %0d", i, pulses_seen[i], pulses_expected[i]));
+        pulses_seen[i] = pulses_expected[i];
+      end
+    end
+  endtask
+
+  task automatic check_irq();
+    clock(3);
+    rd(RegIrqStatus);
+    if (irq != ((irq_m & irq_enable_m) != '0)) begin
+      fail($sformatf("irq %0b with status %02x enable %02x", irq, irq_m, irq_enable_m));
+    end
+  endtask
+
+  task automatic check_cmd();
+    if (cmd.isolate != cmd_isolate || cmd.resync != cmd_resync || cmd.restart != cmd_restart) begin
+      fail($sformatf("cmd_o %p, expected %04b %04b %0b", cmd, cmd_isolate, cmd_resync, cmd_restart
+           ));
+    end
+    if (pulse_cmd.valid != pulse_armed || pulse_cmd.group != pulse_group ||
+        pulse_cmd.mask != pulse_mask) begin
+      fail($sformatf("pulse_cmd_o %p", pulse_cmd));
+    end
+  endtask
+
+  // wait for the check of one bank and compare its outcome with the model
+  task automatic wait_check(int bank, int limit);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    int n;
+    n = 0;
+    forever begin
+      apb(1'b0, RegCommitStatus, '0, '0, 3'b000, rdata, err, waits);
+      if (rdata[4*bank+:2] != 2'd1) break;
+      n += 2;
+      if (n > limit) begin
+        fail($sformatf("bank %0d check still running after %0d clocks", bank, n));
+        return;
+      end
+    end
+    crc_calc[bank] = commit_crc[bank];
+    if (commit_outcome[bank] == 0) begin
+      commit_state[bank] = 2;
+    end else begin
+      commit_state[bank] = 0;
+      commit_result[bank] = commit_outcome[bank];
+      commit_irq[5] = 1'b1;
+      commits_rejected++;
+    end
+    rd(RegCommitStatus);
+    rd(RegCrcCalcBase + 16'(4 * bank));
+  endtask
+
+  task automatic boundary();
+    cfg_boundary <= 1'b1;
+    clock();
+    cfg_boundary <= 1'b0;
+    for (int b = 0; b < 3; b++) begin
+      if (commit_state[b] == 2) begin
+        commit_state[b] = 0;
+        commit_result[b] = 1;
+        commit_irq[4] = 1'b1;
+        commits_done++;
+        case (b)
+          0: for (int i = 0; i < CoreWords; i++) core_active[i] = core_shadow[i];
+          1: analog_active = 1 - analog_active;
+          default: jobs_active = 1 - jobs_active;
+        endcase
+      end
+    end
+    clock();
+  endtask
+
+  task automatic random_status();
+    logic [11:0] states;
+    status.cycle <= $urandom;
+    status.eval_cycle <= $urandom;
+    status.health.voting <= 4'($urandom);
+    status.health.mode <= sys_mode_e'($urandom_range(4));
+    states = '0;
+    for (int c = 0; c < 4; c++) begin
+      states[3*c+:3] = 3'($urandom_range(1, 5));
+    end
+    status.health.state <= states;
+    status.probation_count <= 20'($urandom);
+    status.persist_count <= $urandom;
+    status.rx_status <= 48'({$urandom, $urandom});
+    status.degraded_remaining <= $urandom;
+    status.tripped <= 1'($urandom);
+    status.maintenance <= 1'($urandom);
+    status.trip_latched <= 9'($urandom);
+    status.trip_present <= 9'($urandom);
+    status.trip_frame_accepted <= 1'($urandom);
+    status.ack_status <= 4'($urandom);
+    status.cmp <= cmp_result_t'({$urandom, $urandom});
+    status.xcheck_alarms <= 16'($urandom);
+    status.analog_alarms <= 16'($urandom);
+    status.eval_latency <= 16'($urandom);
+    status.eval_latency_max <= 16'($urandom);
+    status.ecc_corrected <= 16'($urandom);
+    status.ecc_uncorrectable <= 16'($urandom);
+    status.readback_alarm <= $urandom;
+    status.readback_faults <= 16'($urandom);
+    status.pulse_result <= pulse_result_t'({$urandom, $urandom});
+    status.output_frames <= $urandom;
+    clock();
+  endtask
+
+  task automatic fill_table(int bank, int count);
+    logic [15:0] base;
+    logic [15:0] addr;
+    int entries;
+    for (int i = 0; i < count; i++) begin
+      base = (bank == 1) ? RegAnalogBase : RegJobsBase;
+      entries = (bank == 1) ? AnalogPoints : Jobs;
+      addr = base + 16'(8 * $urandom_range(entries - 1) + 4 * $urandom_range(1));
+      wr(addr, $urandom, ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF);
+    end
+  endtask
+
+  task automatic commit(logic [2:0] banks, bit good_crc);
+    for (int b = 0; b < 3; b++) begin
+      if (banks[b]) begin
+        wr(RegCrcBase + 16'(4 * b), good_crc ? bank_crc(b) : bank_crc(b) ^ 32'h10);
+      end
+    end
+    wr(RegCommitCtrl, {29'h0, banks});
+  endtask
+
+  task automatic reader_burst(int n);
+    for (int i = 0; i < n; i++) begin
+      atab_re   <= 1'b1;
+      atab_addr <= 7'($urandom);
+      clock();
+    end
+    atab_re <= 1'b0;
+    clock();
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    psel <= 1'b1;
+    penable <= 1'b1;
+    clock(2);
+    if (pready || prdata != '0 || pslverr) begin
+      fail("APB response during reset");
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    clock();
+    rst_n <= 1'b1;
+    init_done_seen = 1'b0;
+  endtask
+
+  // addresses outside the map, registers that keep what is written, and one value per rule
+  // addresses outside the map, registers that keep what is written, and one value per rule,
+  // listed from the last element down
+  localparam logic [12*16-1:0] Holes = {
+    16'hFFFC,
+    16'h2400,
+    16'h1800,
+    16'h334,
+    16'h2FC,
+    16'h234,
+    16'h1FC,
+    16'h120,
+    16'h0FC,
+    16'h098,
+    16'h05C,
+    16'h058
+  };
+  localparam logic [8*16-1:0] Writable = {
+    RegIrqStatus,
+    RegCoreShadow,
+    RegCrcBase + 16'h8,
+    RegCrcBase + 16'h4,
+    RegCrcBase,
+    RegPulseMask,
+    RegPulseCmd,
+    RegIrqEnable
+  };
+  localparam logic [8*4-1:0] RuleWord = {4'd11, 4'd9, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0, 4'd0};
+  localparam logic [8*32-1:0] RuleValue = {
+    32'd0, 32'd200_000, 32'd16, 32'd0, 32'd200_000, 32'd100_000, 32'd6_400_001, 32'd63_999
+  };
+
+  initial begin
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    int pick;
+    logic [15:0] a;
+    logic [15:0] a2;
+    logic [31:0] saved;
+    logic [2:0] banks;
+    bit good;
+
+    if ($value$plusargs("seed=%d", seed_value)) begin
+      seed_value = seed_value ^ Seed;
+    end
+    void'($urandom(seed_value));
+    init_done_seen = 1'b0;
+    do_reset();
+
+    // an access in the first clock after reset, and a table read held by the RAM clearing
+    rd(RegId);
+    apb(1'b0, RegAnalogBase + 16'h10, '0, '0, 3'b000, rdata, err, waits);
+    if (err || rdata != '0 || waits <= 3) begin
+      fail($sformatf("table read during RAM clearing: %08x after %0d waits", rdata, waits));
+    end
+    clock(200);
+    init_done_seen = 1'b1;
+
+    // every register with random status
+    for (int round = 0; round < 8; round++) begin
+      random_status();
+      for (logic [15:0] a = 16'h000; a < 16'h140; a += 4) rd(a);
+      for (int i = 0; i < CoreWords; i++) begin
+        rd(RegCoreShadow + 16'(4 * i));
+        rd(RegCoreActive + 16'(4 * i));
+      end
+    end
+
+    // unmapped addresses and misaligned views
+    for (int i = 0; i < 12; i++) begin
+      rd(Holes[16*i+:16]);
+      wr(Holes[16*i+:16], $urandom);
+    end
+
+    // the two low address bits are ignored
+    wr(RegPulseMask + 16'h3, 32'h0102_0304);
+    rd(RegPulseMask + 16'h1);
+    wr(RegAnalogBase + 16'h1E, 32'h0506_0708);
+    rd(RegAnalogBase + 16'h1D);
+    rd(RegId + 16'h2);
+
+    // writable registers, strobes and privilege
+    for (int i = 0; i < 200; i++) begin
+      pick = int'($urandom_range(7));
+      a = (pick == 6) ? RegCoreShadow + 16'(4 * $urandom_range(12)) : Writable[16*pick+:16];
+      wr(a, $urandom, 4'($urandom), ($urandom_range(3) == 0) ? User : Privileged);
+      rd(a);
+      check_cmd();
+    end
+    wr(RegIrqEnable, 32'h0);
+
+    // keys and software trip
+    wr(RegAckArm, KeyAckArm);
+    wr(RegAckConfirm, KeyAckConfirm);
+    wr(RegMaintArm, KeyMaintArm);
+    wr(RegMaintConfirm, KeyMaintConfirm);
+    wr(RegAckArm, KeyAckArm ^ 32'h1);
+    wr(RegAckConfirm, KeyAckConfirm, 4'h7);
+    wr(RegMaintArm, KeyMaintArm, 4'hF, User);
+    wr(RegMaintConfirm, KeyMaintConfirm, 4'hE);
+    wr(RegSwTrip, 32'h1);
+    wr(RegSwTrip, 32'h0);
+    wr(RegSwTrip, 32'h1, 4'hE);
+    wr(RegSwTrip, 32'h1, 4'h1, User);
+    check_pulses();
+
+    // channel commands and their decision
+    wr(RegChanCmd, 32'h15);
+    wr(RegChanCmd, 32'h2A);
+    check_cmd();
+    rd(RegCmdStatus);
+    wr(RegChanCmd, 32'h30);
+    status.tripped <= 1'b0;
+    clock();
+    cmd_taken <= 1'b1;
+    clock();
+    cmd_taken <= 1'b0;
+    clock();
+    check_cmd();
+    rd(RegCmdStatus);
+    wr(RegChanCmd, 32'h30);
+    status.tripped <= 1'b1;
+    clock();
+    cmd_taken <= 1'b1;
+    clock();
+    cmd_taken <= 1'b0;
+    clock();
+    rd(RegCmdStatus);
+    wr(RegChanCmd, 32'h3F, 4'hE);
+    wr(RegChanCmd, 32'h11, 4'h1, User);
+    check_cmd();
+
+    // a command written in the clock it is taken stays pending
+    fork
+      wr(RegChanCmd, 32'h14);
+      begin
+        clock(1);
+        cmd_taken <= 1'b1;
+        clock();
+        cmd_taken <= 1'b0;
+      end
+    join
+    clock();
+    check_cmd();
+    cmd_taken <= 1'b1;
+    clock();
+    cmd_taken <= 1'b0;
+    clock();
+    check_cmd();
+
+    // pulse command taken by a frame, and rearmed in the same clock
+    wr(RegPulseMask, 32'hF0F0_0F0F);
+    wr(RegPulseCmd, 32'h8000_0011);
+    check_cmd();
+    pulse_cmd_taken <= 1'b1;
+    clock();
+    pulse_cmd_taken <= 1'b0;
+    clock();
+    check_cmd();
+    wr(RegPulseCmd, 32'h8000_0003);
+    fork
+      wr(RegPulseCmd, 32'h8000_0004);
+      begin
+        clock(1);
+        pulse_cmd_taken <= 1'b1;
+        clock();
+        pulse_cmd_taken <= 1'b0;
+      end
+    join
+    clock();
+    check_cmd();
+    rd(RegPulseCmd);
+
+    // interrupts from every status source, cleared by writing ones
+    wr(RegIrqEnable, 32'hFF);
+    wr(RegIrqStatus, 32'hFF);
+    check_irq();
+    for (int i = 0; i < 40; i++) begin
+      random_status();
+      if ($urandom_range(3) == 0) wr(RegIrqStatus, 32'($urandom));
+      if ($urandom_range(5) == 0) wr(RegIrqEnable, 32'($urandom), 4'($urandom));
+      check_irq();
+    end
+
+    // a clear that meets a new event in the same clock loses to it
+    wr(RegIrqStatus, 32'hFF);
+    fork
+      wr(RegIrqStatus, 32'h04);
+      begin
+        clock(1);
+        status.health.mode <= sys_mode_e'(status.health.mode == MODE_2OO4 ? MODE_2OO3 : MODE_2OO4);
+        clock();
+      end
+    join
+    check_irq();
+    if (!irq_m[2]) begin
+      fail("mode event lost to its clear");
+    end
+
+    // core bank: commit, wrong CRC, every rule
+    status.tripped <= 1'b0;
+    status.maintenance <= 1'b0;
+    wr(RegIrqStatus, 32'hFF);
+    wr(RegIrqEnable, 32'h30);
+    for (int i = 0; i < CoreWords; i++) wr(RegCoreShadow + 16'(4 * i), core_active[i]);
+    wr(RegCoreShadow + 16'h00, 32'd128_000);
+    wr(RegCoreShadow + 16'h08, 32'd100_000);
+    wr(RegCoreShadow + 16'h14, 32'h0000_00F0);
+    commit(3'b001, 1'b1);
+    wr(RegCoreShadow + 16'h00, 32'd70_000);
+    wr(RegCrcBase, 32'h0);
+    wr(RegCommitCtrl, 32'h1);
+    wait_check(0, 100);
+    wr(RegCoreShadow + 16'h00, 32'd70_000);
+    wr(RegCommitCtrl, 32'h1);
+    rd(RegCoreActive);
+    boundary();
+    check_irq();
+    for (int i = 0; i < CoreWords; i++) rd(RegCoreActive + 16'(4 * i));
+
+    commit(3'b001, 1'b0);
+    wait_check(0, 100);
+    check_irq();
+
+    begin
+      for (int r = 0; r < 8; r++) begin
+        saved = core_shadow[RuleWord[4*r+:4]];
+        wr(RegCoreShadow + 16'(4 * RuleWord[4*r+:4]), RuleValue[32*r+:32]);
+        commit(3'b001, 1'b1);
+        wait_check(0, 100);
+        wr(RegCoreShadow + 16'(4 * RuleWord[4*r+:4]), saved);
+      end
+
+      // a window of 1,023 clocks fails, one of 1,024 is the shortest legal
+      wr(RegCoreShadow + 16'h08, 32'd2_500);
+      wr(RegCoreShadow + 16'h04, 32'd1_478);
+      commit(3'b001, 1'b1);
+      wait_check(0, 100);
+      wr(RegCoreShadow + 16'h04, 32'd1_477);
+      commit(3'b001, 1'b1);
+      wait_check(0, 100);
+      boundary();
+      wr(RegCoreShadow + 16'h04, 32'd2_000);
+      wr(RegCoreShadow + 16'h08, 32'd100_000);
+    end
+    check_irq();
+
+    // analog and job tables: fill, commit, read back through the reader port
+    fill_table(1, 300);
+    fill_table(2, 200);
+    for (int i = 0; i < 80; i++) begin
+      rd(RegAnalogBase + 16'(4 * $urandom_range(511)));
+      rd(RegJobsBase + 16'(4 * $urandom_range(255)));
+    end
+    commit(3'b110, 1'b1);
+
+    // the bank is locked while it is checked, reads still go through, a boundary does nothing
+    boundary();
+    wr(RegAnalogBase + 16'h20, 32'h1234_5678);
+    wr(RegJobsBase + 16'h8, 32'h1);
+    wr(RegCrcBase + 16'h4, 32'h0);
+    wr(RegCommitCtrl, 32'h2);
+    for (int i = 0; i < 40; i++) begin
+      rd(RegAnalogBase + 16'(4 * $urandom_range(511)));
+      rd(RegJobsBase + 16'(4 * $urandom_range(255)));
+    end
+    wait_check(2, 2000);
+    wait_check(1, 2000);
+    reader_burst(50);
+    boundary();
+    reader_burst(200);
+    for (int i = 0; i < 40; i++) begin
+      rd(RegAnalogBase + 16'(4 * $urandom_range(511)));
+      rd(RegJobsBase + 16'(4 * $urandom_range(255)));
+    end
+    check_irq();
+
+    // wrong table CRC, then several rounds of random commits
+    fill_table(1, 20);
+    commit(3'b010, 1'b0);
+    wait_check(1, 2000);
+    for (int round = 0; round < 6; round++) begin
+      banks = 3'($urandom_range(1, 7));
+      good  = $urandom_range(3) != 0;
+      fill_table(1, 40);
+      fill_table(2, 40);
+      wr(RegCoreShadow + 16'h14, $urandom);
+      commit(banks, good);
+      for (int b = 2; b >= 0; b--) begin
+        if (banks[b]) wait_check(b, 2000);
+      end
+      if ($urandom_range(1) == 0) reader_burst(20);
+      boundary();
+      reader_burst(60);
+      check_irq();
+    end
+
+    // the diagnostic port, gated by trip and maintenance
+    status.tripped <= 1'b0;
+    status.maintenance <= 1'b0;
+    clock();
+    dap(1'b0, RegId, '0);
+    dap(1'b0, RegStatus, '0);
+    dap(1'b1, RegIrqEnable, 32'h3);
+    dap(1'b1, RegPulseMask, 32'hDEAD_BEEF);
+    dap(1'b1, RegChanCmd, 32'h11);
+    dap(1'b1, RegAckArm, KeyAckArm);
+    dap(1'b1, RegAckConfirm, KeyAckConfirm);
+    dap(1'b1, RegMaintArm, KeyMaintArm);
+    dap(1'b1, RegAnalogBase + 16'h40, 32'h5);
+    dap(1'b0, RegAnalogBase + 16'h40, '0);
+    dap(1'b0, 16'h098, '0);
+    status.tripped <= 1'b1;
+    clock();
+    dap(1'b1, RegPulseMask, 32'hDEAD_BEEF);
+    dap(1'b1, RegChanCmd, 32'h11);
+    dap(1'b1, RegAckConfirm, KeyAckConfirm);
+    dap(1'b1, RegAnalogBase + 16'h40, 32'h5);
+    dap(1'b1, RegJobsBase + 16'h44, 32'h77);
+    dap(1'b0, RegAnalogBase + 16'h40, '0);
+    dap(1'b0, RegJobsBase + 16'h44, '0);
+    status.tripped <= 1'b0;
+    status.maintenance <= 1'b1;
+    clock();
+    dap(1'b1, RegCoreShadow + 16'h18, 32'h5);
+    dap(1'b0, RegCoreShadow + 16'h18, '0);
+    dap(1'b1, RegMaintConfirm, KeyMaintConfirm);
+    check_pulses();
+    check_cmd();
+
+    // APB and port on one register in one clock, the port write lands last
+    fork
+      wr(RegPulseMask, 32'h1111_1111);
+      dap(1'b1, RegPulseMask, 32'h2222_2222);
+    join
+    rd(RegPulseMask);
+    fork
+      wr(RegAnalogBase + 16'h80, 32'hAAAA_0001);
+      dap(1'b1, RegAnalogBase + 16'h80, 32'hBBBB_0002);
+    join
+    rd(RegAnalogBase + 16'h80);
+    fork
+      rd(RegJobsBase + 16'h10);
+      dap(1'b0, RegJobsBase + 16'h14, '0);
+    join
+    // either side may start first, the other follows within a few clocks
+    for (int i = 0; i < 60; i++) begin
+      a = ($urandom_range(1) == 0) ? RegPulseMask : (RegAnalogBase + 16'(4 * $urandom_range(511)));
+      a2 = ($urandom_range(1) == 0) ? a : (RegAnalogBase + 16'(4 * $urandom_range(511)));
+      pick = int'($urandom_range(3));
+      fork
+        begin
+          if (pick == 0) clock(int'($urandom_range(1, 3)));
+          if ($urandom_range(1) == 0) wr(a, $urandom);
+          else rd(a);
+        end
+        begin
+          if (pick != 0) clock(int'($urandom_range(3)));
+          dap($urandom_range(1) == 1, a2, $urandom);
+        end
+      join
+      rd(a);
+      rd(a2);
+    end
+    status.maintenance <= 1'b0;
+    clock();
+
+    // reset in the middle of a table check and of a table write
+    fill_table(1, 10);
+    commit(3'b010, 1'b1);
+    clock(100);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= RegJobsBase + 16'h18;
+    pwdata <= 32'h9;
+    pstrb <= 4'hF;
+    pprot <= Privileged;
+    clock();
+    penable <= 1'b1;
+    clock();
+    do_reset();
+    rd(RegStatus);
+    clock(200);
+    init_done_seen = 1'b1;
+    rd(RegCommitStatus);
+    rd(RegAnalogBase + 16'h20);
+    rd(RegJobsBase + 16'h18);
+    for (int i = 0; i < CoreWords; i++) rd(RegCoreShadow + 16'(4 * i));
+    reader_burst(20);
+
+    clock(10);
+    check_pulses();
+    if (table_reads < 300 || table_writes < 500 || refused_writes < 30 || commits_done < 5 ||
+        commits_rejected < 10 || atab_reads < 300 || irq_edges < 20 || dap_accesses < 40) begin
+      fail($sformatf(
+           "coverage short: %0d/%0d table, %0d refused, %0d/%0d commits, %0d reads",
+           table_reads,
+           table_writes,
+           refused_writes,
+           commits_done,
+           commits_rejected,
+           atab_reads
+           ));
+    end
+    $display("table reads %0d writes %0d, refused writes %0d, commits %0d done %0d rejected",
+             table_reads, table_writes, refused_writes, commits_done, commits_rejected);
+    $display("reader reads %0d, interrupt edges %0d, port accesses %0d", atab_reads, irq_edges,
+             dap_accesses);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

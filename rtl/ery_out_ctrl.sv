@@ -1,0 +1,640 @@
+`include "ery_assert.svh"
+
+module ery_out_ctrl
+  import ery_pkg::*;
+  import ery_crc_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          vote_start_i,
+    input  logic          [         31:0] eval_cycle_i,
+    input  logic                          vote_a_valid_i,
+    input  vote_out_t                     vote_a_i,
+    input  logic                          vote_b_valid_i,
+    input  vote_out_t                     vote_b_i,
+    input  logic                          tripped_i,
+    input  logic                          trip_new_i,
+    input  pulse_cmd_t                    pulse_cmd_i,
+    output logic                          pulse_cmd_taken_o,
+    output logic                          m_tvalid_o,
+    input  logic                          m_tready_i,
+    output logic          [WordWidth-1:0] m_tdata_o,
+    output logic                          m_tlast_o,
+    input  logic                          s_tvalid_i,
+    output logic                          s_tready_o,
+    input  logic          [WordWidth-1:0] s_tdata_i,
+    input  logic                          s_tlast_i,
+    output logic                          vote_done_o,
+    output logic                          frame_start_o,
+    output logic                          frame_end_o,
+    output logic                          frame_end_tripflag_o,
+    output logic                          trip_frame_accepted_o,
+    output logic          [NumGroups-1:0] readback_alarm_o,
+    output logic          [         15:0] readback_faults_o,
+    output pulse_result_t                 pulse_result_o,
+    output logic          [         31:0] output_frames_o,
+    output logic                          event_valid_o,
+    output event_req_t                    event_o
+);
+
+  // beats of a frame
+  localparam int unsigned FrameWords = HeaderWords + OutPayloadWords + 1;
+  localparam int unsigned BeatWidth = $clog2(FrameWords + 1);
+  localparam int unsigned BeatCycle = 1;
+  localparam int unsigned BeatLength = 2;
+  localparam int unsigned BeatFlags = HeaderWords;
+  localparam int unsigned BeatMask = HeaderWords + 1;
+  localparam int unsigned BeatImage = HeaderWords + 2;
+  localparam int unsigned BeatCrc = FrameWords - 1;
+  localparam int unsigned CountWidth = $clog2(DemandWords + 1);
+  localparam int unsigned RxIndexMax = (1 << BeatWidth) - 1;
+
+  // payload word 0 of output and readback frames
+  localparam int unsigned FlagTrip = 0;
+  localparam int unsigned FlagPulse = 1;
+  localparam int unsigned FlagPassed = 2;
+  localparam int unsigned FlagGroupLsb = 8;
+
+  typedef enum logic [1:0] {
+    GEN_IDLE,
+    GEN_CYCLE,
+    GEN_TRIP,
+    GEN_CUT
+  } gen_state_e;
+
+  typedef logic [WordWidth-1:0] word_t;
+
+  // vote pass
+  logic [DemandWords-1:0][WordWidth-1:0] image_q;
+  logic [CountWidth-1:0] stored_q;
+  logic [CountWidth-1:0] stored_d;
+  logic pass_active_q;
+  logic pass_active_d;
+  logic pass_tripped_q;
+  logic pass_tripped_d;
+  logic pass_tripped;
+  logic vote_done_q;
+  logic vote_strobe;
+  logic vote_agree;
+  word_t vote_word;
+  logic [GroupWidth-1:0] store_group;
+  logic store_change;
+
+  assign store_group = stored_q[GroupWidth-1:0];
+  assign vote_strobe = pass_active_q && (vote_a_valid_i || !vote_b_valid_i);
+
+  // An output is energized only when both copies say so. A word that one copy alone offers,
+  // or whose group or position the copies disagree on, is stored as all de-energized.
+  assign vote_agree = vote_a_valid_i && !vote_b_valid_i && (vote_a_i.group == ~vote_b_i.group) &&
+      (vote_a_i.last == !vote_b_i.last) && (vote_a_i.group == store_group) &&
+      (vote_a_i.last == (32'(stored_q) == DemandWords - 1));
+  assign pass_tripped = tripped_i || pass_tripped_q;
+  assign vote_word = (vote_agree && !pass_tripped) ? (vote_a_i.energize & ~vote_b_i.energize) : '0;
+  assign store_change = vote_strobe && (vote_word != image_q[store_group]);
+
+  always_comb begin
+    stored_d       = stored_q;
+    pass_active_d  = pass_active_q;
+    pass_tripped_d = pass_tripped;
+    if (vote_start_i) begin
+      stored_d       = '0;
+      pass_active_d  = 1'b1;
+      pass_tripped_d = tripped_i;
+    end else if (vote_strobe) begin
+      stored_d = stored_q + 1'b1;
+      if (32'(stored_q) == DemandWords - 1) begin
+        pass_active_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q       <= '0;
+      pass_active_q  <= 1'b0;
+      pass_tripped_q <= 1'b0;
+      vote_done_q    <= 1'b0;
+    end else begin
+      stored_q       <= stored_d;
+      pass_active_q  <= pass_active_d;
+      pass_tripped_q <= pass_tripped_d;
+      vote_done_q    <= vote_strobe && (32'(stored_q) == DemandWords - 1);
+    end
+  end
+
+  // output image
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      image_q <= '0;
+    end else if (vote_strobe) begin
+      image_q[store_group] <= vote_word;
+    end
+  end
+
+  assign vote_done_o = vote_done_q;
+
+  // frame generator
+  gen_state_e gen_state_q;
+  gen_state_e gen_state_d;
+  gen_state_e gen_state;
+  logic [BeatWidth-1:0] beat_q;
+  logic [BeatWidth-1:0] beat_d;
+  logic [15:0] seq_q;
+  logic [15:0] seq_d;
+  logic trip_pending_q;
+  logic trip_pending_d;
+  logic cycle_pending_q;
+  logic cycle_pending_d;
+  logic [31:0] pending_cycle_q;
+  logic [31:0] frame_cycle_q;
+  logic [31:0] frame_cycle_d;
+  logic frame_tripflag_q;
+  logic frame_tripflag_d;
+  pulse_cmd_t frame_pulse_q;
+  pulse_cmd_t frame_pulse_d;
+  logic frame_stale_q;
+  logic frame_stale_d;
+  logic can_load;
+  logic load;
+  logic load_last;
+  logic load_end;
+  logic load_crc_data;
+  logic start_cycle;
+  logic start_trip;
+  word_t load_data;
+  word_t beat_data;
+  logic beat_ready;
+  logic frame_open;
+  logic image_beat;
+  logic [GroupWidth-1:0] beat_group;
+  logic [31:0] frame_crc;
+
+  // presented beat
+  logic out_valid_q;
+  word_t out_data_q;
+  logic out_last_q;
+  logic out_end_q;
+  logic out_cycle_frame_q;
+  logic out_cycle_frame_d;
+  logic out_transfer;
+  logic frame_whole;
+  logic frame_start_q;
+  logic pulse_taken_q;
+
+  assign can_load = !out_valid_q || m_tready_i;
+  assign out_transfer = out_valid_q && m_tready_i;
+  assign frame_whole = out_transfer && out_end_q;
+
+  // A new cause cuts any frame being generated, and a new vote pass cuts a per-cycle frame
+  // that is still open, because its image words are about to be overwritten.
+  always_comb begin
+    gen_state = gen_state_q;
+    if ((trip_new_i && frame_open) || (vote_start_i && gen_state_q == GEN_CYCLE)) begin
+      gen_state = GEN_CUT;
+    end
+  end
+
+  assign frame_open = gen_state_q == GEN_CYCLE || gen_state_q == GEN_TRIP;
+  assign image_beat = beat_q >= BeatWidth'(BeatImage) && beat_q < BeatWidth'(BeatCrc);
+  assign beat_group = GroupWidth'(beat_q - BeatWidth'(BeatImage));
+
+  // header words
+  hdr_word0_t header_word;
+  hdr_word2_t length_word;
+
+  always_comb begin
+    header_word        = '0;
+    header_word.ftype  = FT_OUTPUT;
+    header_word.seq    = seq_q;
+    length_word        = '0;
+    length_word.length = 16'(OutPayloadWords);
+  end
+
+  // words of the open frame
+  always_comb begin
+    beat_data  = '0;
+    beat_ready = 1'b1;
+    if (beat_q == BeatWidth'(BeatCycle)) begin
+      beat_data = frame_cycle_q;
+    end else if (beat_q == BeatWidth'(BeatLength)) begin
+      beat_data = length_word;
+    end else if (beat_q == BeatWidth'(BeatFlags)) begin
+      beat_data[FlagTrip] = frame_tripflag_q;
+      beat_data[FlagPulse] = frame_pulse_q.valid;
+      beat_data[FlagGroupLsb+:GroupWidth] = frame_pulse_q.group;
+    end else if (beat_q == BeatWidth'(BeatMask)) begin
+      beat_data = frame_pulse_q.mask;
+    end else if (beat_q == BeatWidth'(BeatCrc)) begin
+      beat_data = frame_crc;
+    end else if (image_beat && !frame_tripflag_q) begin
+      beat_data  = image_q[beat_group];
+      beat_ready = {1'b0, beat_group} < stored_q;
+    end
+  end
+
+  always_comb begin
+    gen_state_d       = gen_state;
+    beat_d            = beat_q;
+    seq_d             = seq_q;
+    trip_pending_d    = trip_pending_q || trip_new_i;
+    cycle_pending_d   = cycle_pending_q || vote_start_i;
+    frame_cycle_d     = frame_cycle_q;
+    frame_tripflag_d  = frame_tripflag_q;
+    frame_pulse_d     = frame_pulse_q;
+    load              = 1'b0;
+    load_data         = '0;
+    load_last         = 1'b0;
+    load_end          = 1'b0;
+    load_crc_data     = 1'b0;
+    start_cycle       = 1'b0;
+    start_trip        = 1'b0;
+    out_cycle_frame_d = out_cycle_frame_q;
+
+    unique case (gen_state)
+      GEN_CUT: begin
+        if (can_load) begin
+          load        = 1'b1;
+          load_last   = 1'b1;
+          gen_state_d = GEN_IDLE;
+        end
+      end
+
+      GEN_CYCLE, GEN_TRIP: begin
+        if (can_load && beat_ready) begin
+          load          = 1'b1;
+          load_data     = beat_data;
+          load_crc_data = beat_q != BeatWidth'(BeatCrc);
+          beat_d        = beat_q + 1'b1;
+          if (beat_q == BeatWidth'(BeatCrc)) begin
+            load_last   = 1'b1;
+            load_end    = 1'b1;
+            gen_state_d = GEN_IDLE;
+          end
+        end
+      end
+
+      GEN_IDLE: begin
+        if (can_load && (trip_pending_q || trip_new_i)) begin
+          start_trip       = 1'b1;
+          trip_pending_d   = 1'b0;
+          gen_state_d      = GEN_TRIP;
+          frame_cycle_d    = eval_cycle_i;
+          frame_tripflag_d = 1'b1;
+          frame_pulse_d    = '0;
+        end else if (can_load && (cycle_pending_q || vote_start_i)) begin
+          start_cycle      = 1'b1;
+          cycle_pending_d  = 1'b0;
+          gen_state_d      = GEN_CYCLE;
+          frame_cycle_d    = vote_start_i ? eval_cycle_i : pending_cycle_q;
+          frame_tripflag_d = tripped_i || (pass_tripped_q && !vote_start_i);
+          frame_pulse_d    = '0;
+          if (!frame_tripflag_d && pulse_cmd_i.valid) begin
+            frame_pulse_d = pulse_cmd_i;
+          end
+        end
+        if (start_trip || start_cycle) begin
+          load              = 1'b1;
+          load_crc_data     = 1'b1;
+          load_data         = header_word;
+          seq_d             = seq_q + 1'b1;
+          beat_d            = BeatWidth'(1);
+          out_cycle_frame_d = start_cycle;
+        end
+      end
+    endcase
+  end
+
+  // Image words are overwritten by the next pass, so a readback can be compared against the
+  // image register only while no pass has begun since the frame it answers.
+  always_comb begin
+    frame_stale_d = frame_stale_q;
+    if (start_cycle) begin
+      frame_stale_d = 1'b0;
+    end else if (vote_start_i) begin
+      frame_stale_d = 1'b1;
+    end
+  end
+
+  ery_crc32c u_frame_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(start_trip || start_cycle),
+      .valid_i(load_crc_data),
+      .data_i (load_data),
+      .crc_o  (frame_crc)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_state_q      <= GEN_IDLE;
+      beat_q           <= '0;
+      seq_q            <= '0;
+      trip_pending_q   <= 1'b1;
+      cycle_pending_q  <= 1'b0;
+      pending_cycle_q  <= '0;
+      frame_cycle_q    <= '0;
+      frame_tripflag_q <= 1'b1;
+      frame_pulse_q    <= '0;
+      frame_stale_q    <= 1'b1;
+      frame_start_q    <= 1'b0;
+      pulse_taken_q    <= 1'b0;
+    end else begin
+      gen_state_q      <= gen_state_d;
+      beat_q           <= beat_d;
+      seq_q            <= seq_d;
+      trip_pending_q   <= trip_pending_d;
+      cycle_pending_q  <= cycle_pending_d;
+      frame_cycle_q    <= frame_cycle_d;
+      frame_tripflag_q <= frame_tripflag_d;
+      frame_pulse_q    <= frame_pulse_d;
+      frame_stale_q    <= frame_stale_d;
+      frame_start_q    <= start_cycle;
+      pulse_taken_q    <= start_cycle && frame_pulse_d.valid;
+      if (vote_start_i) begin
+        pending_cycle_q <= eval_cycle_i;
+      end
+    end
+  end
+
+  // output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q       <= 1'b0;
+      out_data_q        <= '0;
+      out_last_q        <= 1'b0;
+      out_end_q         <= 1'b0;
+      out_cycle_frame_q <= 1'b0;
+    end else if (load) begin
+      out_valid_q       <= 1'b1;
+      out_data_q        <= load_data;
+      out_last_q        <= load_last;
+      out_end_q         <= load_end;
+      out_cycle_frame_q <= out_cycle_frame_d;
+    end else if (m_tready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign m_tvalid_o = out_valid_q;
+  assign m_tdata_o = out_data_q;
+  assign m_tlast_o = out_last_q;
+  assign frame_start_o = frame_start_q;
+  assign pulse_cmd_taken_o = pulse_taken_q;
+
+  // The frame registers hold until the next header is loaded, which cannot happen before the
+  // end beat has transferred.
+  assign frame_end_o = frame_whole && out_cycle_frame_q;
+  assign frame_end_tripflag_o = frame_tripflag_q;
+
+  // last frame sent whole
+  logic trip_accepted_q;
+  logic last_valid_q;
+  logic [31:0] last_cycle_q;
+  logic last_tripflag_q;
+  logic last_pulse_q;
+  logic [GroupWidth-1:0] last_group_q;
+  logic basis_stale_q;
+  logic basis_stale_d;
+  logic [31:0] frames_q;
+
+  always_comb begin
+    basis_stale_d = basis_stale_q || vote_start_i;
+    if (frame_whole) begin
+      basis_stale_d = frame_stale_q || vote_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trip_accepted_q <= 1'b0;
+      last_valid_q    <= 1'b0;
+      last_cycle_q    <= '0;
+      last_tripflag_q <= 1'b0;
+      last_pulse_q    <= 1'b0;
+      last_group_q    <= '0;
+      basis_stale_q   <= 1'b1;
+      frames_q        <= '0;
+    end else begin
+      basis_stale_q <= basis_stale_d;
+      if (trip_new_i) begin
+        trip_accepted_q <= 1'b0;
+      end else if (frame_whole && !out_cycle_frame_q) begin
+        trip_accepted_q <= 1'b1;
+      end
+      if (frame_whole) begin
+        last_valid_q    <= 1'b1;
+        last_cycle_q    <= frame_cycle_q;
+        last_tripflag_q <= frame_tripflag_q;
+        last_pulse_q    <= frame_pulse_q.valid;
+        last_group_q    <= frame_pulse_q.group;
+        if (frames_q != '1) begin
+          frames_q <= frames_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign trip_frame_accepted_o = trip_accepted_q;
+  assign output_frames_o = frames_q;
+
+  // readback receiver
+  logic rx_ready_q;
+  logic rx_beat;
+  logic [BeatWidth-1:0] rx_index_q;
+  logic rx_type_ok_q;
+  logic rx_length_ok_q;
+  logic [31:0] rx_cycle_q;
+  logic [FlagPassed:0] rx_flags_q;
+  word_t rx_fail_q;
+  logic [NumGroups-1:0] rx_mismatch_q;
+  logic rx_basis_moved_q;
+  logic [31:0] rx_crc;
+  logic [GroupWidth-1:0] rx_group;
+  logic rx_end;
+  logic rx_good;
+  word_t basis_word;
+  logic [NumGroups-1:0] alarm_q;
+  logic [15:0] faults_q;
+  pulse_result_t pulse_result_q;
+
+  assign rx_beat = s_tvalid_i && rx_ready_q;
+  assign rx_end = rx_beat && s_tlast_i;
+  assign rx_group = GroupWidth'(rx_index_q - BeatWidth'(BeatImage));
+
+  // image of the answered frame
+  assign basis_word = last_tripflag_q ? '0 : image_q[rx_group];
+
+  assign rx_good = rx_end && (rx_index_q == BeatWidth'(BeatCrc)) && (s_tdata_i == rx_crc) &&
+      rx_type_ok_q && rx_length_ok_q && last_valid_q && (rx_cycle_q == last_cycle_q) &&
+      (last_tripflag_q || !basis_stale_q) && !rx_basis_moved_q;
+
+  ery_crc32c u_rx_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(rx_beat && rx_index_q == '0),
+      .valid_i(rx_beat && !s_tlast_i),
+      .data_i (s_tdata_i),
+      .crc_o  (rx_crc)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_ready_q       <= 1'b0;
+      rx_index_q       <= '0;
+      rx_type_ok_q     <= 1'b0;
+      rx_length_ok_q   <= 1'b0;
+      rx_cycle_q       <= '0;
+      rx_flags_q       <= '0;
+      rx_fail_q        <= '0;
+      rx_mismatch_q    <= '0;
+      rx_basis_moved_q <= 1'b0;
+    end else begin
+      rx_ready_q <= 1'b1;
+      if (rx_end) begin
+        rx_index_q <= '0;
+      end else if (rx_beat && 32'(rx_index_q) != RxIndexMax) begin
+        rx_index_q <= rx_index_q + 1'b1;
+      end
+
+      // A frame that completes during a reception moves the basis, so that readback is rejected.
+      if (rx_end) begin
+        rx_basis_moved_q <= 1'b0;
+      end else if (frame_whole && (rx_beat || rx_index_q != '0)) begin
+        rx_basis_moved_q <= 1'b1;
+      end
+
+      if (rx_beat) begin
+        if (rx_index_q == '0) begin
+          rx_type_ok_q <= s_tdata_i[31:24] == FT_READBACK;
+        end
+        if (rx_index_q == BeatWidth'(BeatCycle)) begin
+          rx_cycle_q <= s_tdata_i;
+        end
+        if (rx_index_q == BeatWidth'(BeatLength)) begin
+          rx_length_ok_q <= s_tdata_i[15:0] == 16'(OutPayloadWords);
+        end
+        if (rx_index_q == BeatWidth'(BeatFlags)) begin
+          rx_flags_q <= s_tdata_i[FlagPassed:0];
+        end
+        if (rx_index_q == BeatWidth'(BeatMask)) begin
+          rx_fail_q <= s_tdata_i;
+        end
+        if (rx_index_q >= BeatWidth'(BeatImage) && rx_index_q < BeatWidth'(BeatCrc)) begin
+          rx_mismatch_q[rx_group] <= s_tdata_i != basis_word;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alarm_q        <= '0;
+      faults_q       <= '0;
+      pulse_result_q <= '0;
+    end else if (rx_end) begin
+      if (rx_good) begin
+        alarm_q <= rx_mismatch_q;
+        if (last_pulse_q) begin
+          pulse_result_q.valid     <= rx_flags_q[FlagPulse];
+          pulse_result_q.pass      <= rx_flags_q[FlagPassed];
+          pulse_result_q.group     <= last_group_q;
+          pulse_result_q.fail_mask <= rx_fail_q;
+        end
+      end else if (faults_q != '1) begin
+        faults_q <= faults_q + 1'b1;
+      end
+    end
+  end
+
+  assign s_tready_o = rx_ready_q;
+  assign readback_alarm_o = alarm_q;
+  assign readback_faults_o = faults_q;
+  assign pulse_result_o = pulse_result_q;
+
+  // Output changes go out first because they cannot wait, readback events queue as a mask.
+  logic [NumGroups-1:0] rb_pending_q;
+  logic [NumGroups-1:0] rb_pending_d;
+  logic [31:0] rb_cycle_q;
+  logic [GroupWidth-1:0] rb_group;
+  logic event_valid_q;
+  event_req_t event_q;
+  event_req_t event_d;
+  logic event_valid_d;
+
+  always_comb begin
+    rb_group = '0;
+    for (int g = NumGroups - 1; g >= 0; g--) begin
+      if (rb_pending_q[g]) begin
+        rb_group = GroupWidth'(g);
+      end
+    end
+  end
+
+  always_comb begin
+    rb_pending_d  = rb_pending_q;
+    event_valid_d = 1'b0;
+    event_d       = '0;
+    if (store_change) begin
+      event_valid_d = 1'b1;
+      event_d.etype = EV_OUT_CHANGE;
+      event_d.aux   = 6'(store_group);
+      event_d.data  = vote_word;
+    end else if (rb_pending_q != '0) begin
+      event_valid_d          = 1'b1;
+      event_d.etype          = EV_READBACK;
+      event_d.aux            = 6'(rb_group);
+      event_d.data           = rb_cycle_q;
+      rb_pending_d[rb_group] = 1'b0;
+    end
+    if (rx_good) begin
+      rb_pending_d = rb_pending_d | rx_mismatch_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_pending_q  <= '0;
+      rb_cycle_q    <= '0;
+      event_valid_q <= 1'b0;
+      event_q       <= '0;
+    end else begin
+      rb_pending_q  <= rb_pending_d;
+      event_valid_q <= event_valid_d;
+      event_q       <= event_d;
+      if (rx_good) begin
+        rb_cycle_q <= rx_cycle_q;
+      end
+    end
+  end
+
+  assign event_valid_o = event_valid_q;
+  assign event_o = event_q;
+
+  // output stream
+  `ERY_ASSERT(OutHeld_A, m_tvalid_o && !m_tready_i |=> m_tvalid_o, clk_i, rst_ni)
+  `ERY_ASSERT(OutStable_A, m_tvalid_o && !m_tready_i |=> $stable({out_data_q, out_last_q}), clk_i,
+              rst_ni)
+  `ERY_ASSERT_KNOWN(OutKnown_A, {m_tvalid_o, m_tlast_o}, clk_i, rst_ni)
+  `ERY_ASSERT(OutDataKnown_A, m_tvalid_o |-> !$isunknown(m_tdata_o), clk_i, rst_ni)
+  `ERY_ASSERT(FrameStartValid_A, frame_start_o |-> m_tvalid_o, clk_i, rst_ni)
+  `ERY_ASSERT(FrameEndLast_A, frame_end_o |-> m_tlast_o, clk_i, rst_ni)
+  `ERY_ASSERT(CutBeatZero_A, m_tvalid_o && m_tlast_o && !out_end_q |-> m_tdata_o == '0, clk_i,
+              rst_ni)
+  `ERY_ASSERT(TripImageZero_A,
+              load && frame_open && image_beat && frame_tripflag_q |-> load_data == '0, clk_i,
+              rst_ni)
+  `ERY_ASSERT(BeatInFrame_A, frame_open |-> beat_q != '0 && 32'(beat_q) <= BeatCrc, clk_i, rst_ni)
+
+  // vote pass
+  `ERY_ASSERT(VoteInPass_A, vote_a_valid_i |-> pass_active_q, clk_i, rst_ni)
+  `ERY_ASSERT(VoteGroupOrder_A, vote_a_valid_i && pass_active_q |-> vote_a_i.group == store_group,
+              clk_i, rst_ni)
+  `ERY_ASSERT(NoStartInPass_A, vote_start_i |-> !pass_active_q, clk_i, rst_ni)
+  `ERY_ASSERT(StoredRange_A, 32'(stored_q) <= DemandWords, clk_i, rst_ni)
+
+  // readback and flags
+  `ERY_ASSERT(RxReadyHeld_A, s_tready_o |=> s_tready_o, clk_i, rst_ni)
+  `ERY_ASSERT(TripAcceptClears_A, trip_new_i |=> !trip_frame_accepted_o, clk_i, rst_ni)
+  `ERY_ASSERT_KNOWN(EventKnown_A, event_valid_o, clk_i, rst_ni)
+
+endmodule

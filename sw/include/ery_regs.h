@@ -1,0 +1,323 @@
+#ifndef ERY_REGS_H
+#define ERY_REGS_H
+
+#include <stdint.h>
+
+#define ERY_FIELD_GET(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
+#define ERY_FIELD_SET(name, value) (((uint32_t)(value) << name##_SHIFT) & name##_MASK)
+
+/* control and status */
+#define ERY_ID_OFFSET              0x000u
+#define ERY_VERSION_OFFSET         0x004u
+#define ERY_STATUS_OFFSET          0x008u
+#define ERY_CYCLE_OFFSET           0x00Cu
+#define ERY_EVAL_CYCLE_OFFSET      0x010u
+#define ERY_CHAN_STATE_OFFSET      0x014u
+#define ERY_VOTING_OFFSET          0x018u
+#define ERY_TRIP_CAUSE_OFFSET      0x01Cu
+#define ERY_TRIP_PRESENT_OFFSET    0x020u
+#define ERY_ACK_ARM_OFFSET         0x024u
+#define ERY_ACK_CONFIRM_OFFSET     0x028u
+#define ERY_SW_TRIP_OFFSET         0x02Cu
+#define ERY_MAINT_ARM_OFFSET       0x030u
+#define ERY_MAINT_CONFIRM_OFFSET   0x034u
+#define ERY_CHAN_CMD_OFFSET        0x038u
+#define ERY_CMD_STATUS_OFFSET      0x03Cu
+#define ERY_IRQ_STATUS_OFFSET      0x040u
+#define ERY_IRQ_ENABLE_OFFSET      0x044u
+#define ERY_PULSE_CMD_OFFSET       0x048u
+#define ERY_PULSE_MASK_OFFSET      0x04Cu
+#define ERY_PULSE_RESULT_OFFSET    0x050u
+#define ERY_PULSE_FAIL_OFFSET      0x054u
+#define ERY_RX_STATUS_OFFSET(c)    (0x060u + 4u * (uint32_t)(c))
+#define ERY_CMP_STATUS_OFFSET      0x070u
+#define ERY_ALARMS_OFFSET          0x074u
+#define ERY_PROBATION_OFFSET       0x078u
+#define ERY_PERSIST_OFFSET         0x07Cu
+#define ERY_DEGRADED_OFFSET        0x080u
+#define ERY_LATENCY_OFFSET         0x084u
+#define ERY_ECC_OFFSET             0x088u
+#define ERY_READBACK_ALARM_OFFSET  0x08Cu
+#define ERY_READBACK_FAULTS_OFFSET 0x090u
+#define ERY_OUT_FRAMES_OFFSET      0x094u
+
+/* configuration */
+#define ERY_COMMIT_CTRL_OFFSET     0x100u
+#define ERY_COMMIT_STATUS_OFFSET   0x104u
+#define ERY_CORE_CRC_OFFSET        0x108u
+#define ERY_ANALOG_CRC_OFFSET      0x10Cu
+#define ERY_JOBS_CRC_OFFSET        0x110u
+#define ERY_CORE_CRC_CALC_OFFSET   0x114u
+#define ERY_ANALOG_CRC_CALC_OFFSET 0x118u
+#define ERY_JOBS_CRC_CALC_OFFSET   0x11Cu
+#define ERY_CORE_SHADOW_OFFSET     0x200u
+#define ERY_CORE_ACTIVE_OFFSET     0x300u
+#define ERY_ANALOG_SHADOW_OFFSET   0x1000u
+#define ERY_JOB_SHADOW_OFFSET      0x2000u
+
+#define ERY_ID_VALUE      0x45525944u
+#define ERY_VERSION_VALUE 0x00000100u
+
+#define ERY_NUM_CHAN   4u
+#define ERY_NUM_GROUPS 32u
+#define ERY_NUM_ANALOG 256u
+#define ERY_NUM_JOBS   128u
+
+/* two-step write keys, written with all four byte strobes */
+#define ERY_ACK_ARM_KEY       0xA5A55A5Au
+#define ERY_ACK_CONFIRM_KEY   0x5A5AA5A5u
+#define ERY_MAINT_ARM_KEY     0x4D41494Eu
+#define ERY_MAINT_CONFIRM_KEY 0x434F4E46u
+
+/* STATUS */
+#define ERY_STATUS_TRIPPED_MASK     0x00000001u
+#define ERY_STATUS_TRIPPED_SHIFT    0u
+#define ERY_STATUS_MAINT_MASK       0x00000002u
+#define ERY_STATUS_MAINT_SHIFT      1u
+#define ERY_STATUS_MODE_MASK        0x0000001Cu
+#define ERY_STATUS_MODE_SHIFT       2u
+#define ERY_STATUS_NO_VOTER_MASK    0x00000020u
+#define ERY_STATUS_NO_VOTER_SHIFT   5u
+#define ERY_STATUS_TRIP_FRAME_MASK  0x00000080u
+#define ERY_STATUS_TRIP_FRAME_SHIFT 7u
+#define ERY_STATUS_ACK_MASK         0x00000F00u
+#define ERY_STATUS_ACK_SHIFT        8u
+
+/* acknowledge status, STATUS bits 11:8 */
+#define ERY_ACK_ARMED          0x1u
+#define ERY_ACK_REFUSED_CAUSE  0x2u
+#define ERY_ACK_REFUSED_FRAME  0x4u
+#define ERY_ACK_REFUSED_ARM    0x8u
+
+/* system modes */
+#define ERY_MODE_NONE 0u
+#define ERY_MODE_1OO1 1u
+#define ERY_MODE_1OO2 2u
+#define ERY_MODE_2OO3 3u
+#define ERY_MODE_2OO4 4u
+
+/* CHAN_STATE, three bits per channel at bit 4c */
+#define ERY_CHAN_STATE_SHIFT(c) (4u * (uint32_t)(c))
+#define ERY_CHAN_STATE_MASK(c)  (0x7u << ERY_CHAN_STATE_SHIFT(c))
+#define ERY_CH_ACTIVE    1u
+#define ERY_CH_SUSPECT   2u
+#define ERY_CH_ISOLATED  3u
+#define ERY_CH_RESYNC    4u
+#define ERY_CH_PROBATION 5u
+
+/* VOTING */
+#define ERY_VOTING_VOTING_MASK   0x0000000Fu
+#define ERY_VOTING_VOTING_SHIFT  0u
+#define ERY_VOTING_COMPARE_MASK  0x000000F0u
+#define ERY_VOTING_COMPARE_SHIFT 4u
+
+/* TRIP_CAUSE and TRIP_PRESENT */
+#define ERY_TC_NO_VOTER   (1u << 0)
+#define ERY_TC_DEGRADED   (1u << 1)
+#define ERY_TC_HASH_SPLIT (1u << 2)
+#define ERY_TC_WATCHDOG   (1u << 3)
+#define ERY_TC_DUP        (1u << 4)
+#define ERY_TC_ECC        (1u << 5)
+#define ERY_TC_CFG_CRC    (1u << 6)
+#define ERY_TC_SOFTWARE   (1u << 7)
+#define ERY_TC_RESET      (1u << 8)
+#define ERY_TC_MASK       0x000001FFu
+
+/* SW_TRIP */
+#define ERY_SW_TRIP_TRIP 0x00000001u
+
+/* CHAN_CMD */
+#define ERY_CHAN_CMD_MASK_MASK  0x0000000Fu
+#define ERY_CHAN_CMD_MASK_SHIFT 0u
+#define ERY_CHAN_CMD_CMD_MASK   0x00000030u
+#define ERY_CHAN_CMD_CMD_SHIFT  4u
+#define ERY_CMD_ISOLATE 1u
+#define ERY_CMD_RESYNC  2u
+#define ERY_CMD_RESTART 3u
+
+/* CMD_STATUS */
+#define ERY_CMD_STATUS_ISOLATE_MASK  0x0000000Fu
+#define ERY_CMD_STATUS_ISOLATE_SHIFT 0u
+#define ERY_CMD_STATUS_RESYNC_MASK   0x000000F0u
+#define ERY_CMD_STATUS_RESYNC_SHIFT  4u
+#define ERY_CMD_STATUS_RESTART       0x00000100u
+#define ERY_CMD_STATUS_REFUSED       0x00000200u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define ERY_IRQ_TRIP            (1u << 0)
+#define ERY_IRQ_RELEASE         (1u << 1)
+#define ERY_IRQ_MODE            (1u << 2)
+#define ERY_IRQ_CHAN_STATE      (1u << 3)
+#define ERY_IRQ_COMMIT_DONE     (1u << 4)
+#define ERY_IRQ_COMMIT_REJECTED (1u << 5)
+#define ERY_IRQ_READBACK        (1u << 6)
+#define ERY_IRQ_ACK_REFUSED     (1u << 7)
+#define ERY_IRQ_ALL             0x000000FFu
+
+/* PULSE_CMD */
+#define ERY_PULSE_CMD_GROUP_MASK  0x0000001Fu
+#define ERY_PULSE_CMD_GROUP_SHIFT 0u
+#define ERY_PULSE_CMD_ARMED       0x80000000u
+
+/* PULSE_RESULT */
+#define ERY_PULSE_RESULT_VALID       0x00000001u
+#define ERY_PULSE_RESULT_PASSED      0x00000002u
+#define ERY_PULSE_RESULT_GROUP_MASK  0x0000007Cu
+#define ERY_PULSE_RESULT_GROUP_SHIFT 2u
+
+/* RX_STATUS */
+#define ERY_RX_STATUS_FRAME_OK (1u << 11)
+#define ERY_RX_STATUS_DONE     (1u << 10)
+#define ERY_RX_STATUS_CRC      (1u << 9)
+#define ERY_RX_STATUS_SEQ      (1u << 8)
+#define ERY_RX_STATUS_CYCLE    (1u << 7)
+#define ERY_RX_STATUS_LENGTH   (1u << 6)
+#define ERY_RX_STATUS_ID       (1u << 5)
+#define ERY_RX_STATUS_FTYPE    (1u << 4)
+#define ERY_RX_STATUS_WINDOW   (1u << 3)
+#define ERY_RX_STATUS_LATE     (1u << 2)
+#define ERY_RX_STATUS_MISSING  (1u << 1)
+#define ERY_RX_STATUS_BABBLE   (1u << 0)
+
+/* CMP_STATUS */
+#define ERY_CMP_STATUS_COMPARED_MASK      0x0000000Fu
+#define ERY_CMP_STATUS_COMPARED_SHIFT     0u
+#define ERY_CMP_STATUS_HASH_ATTR_MASK     0x000000F0u
+#define ERY_CMP_STATUS_HASH_ATTR_SHIFT    4u
+#define ERY_CMP_STATUS_HASH_MAJOR_MASK    0x00000F00u
+#define ERY_CMP_STATUS_HASH_MAJOR_SHIFT   8u
+#define ERY_CMP_STATUS_HASH_SPLIT         0x00001000u
+#define ERY_CMP_STATUS_DEMAND_ATTR_MASK   0x000F0000u
+#define ERY_CMP_STATUS_DEMAND_ATTR_SHIFT  16u
+#define ERY_CMP_STATUS_DEMAND_MAJOR_MASK  0x00F00000u
+#define ERY_CMP_STATUS_DEMAND_MAJOR_SHIFT 20u
+#define ERY_CMP_STATUS_INPUT_ATTR_MASK    0x0F000000u
+#define ERY_CMP_STATUS_INPUT_ATTR_SHIFT   24u
+#define ERY_CMP_STATUS_ANALOG_ATTR_MASK   0xF0000000u
+#define ERY_CMP_STATUS_ANALOG_ATTR_SHIFT  28u
+
+/* ALARMS */
+#define ERY_ALARMS_INPUT_MASK   0x0000FFFFu
+#define ERY_ALARMS_INPUT_SHIFT  0u
+#define ERY_ALARMS_ANALOG_MASK  0xFFFF0000u
+#define ERY_ALARMS_ANALOG_SHIFT 16u
+
+/* PROBATION and PERSIST, per channel */
+#define ERY_PROBATION_SHIFT(c) (5u * (uint32_t)(c))
+#define ERY_PROBATION_MASK(c)  (0x1Fu << ERY_PROBATION_SHIFT(c))
+#define ERY_PERSIST_SHIFT(c)   (8u * (uint32_t)(c))
+#define ERY_PERSIST_MASK(c)    (0xFFu << ERY_PERSIST_SHIFT(c))
+
+/* LATENCY */
+#define ERY_LATENCY_LAST_MASK  0x0000FFFFu
+#define ERY_LATENCY_LAST_SHIFT 0u
+#define ERY_LATENCY_MAX_MASK   0xFFFF0000u
+#define ERY_LATENCY_MAX_SHIFT  16u
+
+/* ECC */
+#define ERY_ECC_CORRECTED_MASK      0x0000FFFFu
+#define ERY_ECC_CORRECTED_SHIFT     0u
+#define ERY_ECC_UNCORRECTABLE_MASK  0xFFFF0000u
+#define ERY_ECC_UNCORRECTABLE_SHIFT 16u
+
+/* READBACK_FAULTS */
+#define ERY_READBACK_FAULTS_COUNT_MASK  0x0000FFFFu
+#define ERY_READBACK_FAULTS_COUNT_SHIFT 0u
+
+/* COMMIT_CTRL, and the bank numbers of COMMIT_STATUS */
+#define ERY_BANK_CORE   0u
+#define ERY_BANK_ANALOG 1u
+#define ERY_BANK_JOBS   2u
+#define ERY_COMMIT_CORE   (1u << ERY_BANK_CORE)
+#define ERY_COMMIT_ANALOG (1u << ERY_BANK_ANALOG)
+#define ERY_COMMIT_JOBS   (1u << ERY_BANK_JOBS)
+
+/* COMMIT_STATUS, one nibble per bank */
+#define ERY_COMMIT_STATE_SHIFT(b)  (4u * (uint32_t)(b))
+#define ERY_COMMIT_STATE_MASK(b)   (0x3u << ERY_COMMIT_STATE_SHIFT(b))
+#define ERY_COMMIT_RESULT_SHIFT(b) (4u * (uint32_t)(b) + 2u)
+#define ERY_COMMIT_RESULT_MASK(b)  (0x3u << ERY_COMMIT_RESULT_SHIFT(b))
+#define ERY_COMMIT_STATE_IDLE     0u
+#define ERY_COMMIT_STATE_CHECKING 1u
+#define ERY_COMMIT_STATE_WAITING  2u
+#define ERY_COMMIT_RESULT_NONE      0u
+#define ERY_COMMIT_RESULT_COMMITTED 1u
+#define ERY_COMMIT_RESULT_CRC       2u
+#define ERY_COMMIT_RESULT_RULE      3u
+
+/* core bank, offsets from ERY_CORE_SHADOW_OFFSET or ERY_CORE_ACTIVE_OFFSET */
+#define ERY_CORE_PERIOD           0x00u
+#define ERY_CORE_WIN_OPEN         0x04u
+#define ERY_CORE_WIN_CLOSE        0x08u
+#define ERY_CORE_PERSIST_LIMIT    0x0Cu
+#define ERY_CORE_XCHECK_FILTER    0x10u
+#define ERY_CORE_GROUP_1OO2       0x14u
+#define ERY_CORE_AUTO_RESYNC      0x18u
+#define ERY_CORE_POSTTRIP_RECORDS 0x1Cu
+#define ERY_CORE_DEGRADED_CYCLES  0x20u
+#define ERY_CORE_WDOG_MIN         0x24u
+#define ERY_CORE_WDOG_MAX         0x28u
+#define ERY_CORE_ACK_WINDOW       0x2Cu
+#define ERY_CORE_RESYNC_TIMEOUT   0x30u
+#define ERY_CORE_WORDS            13u
+
+#define ERY_CORE_PERIOD_RESET           64000u
+#define ERY_CORE_WIN_OPEN_RESET         2000u
+#define ERY_CORE_WIN_CLOSE_RESET        48000u
+#define ERY_CORE_PERSIST_LIMIT_RESET    3u
+#define ERY_CORE_XCHECK_FILTER_RESET    3u
+#define ERY_CORE_GROUP_1OO2_RESET       0u
+#define ERY_CORE_AUTO_RESYNC_RESET      0u
+#define ERY_CORE_POSTTRIP_RECORDS_RESET 64u
+#define ERY_CORE_DEGRADED_CYCLES_RESET  1000u
+#define ERY_CORE_WDOG_MIN_RESET         16000u
+#define ERY_CORE_WDOG_MAX_RESET         112000u
+#define ERY_CORE_ACK_WINDOW_RESET       640000u
+#define ERY_CORE_RESYNC_TIMEOUT_RESET   16u
+
+#define ERY_CORE_PERIOD_MIN        64000u
+#define ERY_CORE_PERIOD_MAX        6400000u
+#define ERY_CORE_WINDOW_MIN        1024u
+#define ERY_CORE_PERSIST_LIMIT_MAX 255u
+#define ERY_CORE_XCHECK_FILTER_MAX 15u
+
+/* analog point table, two words per point */
+#define ERY_ANALOG_WORD0_OFFSET(p) (ERY_ANALOG_SHADOW_OFFSET + 8u * (uint32_t)(p))
+#define ERY_ANALOG_WORD1_OFFSET(p) (ERY_ANALOG_SHADOW_OFFSET + 8u * (uint32_t)(p) + 4u)
+#define ERY_ANALOG_SETPOINT_MASK    0x0000FFFFu
+#define ERY_ANALOG_SETPOINT_SHIFT   0u
+#define ERY_ANALOG_HYSTERESIS_MASK  0xFFFF0000u
+#define ERY_ANALOG_HYSTERESIS_SHIFT 16u
+#define ERY_ANALOG_BAND_MASK        0x0000FFFFu
+#define ERY_ANALOG_BAND_SHIFT       0u
+#define ERY_ANALOG_FILTER_MASK      0x00FF0000u
+#define ERY_ANALOG_FILTER_SHIFT     16u
+#define ERY_ANALOG_GROUP_MASK       0x1F000000u
+#define ERY_ANALOG_GROUP_SHIFT      24u
+#define ERY_ANALOG_GROUP_EN         0x20000000u
+#define ERY_ANALOG_HIGH_TRIP        0x40000000u
+#define ERY_ANALOG_ENABLE           0x80000000u
+
+/* job table, two words per job */
+#define ERY_JOB_WORD0_OFFSET(j) (ERY_JOB_SHADOW_OFFSET + 8u * (uint32_t)(j))
+#define ERY_JOB_WORD1_OFFSET(j) (ERY_JOB_SHADOW_OFFSET + 8u * (uint32_t)(j) + 4u)
+#define ERY_JOB_TYPE_MASK       0x0000000Fu
+#define ERY_JOB_TYPE_SHIFT      0u
+#define ERY_JOB_TARGET_MASK     0x0000FF00u
+#define ERY_JOB_TARGET_SHIFT    8u
+#define ERY_JOB_PARAM_MASK      0xFFFF0000u
+#define ERY_JOB_PARAM_SHIFT     16u
+#define ERY_JOB_INTERVAL_MASK   0x0000FFFFu
+#define ERY_JOB_INTERVAL_SHIFT  0u
+#define ERY_JOB_BUDGET_MASK     0x0FFF0000u
+#define ERY_JOB_BUDGET_SHIFT    16u
+#define ERY_JOB_WEIGHT_MASK     0xF0000000u
+#define ERY_JOB_WEIGHT_SHIFT    28u
+#define ERY_JOB_NONE     0u
+#define ERY_JOB_PULSE    1u
+#define ERY_JOB_SELFTEST 2u
+#define ERY_JOB_MARCH    3u
+#define ERY_JOB_CFG_CRC  4u
+#define ERY_JOB_LOOPBACK 5u
+
+#endif
