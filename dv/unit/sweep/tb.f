@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/ery_pkg.sv
+rtl/ery_sweep.sv
+dv/unit/sweep/tb_sweep.sv
