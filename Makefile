@@ -1,0 +1,121 @@
+SIM ?= verilator
+TOP ?= ery_top
+TOP_FILES ?= rtl/ery_top.f
+SEED ?= 1
+TEST_TIMEOUT ?= 1800
+JOBS ?= $(shell nproc)
+
+BUILD := build
+RESULT_DIR := $(BUILD)/results/$(SIM)
+
+SRAM_MODELS := $(shell cat rtl/ery_sram_models.f)
+SRAM_MACROS := $(basename $(notdir $(filter rtl/lib/sram/RM_IHPSG13_%,$(SRAM_MODELS))))
+SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' \))
+
+UNIT_BENCHES := $(patsubst dv/unit/%/tb.f,%,$(sort $(wildcard dv/unit/*/tb.f)))
+TOP_TESTS := $(shell test -f dv/top/tests.list && awk 'NF && $$1 !~ /^#/ {print $$1 ":" $$2}' dv/top/tests.list)
+
+.PHONY: all lint test test-one elab model mutants mutants-ci clean
+.DEFAULT_GOAL := all
+.SECONDARY:
+
+all: lint test elab
+
+include tools/flow.mk
+
+# lint
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt \
+	  -f $(TOP_FILES) $(addprefix -v ,$(SRAM_MODELS))
+	slang -q --top $(TOP) -f rtl/lint/slang.f -f $(TOP_FILES) \
+	  $(addprefix -v ,$(SRAM_MODELS))
+
+# simulator commands: $(1) file list, $(2) top, $(3) build folder, $(4) test, $(5) seed
+SIM_BUILD_verilator = verilator --binary --assert --timing -j $(JOBS) \
+  --x-assign unique --x-initial unique -f $(1) --top-module $(2) -Mdir $(3) -o sim
+SIM_RUN_verilator = $(3)/sim +test=$(4) +seed=$(5) +verilator+seed+$(5) +verilator+rand+reset+2
+
+# Icarus resolves a nested file list from the folder of the list that names it, so the
+# lists are flattened first. It cannot run concurrent assertions and skips them.
+SIM_BUILD_icarus = $(call flatten,$(1)) > $(3)/files.f && \
+  iverilog -g2012 -gsupported-assertions -s $(2) -f $(3)/files.f -o $(3)/sim.vvp
+SIM_RUN_icarus = vvp -n $(3)/sim.vvp +test=$(4) +seed=$(5)
+
+flatten = awk 'function flat(list, line, word) { \
+  while ((getline line < list) > 0) { split(line, word, " "); \
+    if (word[1] == "-f" || word[1] == "-F") flat(word[2]); \
+    else if (line !~ /^[ \t]*($$|\/\/)/) print line } \
+  close(list) } BEGIN { flat(ARGV[1]) }' $(1)
+
+# one bench: build once, then run each of its tests from that build
+$(BUILD)/sim/%/$(SIM)/built: $(SOURCES)
+	@mkdir -p $(@D)
+	@if [ "$*" = top ]; then list=dv/top/tb.f; top=tb_top; \
+	  else list=dv/unit/$*/tb.f; top=tb_$*; fi; \
+	if $(call SIM_BUILD_$(SIM),$$list,$$top,$(@D)) > $(@D)/build.log 2>&1; then touch $@; \
+	else echo "build of $* failed, see $(@D)/build.log"; rm -f $@; fi
+
+# $(1) bench, $(2) test, $(3) seed
+define run_test
+	@mkdir -p $(RESULT_DIR)
+	@if [ "$(1)" = top ]; then list=dv/top/tb.f; top=tb_top; \
+	  else list=dv/unit/$(1)/tb.f; top=tb_$(1); fi; \
+	dir=$(BUILD)/sim/$(1)/$(SIM); log=$$dir/$(2).$(3).log; \
+	reason=$$(awk -v t=$(2) '$$1 == t { $$1 = ""; sub(/^ /, ""); print }' dv/known_issues.txt 2>/dev/null); \
+	if [ ! -f $$dir/built ]; then result=BUILD-FAIL; else \
+	  timeout $(TEST_TIMEOUT) $(call SIM_RUN_$(SIM),$$list,$$top,$$dir,$(2),$(3)) > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 124 ]; then result=TIMEOUT; \
+	  elif [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && \
+	     ! grep -qE '%Error|Error:|ERROR:|FAIL' $$log; then result=PASS; else result=FAIL; fi; fi; \
+	if [ -n "$$reason" ]; then result=KNOWN-$$result; fi; \
+	echo "$$result $(2) $(3)" > $(RESULT_DIR)/$(2).$(3); \
+	echo "$$result $(2) (seed $(3), $(SIM))$${reason:+: $$reason}$$( [ $$result = FAIL ] && echo ", log $$log")"
+endef
+
+run/unit/%: $(BUILD)/sim/%/$(SIM)/built
+	$(call run_test,$*,$*,$(SEED))
+
+run/top/%: $(BUILD)/sim/top/$(SIM)/built
+	$(call run_test,top,$(word 1,$(subst :, ,$*)),$(word 2,$(subst :, ,$*)))
+
+test:
+	@rm -rf $(RESULT_DIR)
+	@$(MAKE) --no-print-directory -k $(addprefix run/unit/,$(UNIT_BENCHES)) \
+	  $(addprefix run/top/,$(TOP_TESTS)) || true
+	@cat $(RESULT_DIR)/* 2>/dev/null | awk ' \
+	  $$1 == "PASS" { pass++ } $$1 == "FAIL" || $$1 == "BUILD-FAIL" || $$1 == "TIMEOUT" { fail++ } \
+	  $$1 ~ /^KNOWN/ { known++; if ($$1 == "KNOWN-PASS") fixed++ } \
+	  END { if (known) printf "known issues: %d run, %d of them passed\n", known, fixed; \
+	        printf "%d passed, %d failed\n", pass, fail; exit (fail > 0 || pass + known == 0) }'
+
+# a unit bench, or every line of a top-level test (SEED picks one seed)
+test-one:
+	@test -n "$(T)" || { echo "usage: make test-one T=<test> [SEED=n]"; exit 2; }
+	@rm -f $(RESULT_DIR)/$(T).*
+	@if [ -f dv/unit/$(T)/tb.f ]; then $(MAKE) --no-print-directory run/unit/$(T); \
+	else runs=$$(awk -v t=$(T) -v s="$(if $(filter command line,$(origin SEED)),$(SEED))" \
+	  '$$1 == t && (s == "" || $$2 == s) { printf "run/top/%s:%s ", $$1, $$2 }' dv/top/tests.list 2>/dev/null); \
+	  [ -n "$$runs" ] || { echo "no test named $(T)"; exit 2; }; \
+	  $(MAKE) --no-print-directory $$runs; fi
+	@! grep -L '^PASS' $(RESULT_DIR)/$(T).* | grep -q .
+
+# protocol models
+model:
+	@ls dv/protocol/*.m > /dev/null 2>&1 || { echo "no protocol models in dv/protocol"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@for m in dv/protocol/*.m; do name=$$(basename $$m .m); out=$(BUILD)/model/$$name; \
+	  echo "model $$name"; \
+	  rumur --output $$out.c $$m || exit 1; \
+	  cc -O2 -mcx16 -o $$out $$out.c -lpthread || exit 1; \
+	  timeout 300 $$out > $$out.log 2>&1; rc=$$?; tail -n 4 $$out.log; \
+	  if [ $$rc -ne 0 ]; then echo "model $$name failed with exit code $$rc"; exit 1; fi; done
+
+# mutants
+mutants:
+	dv/mutants/run.sh
+
+mutants-ci:
+	dv/mutants/run.sh --ci
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+-f rtl/ery_top.f
+-f rtl/ery_sram_models.f

@@ -1,0 +1,37 @@
++incdir+rtl
+rtl/lib/ery_ecc_pkg.sv
+rtl/lib/ery_crc_pkg.sv
+rtl/ery_pkg.sv
+rtl/lib/ery_sync_bit.sv
+rtl/lib/ery_rst_sync.sv
+rtl/lib/ery_clk_gate.sv
+rtl/lib/ery_async_fifo.sv
+rtl/lib/ery_crc32c.sv
+rtl/lib/ery_crc64.sv
+rtl/lib/ery_sram_1p_tile.sv
+rtl/lib/ery_sram_2p_tile.sv
+rtl/lib/ery_sram_1p_block.sv
+rtl/lib/ery_sram_2p_block.sv
+rtl/lib/ery_ram_sp_array.sv
+rtl/lib/ery_ram_2p_array.sv
+rtl/lib/ery_ram_sp.sv
+rtl/lib/ery_ram_1r1w.sv
+rtl/ery_agreed_store.sv
+rtl/ery_analog_sel.sv
+rtl/ery_chan_rx.sv
+rtl/ery_chan_tx.sv
+rtl/ery_compare.sv
+rtl/ery_cycle_seq.sv
+rtl/ery_dup_cmp.sv
+rtl/ery_health.sv
+rtl/ery_health_chan.sv
+rtl/ery_image_store.sv
+rtl/ery_out_ctrl.sv
+rtl/ery_regfile.sv
+rtl/ery_regfile_cfg.sv
+rtl/ery_regfile_walk.sv
+rtl/ery_safe_state.sv
+rtl/ery_sweep.sv
+rtl/ery_voter.sv
+rtl/ery_xcheck.sv
+rtl/ery_top.sv

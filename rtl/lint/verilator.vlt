@@ -1,0 +1,21 @@
+`verilator_config
+
+// The write port of a two-port macro never reads, so its data output stays open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lib/ery_sram_2p_tile.sv"
+
+// A synchronized reset also disables the concurrent assertions of its domain, and the
+// linter counts that as a synchronous use of a reset net.
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/ery_rst_sync.sv"
+
+// The macro models are simulation code and are read only to declare the macros.
+lint_off -file "*rtl/lib/sram/*"
+
+// Tile bits past the word width hold no data.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/ery_sram_*_block.sv" -match "*read_word*"
+
+// Package constants serve units that are not built yet and the testbench.
+lint_off -rule UNUSEDPARAM -file "*rtl/ery_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/lib/ery_crc_pkg.sv"
+
+// Outputs waiting for the recorder, resync engine, scheduler and diagnostic port.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_top.sv" -match "*unused_not_built*"
