@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/run.sh [--ci | unit...], every row without an argument
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
+waivers=dv/mutants/waived.txt
+sim=${SIM:-verilator}
+jobs=${JOBS:-$(nproc)}
+export table waivers sim
+
+if [ "${1:-}" = --ci ]; then
+  units=$(grep -v '^#' dv/mutants/ci_units.txt 2>/dev/null | tr '\n' ' ' | xargs || true)
+  if [ -z "$units" ]; then
+    echo "mutants: no unit is listed in dv/mutants/ci_units.txt yet"
+    exit 0
+  fi
+  set -- $units
+fi
+[ -f "$table" ] || { echo "mutants: no table at $table"; exit 1; }
+
+# one row: apply it to a copy of the tree, run its test, print one verdict line
+run_row() {
+  IFS=$'\t' read -r id unit file line kind test old new <<< "$1"
+  copy=build/mutants/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv tools "$copy"/
+
+  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    echo "NOTRUN $id stale: $file:$line no longer holds the drawn text"
+    return
+  fi
+  NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
+    "$file" > "$copy/$file"
+
+  make -C "$copy" --no-print-directory test-one T="$test" SIM="$sim" TEST_TIMEOUT=600 JOBS=2 \
+    > "$copy/run.log" 2>&1
+  result=$(cat "$copy/build/results/$sim/$test".* 2>/dev/null | cut -d' ' -f1 | sort -u | tr '\n' ' ')
+  case $result in
+    *BUILD-FAIL*|*TIMEOUT*|*KNOWN*|"") ;;
+    *FAIL*) result=FAIL ;;
+    "PASS ") result=PASS ;;
+  esac
+  case $result in
+    FAIL)
+      echo "KILLED $id killed by $test ($file:$line, $kind)"
+      ;;
+    PASS)
+      reason=$(awk -v i="$id" '$1 == i { $1 = ""; sub(/^ /, ""); print }' "$waivers" 2>/dev/null)
+      if [ -n "$reason" ]; then
+        echo "WAIVED $id survived, waived: $reason"
+      else
+        echo "SURVIVED $id $test ($file:$line, $kind)"
+      fi
+      ;;
+    *)
+      # a build error or a wall-clock time-out is no kill
+      echo "NOTRUN $id did not run: $result, see $copy/run.log"
+      ;;
+  esac
+}
+export -f run_row
+
+rows=$(awk -F'\t' -v units=" $* " '$1 ~ /^M[0-9]+$/ && (units == "  " || index(units, " " $2 " "))' "$table")
+[ -n "$rows" ] || { echo "mutants: no row for the units named"; exit 1; }
+verdicts=$(printf '%s\n' "$rows" | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_row "$1"' _ {})
+printf '%s\n' "$verdicts" | sed 's/^[A-Z]* //' | sort
+
+killed=$(printf '%s\n' "$verdicts" | grep -c '^KILLED')
+survived=$(printf '%s\n' "$verdicts" | grep -c '^SURVIVED')
+waived=$(printf '%s\n' "$verdicts" | grep -c '^WAIVED')
+broken=$(printf '%s\n' "$verdicts" | grep -c '^NOTRUN')
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken not run"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
