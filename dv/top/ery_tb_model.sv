@@ -1,0 +1,1168 @@
+module ery_tb_model
+  import ery_pkg::*;
+  import ery_tb_pkg::*;
+(
+  input logic                              clk_i,
+  input logic                              rst_ni,
+
+  // channel links, as seen at the hub
+  input logic [NumChan-1:0]                ch_rx_tvalid_i,
+  input logic [NumChan-1:0]                ch_rx_tready_i,
+  input logic [NumChan-1:0][WordWidth-1:0] ch_rx_tdata_i,
+  input logic [NumChan-1:0]                ch_rx_tlast_i,
+  input logic [NumChan-1:0]                ch_tx_tvalid_i,
+  input logic [NumChan-1:0]                ch_tx_tready_i,
+  input logic [NumChan-1:0][WordWidth-1:0] ch_tx_tdata_i,
+  input logic [NumChan-1:0]                ch_tx_tlast_i,
+
+  // output module link and enables
+  input logic                              om_tx_tvalid_i,
+  input logic                              om_tx_tready_i,
+  input logic [WordWidth-1:0]              om_tx_tdata_i,
+  input logic                              om_tx_tlast_i,
+  input logic                              out_enable_i,
+  input logic                              out_enable_n_i
+);
+
+  localparam int unsigned FilterMax = 15;
+  localparam int unsigned FrameCheckSlack = 6000;
+
+  // configuration
+  logic [31:0] core_active[CoreCfgWords];
+  logic [31:0] core_shadow[CoreCfgWords];
+  logic [31:0] analog_active[2*NumAnalog];
+  logic [31:0] analog_shadow[2*NumAnalog];
+  logic [31:0] core_crc_reg;
+  logic [31:0] analog_crc_reg;
+  bit commit_waiting[3];
+  longint unsigned commit_request[3];
+  int unsigned commit_state[3];
+  int unsigned commit_result[3];
+
+  // health
+  chan_state_e state[NumChan];
+  int unsigned probation[NumChan];
+  int unsigned persist[NumChan];
+  sys_mode_e mode;
+  int unsigned degraded_remaining;
+  bit hash_split_present;
+  logic [NumTripCauses-1:0] trip_latched;
+  longint unsigned last_cause_time;
+  bit trip_frame_accepted;
+  logic [NumChan-1:0] cmd_isolate;
+  logic [NumChan-1:0] cmd_resync;
+  bit cmd_restart;
+  bit restart_refused;
+
+  // acknowledge
+  bit ack_armed;
+  longint unsigned ack_arm_time;
+  logic [3:0] ack_status;
+  bit release_pending;
+  longint unsigned tripped_since;
+  longint unsigned released_at;
+
+  // comparison filters
+  logic [3:0] xcheck_count[NumInputs];
+  logic [3:0] deviation_count[NumAnalog][NumChan];
+  bit analog_trip[NumAnalog];
+
+  // agreed data store, slot = cycle mod 4
+  logic [31:0] agreed_slot[AgreedSlots][AgreedWords];
+  bit agreed_valid[AgreedSlots];
+  int unsigned agreed_cycle[AgreedSlots];
+
+  // receiver model
+  typedef struct {
+    longint unsigned stamp;
+    logic [11:0]     bits;
+  } fault_t;
+
+  fault_t faults[NumChan][$];
+  word_q_t rx_frame[NumChan];
+  longint unsigned rx_first[NumChan];
+  bit rx_discard[NumChan];
+  bit rx_seq_known[NumChan];
+  logic [15:0] rx_seq_next[NumChan];
+  int unsigned win_cycle[NumChan];
+  bit win_ended[NumChan];
+  bit win_ok[NumChan];
+  bit win_crc_bad[NumChan];
+  longint unsigned win_end[NumChan];
+  logic [31:0] win_payload[NumChan][CyclePayloadWords];
+
+  // results of the latest evaluation
+  int unsigned eval_cycle;
+  longint unsigned eval_start;
+  bit eval_start_exact;
+  logic [11:0] exp_rx[NumChan];
+  logic [11:0] exp_rx_mask[NumChan];
+  logic [31:0] exp_cmp;
+  logic [NumChan-1:0] exp_voting;
+  logic [NumChan-1:0] exp_compare;
+  logic [NumOutputs-1:0] exp_image;
+  bit exp_startup;
+
+  // per-cycle expectations for the output frames
+  logic [NumOutputs-1:0] cycle_image[int unsigned];
+  bit cycle_trip[int unsigned];
+  longint unsigned cycle_eval_start[int unsigned];
+  bit cycle_exact[int unsigned];
+  bit cycle_frame_seen[int unsigned];
+  bit cycle_frame_checked[int unsigned];
+  int unsigned cycles_checked;
+  int unsigned last_checked_cycle;
+
+  // sync expectations taken at each tick
+  logic [31:0] sync_word0[int unsigned];
+  logic [31:0] sync_word1[int unsigned];
+  int unsigned next_tick;
+  word_q_t sync_frame[NumChan];
+  int unsigned syncs_checked;
+
+  // output link monitor
+  word_q_t om_frame;
+  longint unsigned om_first_valid;
+  bit om_valid_seen;
+  bit om_cut_seen;
+  word_q_t om_queue[$];
+  longint unsigned om_queue_first[$];
+  longint unsigned om_queue_last[$];
+
+  // watchdog and enables
+  bit en_low_seen;
+  longint unsigned en_low_time;
+  longint unsigned last_trip_frame_end;
+  bit wd_started;
+  longint unsigned wd_last;
+  bit wd_fired;
+  int unsigned en_expect;
+  longint unsigned en_from;
+  longint unsigned en_high_last;
+  int unsigned enable_errors;
+
+  // measurements
+  bit measure_trip;
+  longint unsigned measure_trip_start;
+  int unsigned trip_to_disable;
+  int unsigned trip_to_frame;
+  bit trip_disable_seen;
+  bit trip_frame_seen;
+  int unsigned latency_max;
+  int unsigned latency_count;
+  int unsigned campaign_isolations;
+  int unsigned check_errors;
+  int unsigned seen_epoch;
+
+  function automatic void model_error(string text);
+    check_errors++;
+    tb_fail({"model: ", text});
+  endfunction
+
+  function automatic logic [31:0] cfg(int unsigned index);
+    return core_active[index];
+  endfunction
+
+  function automatic void reset_model();
+    foreach (core_active[i]) core_active[i] = CoreCfgReset[32*i+:32];
+    foreach (core_shadow[i]) core_shadow[i] = CoreCfgReset[32*i+:32];
+    foreach (analog_active[i]) analog_active[i] = '0;
+    foreach (analog_shadow[i]) analog_shadow[i] = '0;
+    core_crc_reg = '0;
+    analog_crc_reg = '0;
+    for (int b = 0; b < 3; b++) begin
+      commit_waiting[b] = 1'b0;
+      commit_state[b] = 0;
+      commit_result[b] = 0;
+    end
+    cfg_period = CoreCfgReset.period;
+    cfg_win_open = CoreCfgReset.win_open;
+    cfg_win_close = CoreCfgReset.win_close;
+    for (int c = 0; c < NumChan; c++) begin
+      state[c] = CH_PROBATION;
+      probation[c] = 0;
+      persist[c] = 0;
+      faults[c].delete();
+      rx_frame[c].delete();
+      rx_discard[c] = 1'b1;
+      rx_seq_known[c] = 1'b0;
+      win_cycle[c] = 0;
+      win_ended[c] = 1'b0;
+      sync_frame[c].delete();
+      exp_rx[c] = '0;
+      exp_rx_mask[c] = '0;
+    end
+    mode = MODE_NONE;
+    degraded_remaining = 0;
+    hash_split_present = 1'b0;
+    trip_latched = '0;
+    trip_latched[TC_RESET] = 1'b1;
+    trip_latched[TC_NO_VOTER] = 1'b1;
+    tripped_since = clk_count;
+    released_at = 0;
+    last_cause_time = clk_count;
+    trip_frame_accepted = 1'b0;
+    cmd_isolate = '0;
+    cmd_resync = '0;
+    cmd_restart = 1'b0;
+    restart_refused = 1'b0;
+    ack_armed = 1'b0;
+    ack_status = '0;
+    release_pending = 1'b0;
+    foreach (xcheck_count[i]) xcheck_count[i] = '0;
+    foreach (deviation_count[p, c]) deviation_count[p][c] = '0;
+    foreach (analog_trip[p]) analog_trip[p] = 1'b0;
+    foreach (agreed_valid[s]) begin
+      agreed_valid[s] = 1'b0;
+      agreed_cycle[s] = 0;
+    end
+    eval_cycle = 0;
+    exp_cmp = '0;
+    exp_voting = '0;
+    exp_compare = '0;
+    exp_image = '0;
+    cycle_image.delete();
+    cycle_trip.delete();
+    cycle_eval_start.delete();
+    cycle_exact.delete();
+    cycle_frame_seen.delete();
+    cycle_frame_checked.delete();
+    last_checked_cycle = 0;
+    sync_word0.delete();
+    sync_word1.delete();
+    next_tick = 1;
+    om_frame.delete();
+    om_valid_seen = 1'b0;
+    om_cut_seen = 1'b0;
+    om_queue.delete();
+    om_queue_first.delete();
+    om_queue_last.delete();
+    wd_started = 1'b0;
+    wd_fired = 1'b0;
+    en_expect = 0;
+    en_from = clk_count;
+  endfunction
+
+  initial reset_model();
+
+  // causes present now, without the momentary ones
+  function automatic logic [NumTripCauses-1:0] present_causes();
+    logic [NumTripCauses-1:0] present = '0;
+    present[TC_NO_VOTER] = (mode == MODE_NONE);
+    present[TC_DEGRADED] = (mode == MODE_1OO1) && (degraded_remaining == 0);
+    present[TC_HASH_SPLIT] = hash_split_present;
+    return present;
+  endfunction
+
+  function automatic bit tripped();
+    return trip_latched != 0;
+  endfunction
+
+  // trip state at an earlier clock of the current cycle
+  function automatic bit tripped_at(longint unsigned when);
+    if (tripped()) return tripped_since <= when || released_at > when;
+    return released_at > when;
+  endfunction
+
+  // a cause latched at a known clock
+  function automatic void latch_cause(int unsigned cause, longint unsigned when, bit exact);
+    if (!trip_latched[cause]) begin
+      if (!tripped()) tripped_since = when;
+      last_cause_time = when;
+      trip_frame_accepted = 1'b0;
+      if (ack_armed) begin
+        ack_armed = 1'b0;
+        ack_status[0] = 1'b0;
+      end
+      if (!tripped() || en_expect != 0) begin
+        en_expect = 0;
+        en_from = when + (exact ? TripLatencyMax : OutputLatencyMax + TripLatencyMax);
+        if (!exact && en_high_last > en_from) begin
+          model_error($sformatf("enable high at %0d, later than %0d after cause %0d", en_high_last,
+                                en_from, cause));
+        end
+      end
+      release_pending = 1'b0;
+      if (!exact) trip_frame_accepted = last_trip_frame_end > when;
+      en_low_seen = 1'b0;
+    end
+    trip_latched[cause] = 1'b1;
+  endfunction
+
+  // software actions, called with the clock of the access
+  function automatic void sw_trip(longint unsigned when);
+    latch_cause(TC_SOFTWARE, when, 1'b1);
+  endfunction
+
+  function automatic void do_ack_arm(longint unsigned when);
+    ack_armed = 1'b1;
+    ack_arm_time = when;
+    ack_status = 4'b0001;
+  endfunction
+
+  // returns the refusal bit, or 0 when the trip is released
+  function automatic int do_ack_confirm(longint unsigned when);
+    int refusal = 0;
+    if (!ack_armed || when - ack_arm_time > cfg(CoreAckWindow)) refusal = 3;
+    else if (present_causes() != 0) refusal = 1;
+    else if (!trip_frame_accepted) refusal = 2;
+    ack_armed = 1'b0;
+    ack_status[0] = 1'b0;
+    if (refusal != 0) begin
+      ack_status[refusal] = 1'b1;
+      return refusal;
+    end
+    trip_latched = '0;
+    released_at = when;
+    release_pending = 1'b1;
+    en_expect = 2;
+    return 0;
+  endfunction
+
+  function automatic void do_chan_cmd(logic [NumChan-1:0] mask, chan_cmd_e cmd);
+    case (cmd)
+      CMD_ISOLATE: cmd_isolate |= mask;
+      CMD_RESYNC: cmd_resync |= mask;
+      CMD_RESTART: cmd_restart = 1'b1;
+      default: ;
+    endcase
+  endfunction
+
+  // commit of bank 0 (core) or 1 (analog), called after the request write
+  function automatic void do_commit(int unsigned bank, longint unsigned when);
+    word_q_t words;
+    bit crc_ok;
+    bit rules_ok = 1'b1;
+    if (bank == 0) begin
+      foreach (core_shadow[i]) words.push_back(core_shadow[i]);
+      crc_ok = (crc32c_words(words, words.size()) == core_crc_reg);
+      rules_ok = core_rules_ok();
+    end else begin
+      foreach (analog_shadow[i]) words.push_back(analog_shadow[i]);
+      crc_ok = (crc32c_words(words, words.size()) == analog_crc_reg);
+    end
+    if (!crc_ok) begin
+      commit_result[bank] = 2;
+      commit_state[bank] = 0;
+    end else if (!rules_ok) begin
+      commit_result[bank] = 3;
+      commit_state[bank] = 0;
+    end else begin
+      commit_waiting[bank] = 1'b1;
+      commit_request[bank] = when;
+      commit_state[bank] = 2;
+    end
+  endfunction
+
+  function automatic bit core_rules_ok();
+    logic [31:0] w[CoreCfgWords];
+    foreach (w[i]) w[i] = core_shadow[i];
+    if (w[CorePeriod] < PeriodMin || w[CorePeriod] > PeriodMax) return 1'b0;
+    if (w[CoreWinOpen] >= w[CoreWinClose]) return 1'b0;
+    if (w[CoreWinClose] >= w[CorePeriod]) return 1'b0;
+    if (w[CoreWinClose] - w[CoreWinOpen] < WindowMin) return 1'b0;
+    if (w[CorePersistLimit] < 1 || w[CorePersistLimit] > 255) return 1'b0;
+    if (w[CoreXcheckFilter] < 1 || w[CoreXcheckFilter] > 15) return 1'b0;
+    if (w[CoreWdogMin] >= w[CoreWdogMax]) return 1'b0;
+    if (w[CoreAckWindow] == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // swap at the configuration boundary of an evaluation
+  function automatic void apply_commits(longint unsigned start);
+    logic [31:0] old;
+    if (commit_waiting[0] && commit_request[0] < start) begin
+      foreach (core_active[i]) core_active[i] = core_shadow[i];
+      commit_waiting[0] = 1'b0;
+      commit_state[0] = 0;
+      commit_result[0] = 1;
+      cfg_period = core_active[CorePeriod];
+      cfg_win_open = core_active[CoreWinOpen];
+      cfg_win_close = core_active[CoreWinClose];
+    end
+    if (commit_waiting[1] && commit_request[1] < start) begin
+      foreach (analog_active[i]) begin
+        old = analog_active[i];
+        analog_active[i] = analog_shadow[i];
+        analog_shadow[i] = old;
+      end
+      commit_waiting[1] = 1'b0;
+      commit_state[1] = 0;
+      commit_result[1] = 1;
+    end
+  endfunction
+
+  // a commit that the hub took at a later boundary than the model
+  function automatic void defer_commit(int unsigned bank, longint unsigned when);
+    commit_request[bank] = when;
+  endfunction
+
+  function automatic logic [31:0] commit_status_word();
+    logic [31:0] word = '0;
+    for (int b = 0; b < 3; b++) begin
+      word[4*b+:2] = commit_state[b];
+      word[4*b+2+:2] = commit_result[b];
+    end
+    return word;
+  endfunction
+
+  // analog table fields
+  function automatic analog_entry_t analog_entry(int unsigned point);
+    return analog_entry_t'({analog_active[2*point+1], analog_active[2*point]});
+  endfunction
+
+  function automatic int signed analog_value(int unsigned chan, int unsigned point);
+    logic [31:0] word = win_payload[chan][AnalogBase + point / 2];
+    logic signed [15:0] value = (point % 2) ? word[31:16] : word[15:0];
+    return int'(value);
+  endfunction
+
+  // mid-value selection over a channel set
+  function automatic int signed select_value(int unsigned point, logic [NumChan-1:0] set,
+                                             bit high_trip);
+    int signed values[$];
+    for (int c = 0; c < NumChan; c++) if (set[c]) values.push_back(analog_value(c, point));
+    values.sort();
+    case (values.size())
+      4: return high_trip ? values[2] : values[1];
+      3: return values[1];
+      2: return high_trip ? values[1] : values[0];
+      1: return values[0];
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned popcount(logic [NumChan-1:0] set);
+    int unsigned count = 0;
+    for (int c = 0; c < NumChan; c++) count += set[c];
+    return count;
+  endfunction
+
+  // window of a clock, 0 when outside every window
+  function automatic int unsigned window_of(longint unsigned when);
+    longint unsigned offset;
+    int unsigned cycle;
+    if (when < tick1_clock) return 0;
+    cycle = int'((when - tick1_clock) / cfg_period) + 1;
+    offset = when - tick_clock(cycle);
+    if (offset >= cfg_win_open && offset <= cfg_win_close) return cycle;
+    return 0;
+  endfunction
+
+  function automatic void push_fault(int unsigned chan, longint unsigned when, logic [11:0] bits);
+    fault_t fault;
+    fault.stamp = when;
+    fault.bits = bits;
+    faults[chan].push_back(fault);
+  endfunction
+
+  // receiver checks of one whole frame
+  function automatic void rx_frame_done(int unsigned chan, longint unsigned last);
+    logic [11:0] bits = '0;
+    rx_status_t flags;
+    logic [31:0] word0;
+    logic [15:0] length;
+    int unsigned cycle;
+    int unsigned size = rx_frame[chan].size();
+    bit is_cycle;
+    if (rx_discard[chan]) begin
+      rx_discard[chan] = 1'b0;
+      return;
+    end
+    cycle = window_of(rx_first[chan]);
+    if (cycle != 0 && win_cycle[chan] != cycle) begin
+      win_cycle[chan] = cycle;
+      win_ended[chan] = 1'b0;
+      win_ok[chan] = 1'b0;
+      win_crc_bad[chan] = 1'b0;
+    end
+    flags = '0;
+
+    if (size < HeaderWords + 1 ||
+        crc32c_words(rx_frame[chan], size - 1) != rx_frame[chan][size-1]) begin
+      flags.crc = 1'b1;
+      rx_seq_known[chan] = 1'b0;
+      if (cycle != 0 && !win_ended[chan] && last <= tick_clock(cycle) + cfg_win_close) begin
+        win_ended[chan] = 1'b1;
+        win_ok[chan] = 1'b0;
+        win_crc_bad[chan] = 1'b1;
+        win_end[chan] = last;
+      end
+      push_fault(chan, last, flags);
+      return;
+    end
+
+    word0 = rx_frame[chan][0];
+    is_cycle = (word0[31:24] == FT_CYCLE);
+    length = rx_frame[chan][2][15:0];
+    if (word0[23:16] != chan) flags.id = 1'b1;
+    if (!(word0[31:24] inside {FT_CYCLE, FT_STATE, FT_LOOPBACK})) flags.ftype = 1'b1;
+    if (rx_seq_known[chan] && word0[15:0] != rx_seq_next[chan]) flags.seq = 1'b1;
+    rx_seq_next[chan] = word0[15:0] + 1;
+    rx_seq_known[chan] = 1'b1;
+    if (size != length + 4 || (is_cycle && length != CyclePayloadWords) ||
+        (word0[31:24] == FT_STATE && length > StateChunkMaxWords) ||
+        (word0[31:24] == FT_LOOPBACK && length > LoopbackMaxWords)) begin
+      flags.length = 1'b1;
+    end
+
+    if (is_cycle) begin
+      if (cycle == 0) begin
+        flags.window = 1'b1;
+      end else begin
+        if (rx_frame[chan][1] != cycle) flags.cycle = 1'b1;
+        if (last > tick_clock(cycle) + cfg_win_close) begin
+          flags.late = 1'b1;
+        end else if (win_ended[chan]) begin
+          flags.babble = 1'b1;
+        end else begin
+          win_ended[chan] = 1'b1;
+          win_ok[chan] = (flags == 0);
+          win_end[chan] = last;
+          if (flags == 0) begin
+            for (int p = 0; p < CyclePayloadWords; p++) begin
+              win_payload[chan][p] = rx_frame[chan][HeaderWords+p];
+            end
+          end
+        end
+      end
+    end
+    if (flags != 0) push_fault(chan, last, flags);
+  endfunction
+
+  // hash groups and majority over a set
+  function automatic logic [63:0] chan_hash(int unsigned chan);
+    return {win_payload[chan][HashBase+1], win_payload[chan][HashBase]};
+  endfunction
+
+  function automatic void hash_majority(logic [NumChan-1:0] set, output logic [NumChan-1:0] major,
+                                        output bit found, output logic [63:0] major_hash);
+    logic [63:0] hash[NumChan];
+    int unsigned size[NumChan];
+    int unsigned best = 0;
+    int unsigned best_size = 0;
+    bit unique_best = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      hash[c] = {win_payload[c][HashBase+1], win_payload[c][HashBase]};
+    end
+    for (int c = 0; c < NumChan; c++) begin
+      size[c] = 0;
+      if (!set[c]) continue;
+      for (int d = 0; d < NumChan; d++) if (set[d] && hash[d] == hash[c]) size[c]++;
+    end
+    for (int c = 0; c < NumChan; c++) begin
+      if (!set[c]) continue;
+      if (size[c] > best_size) begin
+        best_size = size[c];
+        best = c;
+        unique_best = 1'b1;
+      end else if (size[c] == best_size && hash[c] != hash[best]) begin
+        unique_best = 1'b0;
+      end
+    end
+    major = '0;
+    major_hash = hash[best];
+    found = unique_best && best_size >= 2;
+    if (found) for (int c = 0; c < NumChan; c++) major[c] = set[c] && hash[c] == hash[best];
+  endfunction
+
+  // demand reference, dissenters and matches over a set
+  function automatic void demand_compare(logic [NumChan-1:0] set, logic [NumChan-1:0] candidates,
+                                         output logic [NumChan-1:0] dissent,
+                                         output logic [NumChan-1:0] match);
+    int unsigned members = popcount(set);
+    int unsigned zeros;
+    int unsigned ones;
+    logic bit_value;
+    dissent = '0;
+    match = candidates;
+    for (int w = 0; w < DemandWords; w++) begin
+      for (int b = 0; b < 32; b++) begin
+        zeros = 0;
+        ones = 0;
+        for (int c = 0; c < NumChan; c++) begin
+          if (!set[c]) continue;
+          if (win_payload[c][w][b]) ones++;
+          else zeros++;
+        end
+        if (ones >= 2 && ones > zeros) bit_value = 1'b1;
+        else if (zeros >= 2 && zeros > ones) bit_value = 1'b0;
+        else continue;
+        for (int c = 0; c < NumChan; c++) begin
+          if (candidates[c] && win_payload[c][w][b] != bit_value) match[c] = 1'b0;
+          if (set[c] && members >= 3 && win_payload[c][w][b] != bit_value &&
+              ((bit_value && ones == members - 1) || (!bit_value && zeros == members - 1))) begin
+            dissent[c] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // input discrepancy filters over the voting channels of the compare set
+  function automatic logic [NumChan-1:0] input_compare(logic [NumChan-1:0] set);
+    logic [NumChan-1:0] attributed = '0;
+    int unsigned members = popcount(set);
+    int unsigned ones;
+    int unsigned point;
+    logic value;
+    for (int w = 0; w < InputWords; w++) begin
+      for (int b = 0; b < 32; b++) begin
+        point = 32 * w + b;
+        ones = 0;
+        for (int c = 0; c < NumChan; c++) if (set[c]) ones += win_payload[c][InputBase+w][b];
+        if (ones == 0 || ones == members) begin
+          xcheck_count[point] = 0;
+          continue;
+        end
+        if (xcheck_count[point] != FilterMax) xcheck_count[point]++;
+        if (xcheck_count[point] < cfg(CoreXcheckFilter) || members < 3) continue;
+        if (ones == 1 || ones == members - 1) begin
+          value = (ones == 1);
+          for (int c = 0; c < NumChan; c++) begin
+            if (set[c] && win_payload[c][InputBase+w][b] == value) attributed[c] = 1'b1;
+          end
+        end
+      end
+    end
+    return attributed;
+  endfunction
+
+  // analog deviation filters over the voting channels of the compare set
+  function automatic logic [NumChan-1:0] analog_compare(logic [NumChan-1:0] set);
+    logic [NumChan-1:0] attributed = '0;
+    logic [NumChan-1:0] out_of_band;
+    analog_entry_t entry;
+    int signed selected;
+    int signed diff;
+    int unsigned filter;
+    for (int p = 0; p < NumAnalog; p++) begin
+      entry = analog_entry(p);
+      if (!entry.enable) continue;
+      selected = select_value(p, set, entry.high_trip);
+      out_of_band = '0;
+      for (int c = 0; c < NumChan; c++) begin
+        if (!set[c]) continue;
+        diff = analog_value(c, p) - selected;
+        if (diff < 0) diff = -diff;
+        out_of_band[c] = diff > int'(entry.band);
+        if (out_of_band[c]) begin
+          if (deviation_count[p][c] != FilterMax) deviation_count[p][c]++;
+        end else begin
+          deviation_count[p][c] = 0;
+        end
+      end
+      filter = (entry.filter[3:0] == 0) ? 1 : entry.filter[3:0];
+      for (int c = 0; c < NumChan; c++) begin
+        if (!set[c] || deviation_count[p][c] < filter) continue;
+        if (popcount(set) >= 3 && (out_of_band & set & ~(1 << c)) == 0) attributed[c] = 1'b1;
+      end
+    end
+    return attributed;
+  endfunction
+
+  // verdicts of one cycle at the start of its evaluation
+  function automatic void take_verdicts(int unsigned cycle, logic [NumChan-1:0] expected,
+                                        output logic [NumChan-1:0] frame_ok);
+    longint unsigned close_clock = tick_clock(cycle) + cfg_win_close;
+    longint unsigned latest = 0;
+    bit all_ended = (expected != 0);
+    bit exact = 1'b1;
+    bit crc_last = 1'b0;
+    fault_t fault;
+    for (int c = 0; c < NumChan; c++) begin
+      if (win_cycle[c] != cycle) win_ended[c] = 1'b0;
+      if (!expected[c]) continue;
+      if (!win_ended[c]) all_ended = 1'b0;
+      else if (win_end[c] > latest) begin
+        latest = win_end[c];
+        crc_last = win_crc_bad[c];
+      end else if (win_end[c] == latest && win_crc_bad[c]) begin
+        crc_last = 1'b1;
+      end
+      if (!(win_ended[c] && win_ok[c])) exact = 1'b0;
+    end
+    eval_start = all_ended ? latest + 1 : close_clock + 1;
+    eval_start_exact = exact && all_ended && !crc_last;
+
+    for (int c = 0; c < NumChan; c++) begin
+      exp_rx[c] = '0;
+      exp_rx_mask[c] = 12'hBFF;
+      while (faults[c].size() != 0 && faults[c][0].stamp <= eval_start) begin
+        fault = faults[c].pop_front();
+        if (fault.stamp == eval_start || fault.bits == 12'h004) begin
+          exp_rx_mask[c] &= ~fault.bits;
+        end else begin
+          exp_rx[c] |= fault.bits;
+        end
+      end
+      frame_ok[c] = (win_cycle[c] == cycle) && win_ended[c] && win_ok[c] && !exp_rx[c][0];
+      exp_rx[c][11] = frame_ok[c];
+      exp_rx[c][1] = !((win_cycle[c] == cycle) && win_ended[c]);
+      if (win_cycle[c] == cycle && win_crc_bad[c]) exp_rx_mask[c][1] = 1'b0;
+      if (!expected[c]) exp_rx_mask[c] = '0;
+
+      // a frame still open at the close may be reported late at once
+      if (!frame_ok[c]) exp_rx_mask[c][2] = 1'b0;
+    end
+  endfunction
+
+  // one whole evaluation of a cycle
+  function automatic void evaluate(int unsigned cycle);
+    logic [NumChan-1:0] expected;
+    logic [NumChan-1:0] voting_before;
+    logic [NumChan-1:0] frame_ok;
+    logic [NumChan-1:0] compare;
+    logic [NumChan-1:0] reference;
+    logic [NumChan-1:0] major;
+    logic [NumChan-1:0] hash_equal;
+    logic [NumChan-1:0] hash_attr;
+    logic [NumChan-1:0] dissent;
+    logic [NumChan-1:0] match;
+    logic [NumChan-1:0] demand_match;
+    logic [63:0] major_hash;
+    logic [NumChan-1:0] input_attr;
+    logic [NumChan-1:0] analog_attr;
+    logic [NumChan-1:0] voting_after;
+    logic [NumChan-1:0] cmp_set;
+    chan_state_e next_state[NumChan];
+    sys_mode_e old_mode;
+    bit found;
+    bit startup;
+    bit split;
+    bit was_tripped;
+    bit hard;
+    bit disagree;
+    int unsigned ready_count;
+    int unsigned members;
+    int unsigned quorum;
+    int unsigned zeros;
+    int unsigned slot;
+    int signed selected;
+    analog_entry_t entry;
+    logic [31:0] groups_tripped;
+    logic [31:0] agreed_word;
+    int unsigned ones;
+
+    for (int c = 0; c < NumChan; c++) begin
+      expected[c] = state[c] inside {CH_ACTIVE, CH_SUSPECT, CH_PROBATION};
+      voting_before[c] = state[c] inside {CH_ACTIVE, CH_SUSPECT};
+    end
+    take_verdicts(cycle, expected, frame_ok);
+    compare = expected & frame_ok;
+    startup = (voting_before == 0);
+    reference = startup ? compare : (voting_before & compare);
+
+    // compare pass
+    hash_majority(reference, major, found, major_hash);
+    hash_attr = found ? (reference & ~major) : '0;
+    split = !startup && popcount(reference) >= 3 && !found;
+    demand_compare(reference, compare, dissent, demand_match);
+    for (int c = 0; c < NumChan; c++) begin
+      hash_equal[c] = compare[c] && found && chan_hash(c) == major_hash;
+      match[c] = hash_equal[c] && demand_match[c];
+    end
+    cmp_set = voting_before & compare;
+    input_attr = input_compare(cmp_set);
+    analog_attr = analog_compare(cmp_set);
+    if (startup) begin
+      input_attr = '0;
+      analog_attr = '0;
+    end
+    exp_compare = compare;
+    exp_cmp = {analog_attr, input_attr, demand_match, dissent, 3'b000, split, hash_equal, hash_attr,
+               compare};
+    exp_startup = startup;
+
+    // health decision
+    was_tripped = tripped();
+    old_mode = mode;
+    for (int c = 0; c < NumChan; c++) next_state[c] = state[c];
+    if (cmd_restart && was_tripped) begin
+      for (int c = 0; c < NumChan; c++) begin
+        next_state[c] = CH_PROBATION;
+        probation[c] = 0;
+        persist[c] = 0;
+      end
+      restart_refused = 1'b0;
+    end else begin
+      if (cmd_restart) restart_refused = 1'b1;
+      for (int c = 0; c < NumChan; c++) begin
+        hard = !frame_ok[c] || hash_attr[c];
+        disagree = (dissent[c] || input_attr[c] || analog_attr[c]) && !startup;
+        if (cmd_isolate[c] && state[c] != CH_ISOLATED) begin
+          next_state[c] = CH_ISOLATED;
+          continue;
+        end
+        case (state[c])
+          CH_ACTIVE: begin
+            if (hard) next_state[c] = CH_ISOLATED;
+            else if (disagree) begin
+              persist[c] = 1;
+              next_state[c] = (cfg(CorePersistLimit) == 1) ? CH_ISOLATED : CH_SUSPECT;
+            end
+          end
+          CH_SUSPECT: begin
+            if (hard) next_state[c] = CH_ISOLATED;
+            else if (cmd_resync[c]) next_state[c] = CH_RESYNC;
+            else if (disagree) begin
+              persist[c]++;
+              if (persist[c] >= cfg(CorePersistLimit)) next_state[c] = CH_ISOLATED;
+            end else persist[c] = 0;
+          end
+          CH_ISOLATED: begin
+            if (cmd_resync[c] || cfg(CoreAutoResync)[c]) next_state[c] = CH_RESYNC;
+          end
+          CH_PROBATION: begin
+            if (startup) begin
+              if (frame_ok[c] && match[c]) begin
+                if (probation[c] < ProbationCycles) probation[c]++;
+              end else probation[c] = 0;
+            end else if (!frame_ok[c]) begin
+              next_state[c] = CH_ISOLATED;
+            end else if (popcount(reference) >= 2 && found) begin
+              if (match[c]) begin
+                probation[c]++;
+                if (probation[c] >= ProbationCycles) next_state[c] = CH_ACTIVE;
+              end else next_state[c] = CH_ISOLATED;
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (startup) begin
+        ready_count = 0;
+        for (int c = 0; c < NumChan; c++) begin
+          if (next_state[c] == CH_PROBATION && probation[c] == ProbationCycles) ready_count++;
+        end
+        if (ready_count >= 2) begin
+          for (int c = 0; c < NumChan; c++) begin
+            if (next_state[c] == CH_PROBATION && probation[c] == ProbationCycles) begin
+              next_state[c] = CH_ACTIVE;
+            end
+          end
+        end
+      end
+    end
+    cmd_isolate = '0;
+    cmd_resync = '0;
+    cmd_restart = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (state[c] != CH_ISOLATED && next_state[c] == CH_ISOLATED) campaign_isolations++;
+      state[c] = next_state[c];
+      voting_after[c] = state[c] inside {CH_ACTIVE, CH_SUSPECT};
+    end
+    members = popcount(voting_after);
+    case (members)
+      4: mode = MODE_2OO4;
+      3: mode = MODE_2OO3;
+      2: mode = MODE_1OO2;
+      1: mode = MODE_1OO1;
+      default: mode = MODE_NONE;
+    endcase
+    if (mode == MODE_1OO1) begin
+      if (old_mode != MODE_1OO1) degraded_remaining = cfg(CoreDegradedCycles);
+      else if (degraded_remaining != 0) degraded_remaining--;
+    end else begin
+      degraded_remaining = 0;
+    end
+    hash_split_present = split;
+    if (mode == MODE_NONE) latch_cause(TC_NO_VOTER, eval_start, 1'b0);
+    if (mode == MODE_1OO1 && degraded_remaining == 0) latch_cause(TC_DEGRADED, eval_start, 1'b0);
+    if (split) latch_cause(TC_HASH_SPLIT, eval_start, 1'b0);
+    exp_voting = voting_after;
+
+    // agreed pass
+    slot = cycle % AgreedSlots;
+    agreed_cycle[slot] = cycle;
+    agreed_valid[slot] = (members != 0);
+    for (int w = 0; w < InputWords; w++) begin
+      agreed_word = '0;
+      if (members != 0) begin
+        for (int b = 0; b < 32; b++) begin
+          ones = 0;
+          for (int c = 0; c < NumChan; c++) if (voting_after[c]) ones += win_payload[c][InputBase+w][b];
+          agreed_word[b] = (2 * ones > members);
+        end
+      end
+      agreed_slot[slot][w] = agreed_word;
+    end
+    groups_tripped = '0;
+    for (int p = 0; p < NumAnalog; p++) begin
+      entry = analog_entry(p);
+      selected = (members != 0) ? select_value(p, voting_after, entry.high_trip) : 0;
+      if (p % 2 == 0) agreed_slot[slot][InputWords + p / 2][15:0] = 16'(selected);
+      else agreed_slot[slot][InputWords + p / 2][31:16] = 16'(selected);
+      if (!entry.enable) begin
+        analog_trip[p] = 1'b0;
+      end else if (members != 0) begin
+        if (entry.high_trip) begin
+          if (!analog_trip[p] && selected >= int'(entry.setpoint)) analog_trip[p] = 1'b1;
+          else if (analog_trip[p] && selected < int'(entry.setpoint) - int'(entry.hysteresis)) begin
+            analog_trip[p] = 1'b0;
+          end
+        end else begin
+          if (!analog_trip[p] && selected <= int'(entry.setpoint)) analog_trip[p] = 1'b1;
+          else if (analog_trip[p] && selected > int'(entry.setpoint) + int'(entry.hysteresis)) begin
+            analog_trip[p] = 1'b0;
+          end
+        end
+      end
+      if (entry.enable && entry.group_en && analog_trip[p]) groups_tripped[entry.group] = 1'b1;
+    end
+
+    // vote pass
+    quorum = (members >= 3) ? 2 : 1;
+    for (int o = 0; o < NumOutputs; o++) begin
+      zeros = 0;
+      for (int c = 0; c < NumChan; c++) begin
+        if (voting_after[c] && !win_payload[c][DemandBase + o / 32][o % 32]) zeros++;
+      end
+      exp_image[o] = 1'b1;
+      if (members == 0 || zeros >= quorum) exp_image[o] = 1'b0;
+      if (cfg(CoreGroup1oo2)[o / 32] && zeros != 0) exp_image[o] = 1'b0;
+      if (groups_tripped[o / 32]) exp_image[o] = 1'b0;
+      if (tripped_at(eval_start)) exp_image[o] = 1'b0;
+    end
+
+    eval_cycle = cycle;
+    cycle_image[cycle] = exp_image;
+    cycle_trip[cycle] = tripped_at(eval_start);
+    cycle_eval_start[cycle] = eval_start;
+    cycle_exact[cycle] = eval_start_exact;
+    apply_commits(eval_start);
+
+    // outputs dropped with no cause found at this decision
+    if (en_expect == 1 && en_low_seen) begin
+      model_error($sformatf("outputs disabled at %0d without a cause", en_low_time));
+      en_low_seen = 1'b0;
+    end
+  endfunction
+
+  // checks of one whole output frame
+  function automatic void check_output(input word_q_t frame, input longint unsigned first_valid,
+                                       input longint unsigned last_beat);
+    int unsigned cycle = frame[1];
+    logic [31:0] flags = frame[HeaderWords];
+    logic [NumOutputs-1:0] image;
+    int unsigned latency;
+    for (int w = 0; w < DemandWords; w++) image[32*w+:32] = frame[HeaderWords+2+w];
+    if (flags[0] && (image != 0 || flags[1])) begin
+      model_error($sformatf("trip frame of cycle %0d with energized outputs or pulse test", cycle));
+    end
+    if (cycle == 0 || !cycle_image.exists(cycle)) begin
+      if (!flags[0]) model_error($sformatf("output frame for unevaluated cycle %0d", cycle));
+      return;
+    end
+    if (cycle_frame_checked.exists(cycle)) begin
+      if (!flags[0]) model_error($sformatf("second output frame for cycle %0d without trip", cycle));
+      return;
+    end
+    if (flags[0] && !cycle_trip[cycle] && last_cause_time > cycle_eval_start[cycle]) return;
+    cycle_frame_checked[cycle] = 1'b1;
+    last_checked_cycle = cycle;
+    cycles_checked++;
+    if (flags[0] != cycle_trip[cycle]) begin
+      model_error($sformatf("cycle %0d trip flag %0b, expected %0b", cycle, flags[0],
+                            cycle_trip[cycle]));
+    end
+    if (image != cycle_image[cycle]) begin
+      for (int o = 0; o < NumOutputs; o++) begin
+        if (image[o] != cycle_image[cycle][o]) begin
+          model_error($sformatf("cycle %0d output %0d is %0b, expected %0b", cycle, o, image[o],
+                                cycle_image[cycle][o]));
+          break;
+        end
+      end
+    end
+    if (cycle_exact[cycle] && first_valid >= cycle_eval_start[cycle]) begin
+      latency = int'(first_valid - cycle_eval_start[cycle]);
+      latency_count++;
+      if (latency > latency_max) latency_max = latency;
+      if (latency > OutputLatencyMax) begin
+        model_error($sformatf("cycle %0d output frame %0d clocks after evaluation start", cycle,
+                              latency));
+      end
+    end
+  endfunction
+
+  function automatic void drain_outputs();
+    word_q_t frame;
+    while (om_queue.size() != 0) begin
+      if (om_queue[0][1] > eval_cycle) break;
+      frame = om_queue.pop_front();
+      check_output(frame, om_queue_first.pop_front(), om_queue_last.pop_front());
+    end
+  endfunction
+
+  // output frame bookkeeping that cannot wait for the evaluation
+  function automatic void om_frame_done(longint unsigned last);
+    int unsigned cycle;
+    bit good;
+    good = om_frame.size() == OutFrameWords &&
+           crc32c_words(om_frame, OutFrameWords - 1) == om_frame[OutFrameWords-1] &&
+           om_frame[0][31:24] == FT_OUTPUT;
+    if (!good) begin
+      om_cut_seen = 1'b1;
+      return;
+    end
+    cycle = om_frame[1];
+    if (om_frame[HeaderWords][0]) last_trip_frame_end = last;
+    if (om_frame[HeaderWords][0] && last > last_cause_time) trip_frame_accepted = 1'b1;
+
+    // the frame after a cut is the trip frame, never a per-cycle frame
+    if (om_cut_seen && om_frame[HeaderWords][0]) cycle_frame_seen[cycle] = 1'b1;
+    om_cut_seen = 1'b0;
+    if (cycle != 0 && !cycle_frame_seen.exists(cycle)) begin
+      cycle_frame_seen[cycle] = 1'b1;
+      if (wd_started && last - wd_last < cfg(CoreWdogMin)) latch_cause(TC_WATCHDOG, last, 1'b1);
+      wd_started = 1'b1;
+      wd_last = last;
+      wd_fired = 1'b0;
+      if (release_pending && !om_frame[HeaderWords][0]) begin
+        release_pending = 1'b0;
+        en_expect = 1;
+        en_from = last + 2;
+      end
+    end
+    om_queue.push_back(om_frame);
+    om_queue_first.push_back(om_first_valid);
+    om_queue_last.push_back(last);
+    drain_outputs();
+  endfunction
+
+  // sync frame checks against the tick snapshot
+  function automatic void sync_done(int unsigned chan);
+    int unsigned cycle;
+    int unsigned slot;
+    logic [31:0] expected;
+    if (sync_frame[chan].size() != SyncFrameWords) return;
+    cycle = sync_frame[chan][1];
+    if (!sync_word0.exists(cycle)) begin
+      model_error($sformatf("chan %0d sync for cycle %0d without a tick", chan, cycle));
+      return;
+    end
+    syncs_checked++;
+    if (sync_frame[chan][HeaderWords] != sync_word0[cycle]) begin
+      model_error($sformatf("chan %0d sync %0d word 0 %08h, expected %08h", chan, cycle,
+                            sync_frame[chan][HeaderWords], sync_word0[cycle]));
+    end
+    if (sync_frame[chan][HeaderWords+1] != sync_word1[cycle]) begin
+      model_error($sformatf("chan %0d sync %0d states %08h, expected %08h", chan, cycle,
+                            sync_frame[chan][HeaderWords+1], sync_word1[cycle]));
+    end
+    slot = (cycle - 2) % AgreedSlots;
+    for (int w = 0; w < AgreedWords; w++) begin
+      expected = (sync_word0[cycle][8]) ? agreed_slot[slot][w] : '0;
+      if (sync_frame[chan][HeaderWords+2+w] != expected) begin
+        model_error($sformatf("chan %0d sync %0d agreed word %0d %08h, expected %08h", chan, cycle,
+                              w, sync_frame[chan][HeaderWords+2+w], expected));
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void take_tick(int unsigned cycle);
+    logic [31:0] word0 = '0;
+    logic [31:0] word1 = '0;
+    int unsigned slot = (cycle - 2) % AgreedSlots;
+    word0[2:0] = mode;
+    word0[3] = tripped();
+    word0[4] = (mode == MODE_NONE);
+    word0[8] = cycle > 2 && agreed_valid[slot] && agreed_cycle[slot] == cycle - 2;
+    for (int c = 0; c < NumChan; c++) word1[4*c+:3] = state[c];
+    sync_word0[cycle] = word0;
+    sync_word1[cycle] = word1;
+  endfunction
+
+  function automatic void start_trip_measure();
+    measure_trip = 1'b1;
+    measure_trip_start = clk_count;
+    trip_disable_seen = 1'b0;
+    trip_frame_seen = 1'b0;
+  endfunction
+
+  // link monitors, tick, evaluation and enable checks
+  always @(posedge clk_i) begin
+    if (!rst_ni || hub_in_reset || seen_epoch != reset_epoch) begin
+      if (seen_epoch != reset_epoch) begin
+        reset_model();
+        seen_epoch = reset_epoch;
+      end
+      if (!rst_ni && clk_count > 2 && (out_enable_i || !out_enable_n_i)) begin
+        model_error("enable pair active during reset");
+      end
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        if (ch_rx_tvalid_i[c] && ch_rx_tready_i[c]) begin
+          if (rx_frame[c].size() == 0) rx_first[c] = clk_count;
+          rx_frame[c].push_back(ch_rx_tdata_i[c]);
+          if (ch_rx_tlast_i[c]) begin
+            rx_frame_done(c, clk_count);
+            rx_frame[c].delete();
+          end
+        end
+        if (ch_tx_tvalid_i[c] && ch_tx_tready_i[c]) begin
+          sync_frame[c].push_back(ch_tx_tdata_i[c]);
+          if (ch_tx_tlast_i[c]) begin
+            sync_done(c);
+            sync_frame[c].delete();
+          end
+        end
+      end
+
+      if (om_tx_tvalid_i && !om_valid_seen && om_frame.size() == 0) begin
+        om_valid_seen = 1'b1;
+        om_first_valid = clk_count;
+        if (measure_trip && !trip_frame_seen && clk_count > measure_trip_start &&
+            om_tx_tdata_i[31:24] == FT_OUTPUT) begin
+          trip_frame_seen = 1'b1;
+          trip_to_frame = int'(clk_count - measure_trip_start);
+        end
+      end
+      if (om_tx_tvalid_i && om_tx_tready_i) begin
+        om_frame.push_back(om_tx_tdata_i);
+        if (om_tx_tlast_i) begin
+          om_frame_done(clk_count);
+          om_frame.delete();
+          om_valid_seen = 1'b0;
+        end
+      end
+
+      if (clk_count == tick_clock(next_tick)) begin
+        take_tick(next_tick);
+        next_tick++;
+      end
+      if (next_tick > 1 && clk_count == tick_clock(next_tick - 1) + cfg_win_close + 2) begin
+        evaluate(next_tick - 1);
+        drain_outputs();
+      end
+
+      if (wd_started && !wd_fired && clk_count - wd_last > cfg(CoreWdogMax)) begin
+        wd_fired = 1'b1;
+        latch_cause(TC_WATCHDOG, clk_count, 1'b1);
+      end
+      if (ack_armed && clk_count - ack_arm_time > cfg(CoreAckWindow)) begin
+        ack_armed = 1'b0;
+        ack_status[0] = 1'b0;
+      end
+
+      if (out_enable_i === out_enable_n_i) model_error("enable pair not complementary");
+      if (out_enable_i) en_high_last = clk_count;
+      if (clk_count >= en_from) begin
+        if (en_expect == 0 && out_enable_i) begin
+          enable_errors++;
+          if (enable_errors < 4) model_error($sformatf("outputs enabled while tripped"));
+        end else if (en_expect == 1 && !out_enable_i && !en_low_seen) begin
+          en_low_seen = 1'b1;
+          en_low_time = clk_count;
+        end
+      end
+      if (measure_trip && !trip_disable_seen && !out_enable_i) begin
+        trip_disable_seen = 1'b1;
+        trip_to_disable = int'(clk_count - measure_trip_start);
+      end
+    end
+  end
+
+endmodule

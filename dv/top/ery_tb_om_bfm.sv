@@ -1,0 +1,144 @@
+module ery_tb_om_bfm
+  import ery_pkg::*;
+  import ery_tb_pkg::*;
+(
+  input  logic                 clk_i,
+
+  // output frames from the hub
+  input  logic                 tx_tvalid_i,
+  output logic                 tx_tready_o,
+  input  logic [WordWidth-1:0] tx_tdata_i,
+  input  logic                 tx_tlast_i,
+
+  // readback frames to the hub
+  output logic                 rx_tvalid_o,
+  input  logic                 rx_tready_i,
+  output logic [WordWidth-1:0] rx_tdata_o,
+  output logic                 rx_tlast_o
+);
+
+  // whole frames handed to the scoreboard
+  typedef struct {
+    longint unsigned first_valid;
+    longint unsigned first_beat;
+    longint unsigned last_beat;
+  } frame_time_t;
+
+  word_q_t frames[$];
+  frame_time_t frame_times[$];
+
+  word_q_t current;
+  frame_time_t current_time;
+  bit valid_seen;
+  int unsigned seen_epoch;
+  int unsigned frames_whole;
+  int unsigned frames_cut;
+  int unsigned cuts_since_whole;
+  int unsigned last_seq;
+  bit seq_known;
+  int unsigned rb_seq;
+  word_q_t readbacks[$];
+
+  initial begin
+    tx_tready_o = 1'b0;
+    rx_tvalid_o = 1'b0;
+    rx_tdata_o = '0;
+    rx_tlast_o = 1'b0;
+  end
+
+  function automatic bit frame_good(input word_q_t frame);
+    if (frame.size() != OutFrameWords) return 1'b0;
+    if (crc32c_words(frame, frame.size() - 1) != frame[frame.size() - 1]) return 1'b0;
+    if (frame[0][31:24] != FT_OUTPUT || frame[0][23:16] != 0) return 1'b0;
+    if (frame[2] != OutPayloadWords) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // readback of a whole frame, with injected faults
+  function automatic void answer(input word_q_t frame);
+    word_q_t payload;
+    word_q_t reply;
+    logic [31:0] flags;
+    logic [31:0] fail;
+    logic [31:0] flag_word;
+    int unsigned group;
+    flag_word = frame[HeaderWords];
+    flags = {29'b0, 2'b00, flag_word[0]};
+    fail = '0;
+    if (flag_word[1]) begin
+      group = flag_word[12:8];
+      fail = pulse_fail_mask & frame[HeaderWords + 1];
+      flags[1] = 1'b1;
+      flags[2] = (fail == 0);
+    end
+    payload.push_back(flags);
+    payload.push_back(fail);
+    for (int w = 0; w < DemandWords; w++) begin
+      payload.push_back(frame[HeaderWords + 2 + w] ^ readback_flip[32*w+:32]);
+    end
+    build_frame(reply, FT_READBACK, 0, rb_seq, frame[1], payload);
+    rb_seq++;
+    readbacks.push_back(reply);
+  endfunction
+
+  // output link receive side
+  always @(posedge clk_i) begin
+    if (hub_in_reset || seen_epoch != reset_epoch) begin
+      current.delete();
+      valid_seen = 1'b0;
+      seq_known = 1'b0;
+      cuts_since_whole = 0;
+      seen_epoch = reset_epoch;
+    end else begin
+      if (tx_tvalid_i && !valid_seen && current.size() == 0) begin
+        valid_seen = 1'b1;
+        current_time.first_valid = clk_count;
+      end
+      if (tx_tvalid_i && tx_tready_o) begin
+        if (current.size() == 0) current_time.first_beat = clk_count;
+        current.push_back(tx_tdata_i);
+        if (tx_tlast_i) begin
+          current_time.last_beat = clk_count;
+          if (frame_good(current)) begin
+            if (seq_known && current[0][15:0] != 16'(last_seq + 1 + cuts_since_whole)) begin
+              tb_fail($sformatf("output link seq %0d after %0d with %0d cut frames", current[0][15:0],
+                     last_seq, cuts_since_whole));
+            end
+            last_seq = current[0][15:0];
+            seq_known = 1'b1;
+            cuts_since_whole = 0;
+            frames_whole++;
+            frames.push_back(current);
+            frame_times.push_back(current_time);
+            answer(current);
+          end else begin
+            frames_cut++;
+            cuts_since_whole++;
+          end
+          current.delete();
+          valid_seen = 1'b0;
+        end
+      end
+    end
+    tx_tready_o <= !om_hold && ($urandom_range(99, 0) < om_ready_pct);
+  end
+
+  // readback link transmit side
+  initial begin
+    word_q_t reply;
+    forever begin
+      @(posedge clk_i);
+      if (readbacks.size() == 0 || hub_in_reset) continue;
+      reply = readbacks.pop_front();
+      for (int i = 0; i < reply.size(); i++) begin
+        rx_tvalid_o <= 1'b1;
+        rx_tdata_o <= reply[i];
+        rx_tlast_o <= (i == reply.size() - 1);
+        do @(posedge clk_i); while (!rx_tready_i);
+      end
+      rx_tvalid_o <= 1'b0;
+      rx_tlast_o <= 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,242 @@
+package ery_tb_pkg;
+
+  import ery_pkg::*;
+
+  typedef int unsigned word_q_t[$];
+
+  // register offsets
+  localparam logic [15:0] RegId = 16'h000;
+  localparam logic [15:0] RegVersion = 16'h004;
+  localparam logic [15:0] RegStatus = 16'h008;
+  localparam logic [15:0] RegCycle = 16'h00C;
+  localparam logic [15:0] RegEvalCycle = 16'h010;
+  localparam logic [15:0] RegChanState = 16'h014;
+  localparam logic [15:0] RegVoting = 16'h018;
+  localparam logic [15:0] RegTripCause = 16'h01C;
+  localparam logic [15:0] RegTripPresent = 16'h020;
+  localparam logic [15:0] RegAckArm = 16'h024;
+  localparam logic [15:0] RegAckConfirm = 16'h028;
+  localparam logic [15:0] RegSwTrip = 16'h02C;
+  localparam logic [15:0] RegMaintArm = 16'h030;
+  localparam logic [15:0] RegMaintConfirm = 16'h034;
+  localparam logic [15:0] RegChanCmd = 16'h038;
+  localparam logic [15:0] RegCmdStatus = 16'h03C;
+  localparam logic [15:0] RegIrqStatus = 16'h040;
+  localparam logic [15:0] RegIrqEnable = 16'h044;
+  localparam logic [15:0] RegPulseCmd = 16'h048;
+  localparam logic [15:0] RegPulseMask = 16'h04C;
+  localparam logic [15:0] RegPulseResult = 16'h050;
+  localparam logic [15:0] RegPulseFail = 16'h054;
+  localparam logic [15:0] RegRxStatus = 16'h060;
+  localparam logic [15:0] RegCmpStatus = 16'h070;
+  localparam logic [15:0] RegAlarms = 16'h074;
+  localparam logic [15:0] RegProbation = 16'h078;
+  localparam logic [15:0] RegPersist = 16'h07C;
+  localparam logic [15:0] RegDegraded = 16'h080;
+  localparam logic [15:0] RegLatency = 16'h084;
+  localparam logic [15:0] RegEcc = 16'h088;
+  localparam logic [15:0] RegReadbackAlarm = 16'h08C;
+  localparam logic [15:0] RegReadbackFaults = 16'h090;
+  localparam logic [15:0] RegOutFrames = 16'h094;
+  localparam logic [15:0] RegCommitCtrl = 16'h100;
+  localparam logic [15:0] RegCommitStatus = 16'h104;
+  localparam logic [15:0] RegCoreCrc = 16'h108;
+  localparam logic [15:0] RegAnalogCrc = 16'h10C;
+  localparam logic [15:0] RegJobsCrc = 16'h110;
+  localparam logic [15:0] RegCoreShadow = 16'h200;
+  localparam logic [15:0] RegCoreActive = 16'h300;
+  localparam logic [15:0] RegAnalogShadow = 16'h1000;
+  localparam logic [15:0] RegJobShadow = 16'h2000;
+
+  localparam logic [31:0] IdValue = 32'h4552_5944;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam logic [31:0] AckArmKey = 32'hA5A5_5A5A;
+  localparam logic [31:0] AckConfirmKey = 32'h5A5A_A5A5;
+  localparam logic [31:0] MaintArmKey = 32'h4D41_494E;
+  localparam logic [31:0] MaintConfirmKey = 32'h434F_4E46;
+
+  // core bank word indices
+  localparam int unsigned CorePeriod = 0;
+  localparam int unsigned CoreWinOpen = 1;
+  localparam int unsigned CoreWinClose = 2;
+  localparam int unsigned CorePersistLimit = 3;
+  localparam int unsigned CoreXcheckFilter = 4;
+  localparam int unsigned CoreGroup1oo2 = 5;
+  localparam int unsigned CoreAutoResync = 6;
+  localparam int unsigned CorePosttrip = 7;
+  localparam int unsigned CoreDegradedCycles = 8;
+  localparam int unsigned CoreWdogMin = 9;
+  localparam int unsigned CoreWdogMax = 10;
+  localparam int unsigned CoreAckWindow = 11;
+  localparam int unsigned CoreResyncTimeout = 12;
+
+  localparam int unsigned SyncFrameWords = HeaderWords + SyncPayloadWords + 1;
+  localparam int unsigned OutFrameWords = HeaderWords + OutPayloadWords + 1;
+
+  // fault kinds a channel can inject into one cycle
+  typedef enum int {
+    INJ_NONE,
+    INJ_CRC,
+    INJ_SEQ,
+    INJ_CYCLE,
+    INJ_LENGTH,
+    INJ_ID,
+    INJ_FTYPE,
+    INJ_LATE,
+    INJ_MISSING,
+    INJ_BABBLE,
+    INJ_EARLY,
+    INJ_STALL,
+    INJ_STALL_LATE,
+    INJ_HASH,
+    INJ_CLOSE_BEAT,
+    INJ_AFTER_CLOSE
+  } inject_e;
+
+  function automatic string inject_name(inject_e kind);
+    case (kind)
+      INJ_CRC: return "crc";
+      INJ_SEQ: return "seq";
+      INJ_CYCLE: return "cycle";
+      INJ_LENGTH: return "length";
+      INJ_ID: return "id";
+      INJ_FTYPE: return "ftype";
+      INJ_LATE: return "late";
+      INJ_MISSING: return "missing";
+      INJ_BABBLE: return "babble";
+      INJ_EARLY: return "early";
+      INJ_STALL: return "stall";
+      INJ_STALL_LATE: return "stall_late";
+      INJ_HASH: return "hash";
+      INJ_CLOSE_BEAT: return "close_beat";
+      INJ_AFTER_CLOSE: return "after_close";
+      default: return "none";
+    endcase
+  endfunction
+
+  // shared testbench time base, written by tb_top only
+  longint unsigned clk_count;
+  longint unsigned tick1_clock;
+  int unsigned reset_epoch;
+  bit hub_in_reset;
+  bit tb_done;
+
+  // failures of every check, the verdict of the test
+  int unsigned error_count;
+
+  function automatic void tb_fail(string text);
+    error_count++;
+    $display("ERROR %0d: %s", clk_count, text);
+  endfunction
+
+  // window timing in use, written by the model
+  int unsigned cfg_period = CoreCfgReset.period;
+  int unsigned cfg_win_open = CoreCfgReset.win_open;
+  int unsigned cfg_win_close = CoreCfgReset.win_close;
+
+  function automatic longint unsigned tick_clock(int unsigned cycle);
+    return tick1_clock + longint'(cycle - 1) * cfg_period;
+  endfunction
+
+  // channel stimulus controls, indexed by channel
+  inject_e inj_kind[NumChan];
+  int unsigned inj_cycle[NumChan];
+  logic [63:0] hash_xor[NumChan];
+  bit silent[NumChan];
+  int unsigned send_offset[NumChan];
+  bit send_offset_random = 1'b1;
+  int unsigned tx_gap_pct[NumChan];
+  int unsigned sync_ready_pct[NumChan];
+  bit sync_hold[NumChan];
+  int unsigned demand_flip_word[NumChan];
+  logic [31:0] demand_flip_mask[NumChan];
+  logic [31:0] demand_force_zero[NumChan][DemandWords];
+  logic [31:0] demand_force_one[NumChan][DemandWords];
+  int unsigned input_flip_word[NumChan];
+  logic [31:0] input_flip_mask[NumChan];
+  int unsigned input_skew[NumChan];
+  bit analog_force[NumChan];
+  int unsigned analog_force_point[NumChan];
+  logic [15:0] analog_force_value[NumChan];
+  logic [15:0] analog_base[NumAnalog];
+  bit plant_inputs_static;
+
+  // output module controls
+  int unsigned om_ready_pct = 100;
+  bit om_hold;
+  logic [NumOutputs-1:0] readback_flip;
+  logic [31:0] pulse_fail_mask;
+
+  // check codes, bit-serial and reflected
+  function automatic logic [31:0] crc32c_bytes(logic [7:0] data[$]);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    foreach (data[i]) begin
+      crc ^= 32'(data[i]);
+      for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  // crc over the first count words of a queue
+  function automatic logic [31:0] crc32c_words(input word_q_t words, input int count);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) begin
+      crc ^= words[i];
+      for (int b = 0; b < 32; b++) crc = crc[0] ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [63:0] crc64_words(input word_q_t words);
+    logic [63:0] crc = '1;
+    foreach (words[i]) begin
+      crc ^= 64'(words[i]);
+      for (int b = 0; b < 32; b++) crc = crc[0] ? ((crc >> 1) ^ 64'hC96C_5795_D787_0F42) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [63:0] crc64_bytes(logic [7:0] data[$]);
+    logic [63:0] crc = '1;
+    foreach (data[i]) begin
+      crc ^= 64'(data[i]);
+      for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 64'hC96C_5795_D787_0F42) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [31:0] header0(frame_type_e ftype, int unsigned id, int unsigned seq);
+    return {ftype, 8'(id), 16'(seq)};
+  endfunction
+
+  // frame from payload: header, payload, crc
+  function automatic void build_frame(output word_q_t frame, input frame_type_e ftype,
+                                      input int unsigned id, input int unsigned seq,
+                                      input int unsigned cycle, input word_q_t payload);
+    frame.delete();
+    frame.push_back(header0(ftype, id, seq));
+    frame.push_back(cycle);
+    frame.push_back(payload.size());
+    foreach (payload[i]) frame.push_back(payload[i]);
+    frame.push_back(crc32c_words(frame, frame.size()));
+  endfunction
+
+  function automatic int unsigned mix32(int unsigned a, int unsigned b);
+    int unsigned x = a * 32'h9E37_79B1 ^ (b + 32'h7F4A_7C15) * 32'h85EB_CA77;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    return x;
+  endfunction
+
+  // plant inputs seen at a cycle
+  function automatic logic [31:0] plant_input_word(int unsigned cycle, int unsigned word);
+    if (plant_inputs_static) return mix32(1, word);
+    return mix32(cycle / 4, word + 1000) | mix32(cycle / 4 + 77, word);
+  endfunction
+
+  function automatic logic [15:0] plant_analog(int unsigned cycle, int unsigned point);
+    return analog_base[point] + 16'(mix32(cycle / 8, point) % 64);
+  endfunction
+
+endpackage

@@ -1,0 +1,1154 @@
+  string test_name;
+  int unsigned seed;
+  int unsigned cycle_limit;
+  int unsigned campaign_cycles;
+
+  // reset and clocks
+
+  task automatic hub_reset(int unsigned clocks);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    hub_in_reset = 1'b1;
+    reset_epoch++;
+    repeat (clocks) @(posedge clk);
+    rst_n <= 1'b1;
+    tick1_clock = clk_count + 2 + FirstTickDelay;
+    repeat (2) @(posedge clk);
+    hub_in_reset = 1'b0;
+  endtask
+
+  task automatic wait_clocks(longint unsigned clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  task automatic wait_until(longint unsigned when);
+    while (clk_count < when) @(posedge clk);
+  endtask
+
+  // register access
+
+  function automatic void expect_equal(string name, logic [31:0] seen, logic [31:0] expected,
+                                       logic [31:0] mask = '1);
+    if ((seen & mask) !== (expected & mask)) begin
+      tb_fail($sformatf("%s is %08h, expected %08h (mask %08h)", name, seen, expected, mask));
+    end
+  endfunction
+
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_error = 1'b0);
+    bit error;
+    u_apb.write(addr, data, error);
+    if (error != expect_error) begin
+      tb_fail($sformatf("write %04h: pslverr %0b, expected %0b", addr, error, expect_error));
+    end
+  endtask
+
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    bit error;
+    u_apb.read(addr, data, error);
+    if (error) tb_fail($sformatf("read %04h: pslverr", addr));
+  endtask
+
+  task automatic reg_check(string name, logic [15:0] addr, logic [31:0] expected,
+                           logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(addr, data);
+    expect_equal(name, data, expected, mask);
+  endtask
+
+  // status registers against the model after a decision
+  task automatic check_status();
+    logic [31:0] expected;
+    logic [31:0] mask;
+    expected = '0;
+    for (int c = 0; c < NumChan; c++) expected[4*c+:3] = u_model.state[c];
+    reg_check("CHAN_STATE", RegChanState, expected);
+    reg_check("VOTING", RegVoting, {24'b0, u_model.exp_compare, u_model.exp_voting});
+    expected = '0;
+    expected[0] = u_model.tripped();
+    expected[4:2] = u_model.mode;
+    expected[5] = (u_model.mode == MODE_NONE);
+    expected[7] = u_model.trip_frame_accepted;
+    expected[11:8] = u_model.ack_status;
+    mask = 32'h0000_0F3F;
+    if (u_model.tripped()) mask[7] = 1'b1;
+    reg_check("STATUS", RegStatus, expected, mask);
+    reg_check("TRIP_CAUSE", RegTripCause, 32'(u_model.trip_latched));
+    reg_check("EVAL_CYCLE", RegEvalCycle, u_model.eval_cycle);
+    for (int c = 0; c < NumChan; c++) begin
+      reg_check($sformatf("RX_STATUS[%0d]", c), RegRxStatus + 16'(4 * c), 32'(u_model.exp_rx[c]),
+                32'(u_model.exp_rx_mask[c]));
+    end
+    reg_check("CMP_STATUS", RegCmpStatus, u_model.exp_cmp);
+    expected = '0;
+    mask = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (u_model.state[c] == CH_PROBATION) begin
+        expected[5*c+:5] = u_model.probation[c];
+        mask[5*c+:5] = '1;
+      end
+    end
+    reg_check("PROBATION", RegProbation, expected, mask);
+    expected = '0;
+    mask = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (u_model.state[c] == CH_SUSPECT) begin
+        expected[8*c+:8] = u_model.persist[c];
+        mask[8*c+:8] = '1;
+      end
+    end
+    reg_check("PERSIST", RegPersist, expected, mask);
+    reg_check("DEGRADED", RegDegraded, u_model.degraded_remaining);
+    reg_check("CMD_STATUS", RegCmdStatus, {22'b0, u_model.restart_refused, 9'b0}, 32'h0000_0200);
+    reg_check("COMMIT_STATUS", RegCommitStatus, u_model.commit_status_word(), 32'h0000_0FFF);
+  endtask
+
+  // safety cycles
+
+  task automatic wait_eval(int unsigned cycle);
+    longint unsigned deadline;
+    while (u_model.eval_cycle < cycle) begin
+      @(posedge clk);
+      if (u_model.next_tick > cycle_limit) begin
+        tb_fail($sformatf("test watchdog at cycle %0d", u_model.next_tick));
+        finish_test();
+      end
+    end
+    if (om_hold) return;
+    deadline = clk_count + OutputLatencyMax + 8000;
+    while (u_model.last_checked_cycle < cycle && clk_count < deadline) @(posedge clk);
+    if (u_model.last_checked_cycle < cycle && !u_model.cycle_trip[cycle] &&
+        u_model.last_cause_time <= u_model.cycle_eval_start[cycle]) begin
+      tb_fail($sformatf("no output frame for cycle %0d", cycle));
+    end
+  endtask
+
+  // one process waits for each evaluation and checks the registers
+  bit cycle_request;
+  bit cycle_done;
+  int unsigned cycle_result;
+
+  initial begin
+    forever begin
+      wait (cycle_request);
+      cycle_result = u_model.eval_cycle + 1;
+      wait_eval(cycle_result);
+      check_status();
+      cycle_done = 1'b1;
+      wait (!cycle_request);
+      cycle_done = 1'b0;
+    end
+  end
+
+  task automatic next_cycle(output int unsigned cycle);
+    cycle_request = 1'b1;
+    wait (cycle_done);
+    cycle = cycle_result;
+    cycle_request = 1'b0;
+    wait (!cycle_done);
+  endtask
+
+  task automatic run_cycles(int unsigned count);
+    int unsigned cycle;
+    repeat (count) next_cycle(cycle);
+  endtask
+
+  function automatic int unsigned voting_count();
+    return u_model.popcount(u_model.exp_voting);
+  endfunction
+
+  function automatic void expect_state(int unsigned chan, chan_state_e expected, string why);
+    if (u_model.state[chan] != expected) begin
+      tb_fail($sformatf("%s: model has channel %0d in %s, test expects %s", why, chan,
+                        u_model.state[chan].name(), expected.name()));
+    end
+  endfunction
+
+  // start-up from reset until the channels vote
+  task automatic startup(int unsigned expected_cycles = ProbationCycles + 1);
+    int unsigned cycle;
+    int unsigned first;
+    first = u_model.eval_cycle + 1;
+    do next_cycle(cycle); while (voting_count() == 0 && cycle < first + 40);
+    if (voting_count() == 0) tb_fail("no channel left start-up probation");
+    if (cycle - first + 1 != expected_cycles) begin
+      tb_fail($sformatf("start-up took %0d cycles, expected %0d", cycle - first + 1,
+                        expected_cycles));
+    end
+  endtask
+
+  // two-step acknowledge, refusal 0 expects the release
+  task automatic acknowledge(int refusal = 0, bit arm = 1'b1);
+    int result;
+    logic [31:0] status;
+    if (arm) begin
+      reg_write(RegAckArm, AckArmKey);
+      u_model.do_ack_arm(u_apb.last_done);
+    end
+    reg_write(RegAckConfirm, AckConfirmKey);
+    result = u_model.do_ack_confirm(u_apb.last_done);
+    if (result != refusal) begin
+      tb_fail($sformatf("acknowledge: model refusal %0d, test expects %0d", result, refusal));
+    end
+    reg_read(RegStatus, status);
+    expect_equal("STATUS after confirm", status, {20'b0, u_model.ack_status, 7'b0,
+                 u_model.tripped()}, 32'h0000_0E01);
+  endtask
+
+  task automatic software_trip();
+    u_model.start_trip_measure();
+    reg_write(RegSwTrip, 32'h1);
+    u_model.sw_trip(u_apb.last_done);
+    u_model.measure_trip_start = u_apb.last_done;
+  endtask
+
+  task automatic chan_cmd(logic [NumChan-1:0] mask, chan_cmd_e cmd);
+    reg_write(RegChanCmd, {26'b0, cmd, mask});
+    u_model.do_chan_cmd(mask, cmd);
+  endtask
+
+  // configuration banks
+
+  task automatic write_core(int unsigned index, logic [31:0] value, bit expect_error = 1'b0);
+    reg_write(RegCoreShadow + 16'(4 * index), value, expect_error);
+    if (!expect_error) u_model.core_shadow[index] = value;
+  endtask
+
+  function automatic logic [31:0] core_shadow_crc();
+    word_q_t words;
+    foreach (u_model.core_shadow[i]) words.push_back(u_model.core_shadow[i]);
+    return crc32c_words(words, words.size());
+  endfunction
+
+  function automatic logic [31:0] analog_shadow_crc();
+    word_q_t words;
+    foreach (u_model.analog_shadow[i]) words.push_back(u_model.analog_shadow[i]);
+    return crc32c_words(words, words.size());
+  endfunction
+
+  task automatic commit_core(bit good_crc = 1'b1);
+    logic [31:0] crc;
+    crc = core_shadow_crc() ^ (good_crc ? 32'h0 : 32'h0000_0010);
+    reg_write(RegCoreCrc, crc);
+    u_model.core_crc_reg = crc;
+    reg_write(RegCommitCtrl, 32'h1);
+    u_model.do_commit(0, u_apb.last_done);
+  endtask
+
+  task automatic set_core(int unsigned index, logic [31:0] value);
+    write_core(index, value);
+    commit_core();
+  endtask
+
+  task automatic write_analog_point(int unsigned point, analog_entry_t entry);
+    logic [63:0] words;
+    words = entry;
+    for (int i = 0; i < 2; i++) begin
+      if (u_model.analog_shadow[2*point+i] != words[32*i+:32]) begin
+        reg_write(RegAnalogShadow + 16'(8 * point + 4 * i), words[32*i+:32]);
+        u_model.analog_shadow[2*point+i] = words[32*i+:32];
+      end
+    end
+  endtask
+
+  task automatic commit_analog();
+    logic [31:0] crc;
+    crc = analog_shadow_crc();
+    reg_write(RegAnalogCrc, crc);
+    u_model.analog_crc_reg = crc;
+    reg_write(RegCommitCtrl, 32'h2);
+    u_model.do_commit(1, u_apb.last_done);
+  endtask
+
+  // commits take effect at the boundary after the next evaluation
+  task automatic settle_commit();
+    int unsigned cycle;
+    next_cycle(cycle);
+  endtask
+
+  function automatic analog_entry_t point_entry(int signed setpoint, int unsigned hysteresis,
+                                                int unsigned band, int unsigned filter,
+                                                int unsigned group, bit high_trip);
+    analog_entry_t entry;
+    entry = '0;
+    entry.enable = 1'b1;
+    entry.high_trip = high_trip;
+    entry.group_en = 1'b1;
+    entry.group = GroupWidth'(group);
+    entry.filter = 8'(filter);
+    entry.band = 16'(band);
+    entry.hysteresis = 16'(hysteresis);
+    entry.setpoint = 16'(setpoint);
+    return entry;
+  endfunction
+
+  // stimulus controls
+
+  function automatic void clear_stimulus();
+    for (int c = 0; c < NumChan; c++) begin
+      inj_kind[c] = INJ_NONE;
+      inj_cycle[c] = 0;
+      hash_xor[c] = '0;
+      silent[c] = 1'b0;
+      send_offset[c] = 500 + 700 * c;
+      tx_gap_pct[c] = 10;
+      sync_ready_pct[c] = 80;
+      sync_hold[c] = 1'b0;
+      demand_flip_word[c] = 0;
+      demand_flip_mask[c] = '0;
+      input_flip_word[c] = 0;
+      input_flip_mask[c] = '0;
+      input_skew[c] = 0;
+      analog_force[c] = 1'b0;
+      for (int w = 0; w < DemandWords; w++) begin
+        demand_force_zero[c][w] = '0;
+        demand_force_one[c][w] = '0;
+      end
+    end
+    foreach (analog_base[p]) analog_base[p] = 16'(100 * (p % 16));
+    om_ready_pct = 80;
+    om_hold = 1'b0;
+    readback_flip = '0;
+    pulse_fail_mask = '0;
+  endfunction
+
+  function automatic void inject(int unsigned chan, inject_e kind, int unsigned cycle);
+    inj_kind[chan] = kind;
+    inj_cycle[chan] = cycle;
+  endfunction
+
+  // fault on the next cycle, checked to isolate the channel at that decision
+  task automatic fault_isolates(int unsigned chan, inject_e kind);
+    int unsigned cycle;
+    inject(chan, kind, u_model.eval_cycle + 1);
+    next_cycle(cycle);
+    expect_state(chan, CH_ISOLATED, $sformatf("%s fault on channel %0d", inject_name(kind), chan));
+    if (u_model.exp_voting[chan]) tb_fail($sformatf("channel %0d still votes", chan));
+  endtask
+
+  task automatic hold_sync(int unsigned chan);
+    int unsigned cycle;
+    cycle = u_model.eval_cycle + 1;
+    sync_hold[chan] = 1'b1;
+    wait_until(tick_clock(cycle + 1) + 20);
+    sync_hold[chan] = 1'b0;
+    wait_eval(cycle);
+    check_status();
+  endtask
+
+  function automatic int unsigned rotate(int unsigned index);
+    return (index + seed) % NumChan;
+  endfunction
+
+  task automatic bring_up();
+    startup();
+    acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail("outputs not enabled after the acknowledge");
+  endtask
+
+  // tests
+
+  task automatic test_smoke();
+    int unsigned cycle;
+    logic [31:0] data;
+    reg_check("ID", RegId, IdValue);
+    reg_check("VERSION", RegVersion, VersionValue);
+    reg_check("TRIP_CAUSE at reset", RegTripCause, 32'h101);
+    startup();
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "start-up");
+    if (u_model.mode != MODE_2OO4) tb_fail("start-up did not reach 2oo4");
+    acknowledge(0);
+    run_cycles(4);
+    if (!out_enable) tb_fail("outputs not enabled after the acknowledge");
+    reg_read(RegOutFrames, data);
+    if (data < 20) tb_fail($sformatf("OUT_FRAMES %0d", data));
+  endtask
+
+  // four receiver faults, one per channel, rotated by the seed
+  task automatic test_rx_faults(inject_e kinds[4]);
+    int unsigned cycle;
+    bring_up();
+    for (int i = 0; i < 4; i++) begin
+      fault_isolates(rotate(i), kinds[i]);
+      run_cycles(1);
+    end
+    if (u_model.mode != MODE_NONE || !u_model.trip_latched[TC_NO_VOTER]) begin
+      tb_fail("four isolations did not trip for no voter");
+    end
+  endtask
+
+  task automatic test_rx_faults_c();
+    bring_up();
+    fault_isolates(rotate(0), INJ_FTYPE);
+    fault_isolates(rotate(1), INJ_STALL_LATE);
+    run_cycles(1);
+    hold_sync(rotate(2));
+    expect_state(rotate(2), CH_ISOLATED, "sync link held for a cycle");
+    fault_isolates(rotate(3), INJ_AFTER_CLOSE);
+    run_cycles(1);
+  endtask
+
+  // harmless arrivals: last beat on the close clock, a stall, a babble
+  task automatic test_window_close();
+    int unsigned cycle;
+    bring_up();
+    inject(rotate(0), INJ_CLOSE_BEAT, u_model.eval_cycle + 1);
+    inject(rotate(1), INJ_STALL, u_model.eval_cycle + 1);
+    next_cycle(cycle);
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "beat on the close clock");
+    inject(rotate(2), INJ_CLOSE_BEAT, u_model.eval_cycle + 1);
+    next_cycle(cycle);
+    fault_isolates(rotate(0), INJ_AFTER_CLOSE);
+    run_cycles(1);
+  endtask
+
+  task automatic test_babble();
+    int unsigned cycle;
+    bring_up();
+    send_offset_random = 1'b0;
+    send_offset[rotate(0)] = 100;
+    for (int i = 1; i < 4; i++) send_offset[rotate(i)] = 3000;
+    inject(rotate(0), INJ_BABBLE, u_model.eval_cycle + 1);
+    next_cycle(cycle);
+    if (!u_model.exp_rx[rotate(0)][0]) tb_fail("babble not in the model verdict");
+    expect_state(rotate(0), CH_ISOLATED, "babble");
+    run_cycles(2);
+  endtask
+
+  // hash fault, then a persistent demand disagreement
+  task automatic test_cmp_faults();
+    int unsigned cycle;
+    int unsigned chan;
+    bring_up();
+    fault_isolates(rotate(0), INJ_HASH);
+    if (u_model.mode != MODE_2OO3) tb_fail("hash fault did not leave 2oo3");
+    chan = rotate(1);
+    demand_flip_word[chan] = 7;
+    demand_flip_mask[chan] = 32'h0000_0100;
+    next_cycle(cycle);
+    expect_state(chan, CH_SUSPECT, "first demand disagreement");
+    next_cycle(cycle);
+    expect_state(chan, CH_SUSPECT, "second demand disagreement");
+    next_cycle(cycle);
+    expect_state(chan, CH_ISOLATED, "third demand disagreement");
+    if (u_model.mode != MODE_1OO2) tb_fail("demand isolation did not leave 1oo2");
+    demand_flip_mask[chan] = '0;
+    run_cycles(2);
+  endtask
+
+  // persistent input then analog disagreement
+  task automatic test_xcheck_faults();
+    int unsigned cycle;
+    int unsigned chan;
+    int unsigned limit;
+    analog_entry_t entry;
+    entry = point_entry(30000, 10, 100, 2, 31, 1'b1);
+    entry.group_en = 1'b0;
+    for (int p = 40; p < 44; p++) write_analog_point(p, entry);
+    commit_analog();
+    bring_up();
+    chan = rotate(0);
+    input_flip_word[chan] = 12;
+    input_flip_mask[chan] = 32'h0001_0000;
+    limit = 0;
+    do begin
+      next_cycle(cycle);
+      limit++;
+    end while (u_model.state[chan] != CH_ISOLATED && limit < 8);
+    if (limit != 5) tb_fail($sformatf("input disagreement isolated after %0d cycles, plan 5", limit));
+    input_flip_mask[chan] = '0;
+    chan = rotate(1);
+    analog_force[chan] = 1'b1;
+    analog_force_point[chan] = 41;
+    analog_force_value[chan] = 16'd5000;
+    limit = 0;
+    do begin
+      next_cycle(cycle);
+      limit++;
+    end while (u_model.state[chan] != CH_ISOLATED && limit < 8);
+    if (limit != 4) tb_fail($sformatf("analog disagreement isolated after %0d cycles, plan 4", limit));
+    analog_force[chan] = 1'b0;
+    run_cycles(1);
+  endtask
+
+  // two channels failing in one cycle land in 1oo2 at once
+  task automatic test_two_faults();
+    int unsigned cycle;
+    int unsigned first;
+    int unsigned second;
+    first = rotate(0);
+    second = rotate(2);
+    bring_up();
+    cycle = u_model.eval_cycle + 1;
+    case (seed % 4)
+      0: begin
+        inject(first, INJ_HASH, cycle);
+        inject(second, INJ_HASH, cycle);
+      end
+      1: begin
+        inject(first, INJ_CRC, cycle);
+        inject(second, INJ_CRC, cycle);
+      end
+      2: begin
+        inject(first, INJ_LATE, cycle);
+        inject(second, INJ_LATE, cycle);
+      end
+      default: begin
+        inject(first, INJ_LATE, cycle);
+        inject(second, INJ_HASH, cycle);
+      end
+    endcase
+    next_cycle(cycle);
+    expect_state(first, CH_ISOLATED, "first of two faults");
+    expect_state(second, CH_ISOLATED, "second of two faults");
+    if (u_model.mode != MODE_1OO2) tb_fail("two faults did not land in 1oo2");
+    run_cycles(2);
+  endtask
+
+  // 2-2 hash split, or three different hashes among three voters
+  task automatic test_hash_split();
+    int unsigned cycle;
+    bring_up();
+    if (seed % 2 == 0) begin
+      hash_xor[rotate(0)] = 64'h5;
+      hash_xor[rotate(1)] = 64'h5;
+    end else begin
+      fault_isolates(rotate(3), INJ_CRC);
+      hash_xor[rotate(0)] = 64'h5;
+      hash_xor[rotate(1)] = 64'h9;
+    end
+    next_cycle(cycle);
+    if (!u_model.trip_latched[TC_HASH_SPLIT]) tb_fail("hash split did not trip");
+    for (int i = 0; i < 2; i++) hash_xor[rotate(i)] = '0;
+    acknowledge(1);
+    run_cycles(1);
+    acknowledge(0);
+    run_cycles(2);
+  endtask
+
+  // two equal full-scale outliers against a high trip, then hysteresis
+  task automatic test_analog_outliers();
+    int unsigned cycle;
+    logic [15:0] values[4];
+    write_analog_point(10, point_entry(1000, 50, 200, 1, 5, 1'b1));
+    commit_analog();
+    bring_up();
+    values = '{16'd900, 16'd990, 16'd32767, 16'd32767};
+    for (int i = 0; i < 4; i++) begin
+      analog_force[rotate(i)] = 1'b1;
+      analog_force_point[rotate(i)] = 10;
+      analog_force_value[rotate(i)] = values[i];
+    end
+    next_cycle(cycle);
+    if (!u_model.analog_trip[10]) tb_fail("outliers did not trip point 10");
+    if (u_model.exp_image[5*32+:32] != 0) tb_fail("group 5 not de-energized by point 10");
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "equal outliers");
+    values = '{16'd960, 16'd970, 16'd980, 16'd990};
+    for (int i = 0; i < 4; i++) analog_force_value[rotate(i)] = values[i];
+    next_cycle(cycle);
+    if (!u_model.analog_trip[10]) tb_fail("point 10 left trip inside its hysteresis");
+    values = '{16'd900, 16'd910, 16'd920, 16'd930};
+    for (int i = 0; i < 4; i++) analog_force_value[rotate(i)] = values[i];
+    next_cycle(cycle);
+    if (u_model.analog_trip[10]) tb_fail("point 10 stayed in trip below its hysteresis");
+    run_cycles(1);
+  endtask
+
+  // a lone dissenter in a 1oo2-trip group still trips it
+  task automatic test_group_1oo2();
+    int unsigned cycle;
+    int unsigned chan;
+    set_core(CoreGroup1oo2, 32'h0000_0020);
+    bring_up();
+    chan = rotate(2);
+    for (int c = 0; c < NumChan; c++) begin
+      demand_force_one[c][5] = 32'h0000_0020;
+      demand_force_one[c][6] = 32'h0000_0040;
+    end
+    demand_force_zero[chan][5] = 32'h0000_0020;
+    demand_force_zero[chan][6] = 32'h0000_0040;
+    next_cycle(cycle);
+    if (u_model.exp_image[165] != 1'b0) tb_fail("output 165 of a 1oo2-trip group not de-energized");
+    if (u_model.exp_image[198] != 1'b1) tb_fail("output 198 of a 2oo4 group de-energized");
+    expect_state(chan, CH_SUSPECT, "lone demand dissenter");
+    demand_force_zero[chan][5] = '0;
+    demand_force_zero[chan][6] = '0;
+    run_cycles(2);
+  endtask
+
+  // down through 2oo3 and 1oo2 to 1oo1, then the degraded timer trips
+  task automatic test_degraded();
+    int unsigned cycle;
+    set_core(CoreDegradedCycles, 3);
+    bring_up();
+    fault_isolates(rotate(0), INJ_CRC);
+    if (u_model.mode != MODE_2OO3) tb_fail("not 2oo3");
+    fault_isolates(rotate(1), INJ_SEQ);
+    if (u_model.mode != MODE_1OO2) tb_fail("not 1oo2");
+    fault_isolates(rotate(2), INJ_MISSING);
+    if (u_model.mode != MODE_1OO1) tb_fail("not 1oo1");
+    for (int i = 0; i < 4; i++) next_cycle(cycle);
+    if (!u_model.trip_latched[TC_DEGRADED]) tb_fail("degraded timer did not trip");
+    acknowledge(1);
+    run_cycles(1);
+  endtask
+
+  // restart refused while running, taken while tripped
+  task automatic test_restart();
+    int unsigned cycle;
+    bring_up();
+    chan_cmd(4'hF, CMD_RESTART);
+    next_cycle(cycle);
+    if (!u_model.restart_refused) tb_fail("restart while running not refused");
+    fault_isolates(rotate(0), INJ_CRC);
+    software_trip();
+    chan_cmd(4'hF, CMD_RESTART);
+    next_cycle(cycle);
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_PROBATION, "restart");
+    startup(ProbationCycles);
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "after restart");
+    acknowledge(0);
+    run_cycles(2);
+  endtask
+
+  // software trip latency and the acknowledge refusals
+  task automatic test_trip_software();
+    int unsigned cycle;
+    set_core(CoreAckWindow, 20000);
+    bring_up();
+    wait_clocks(3000);
+    software_trip();
+    wait_clocks(200);
+    $display("TARGET trip_to_deenergized %0d %0d %s", u_model.trip_to_disable, TripLatencyMax,
+             (u_model.trip_disable_seen && u_model.trip_to_disable <= TripLatencyMax) ? "PASS" :
+             "FAIL");
+    $display("TARGET trip_frame_offered %0d %0d %s", u_model.trip_to_frame, TripLatencyMax,
+             (u_model.trip_frame_seen && u_model.trip_to_frame <= TripLatencyMax) ? "PASS" :
+             "FAIL");
+    if (!u_model.trip_disable_seen || u_model.trip_to_disable > TripLatencyMax) begin
+      tb_fail("trip to de-energized over its limit");
+    end
+    acknowledge(3, 1'b0);
+    reg_write(RegAckArm, AckArmKey);
+    u_model.do_ack_arm(u_apb.last_done);
+    wait_clocks(21000);
+    acknowledge(3, 1'b0);
+    reg_write(RegAckArm, AckArmKey);
+    u_model.do_ack_arm(u_apb.last_done);
+    reg_write(RegAckConfirm, 32'h1234_5678);
+    reg_check("STATUS after a wrong key", RegStatus, 32'h1, 32'h1);
+    acknowledge(0);
+    run_cycles(2);
+  endtask
+
+  // output module stalls, the window watchdog trips
+  task automatic test_trip_watchdog();
+    int unsigned cycle;
+    longint unsigned start;
+    bring_up();
+    om_hold = 1'b1;
+    start = u_model.wd_last;
+    wait_until(start + u_model.cfg(CoreWdogMax) + 200);
+    if (!u_model.trip_latched[TC_WATCHDOG]) tb_fail("model saw no watchdog");
+    if (out_enable) tb_fail("outputs enabled after the watchdog");
+    acknowledge(2);
+    om_hold = 1'b0;
+    run_cycles(1);
+    acknowledge(0);
+    run_cycles(2);
+  endtask
+
+  // trip during a frame held by the output module
+  task automatic test_trip_hold();
+    int unsigned cycle;
+    bring_up();
+    cycle = u_model.eval_cycle + 1;
+    wait_until(tick_clock(cycle) + cfg_win_open);
+    while (!om_tx_tvalid) @(posedge clk);
+    om_hold = 1'b1;
+    wait_clocks(4);
+    software_trip();
+    wait_clocks(100);
+    $display("TARGET trip_to_deenergized_held %0d %0d %s", u_model.trip_to_disable, TripLatencyMax,
+             (u_model.trip_disable_seen && u_model.trip_to_disable <= TripLatencyMax) ? "PASS" :
+             "FAIL");
+    if (!u_model.trip_disable_seen || u_model.trip_to_disable > TripLatencyMax) begin
+      tb_fail("held link delayed the de-energize");
+    end
+    acknowledge(2);
+    om_hold = 1'b0;
+    wait_clocks(500);
+    acknowledge(0);
+    run_cycles(3);
+  endtask
+
+  task automatic test_trip_no_voter();
+    int unsigned cycle;
+    bring_up();
+    chan_cmd(4'hF, CMD_ISOLATE);
+    next_cycle(cycle);
+    if (!u_model.trip_latched[TC_NO_VOTER]) tb_fail("isolating all did not trip");
+    acknowledge(1);
+    chan_cmd(4'hF, CMD_RESTART);
+    next_cycle(cycle);
+    startup(ProbationCycles);
+    acknowledge(0);
+    run_cycles(1);
+  endtask
+
+  // commits with good and wrong crc, failed rules, during evaluation, and the lock
+  task automatic test_commit();
+    int unsigned cycle;
+    logic [31:0] data;
+    logic [31:0] status;
+    bring_up();
+
+    // good commit and the lock until the boundary
+    write_core(CorePersistLimit, 2);
+    commit_core();
+    write_core(CoreXcheckFilter, 5, 1'b1);
+    reg_write(RegCoreCrc, 32'h0, 1'b1);
+    reg_write(RegCommitCtrl, 32'h1, 1'b1);
+    reg_read(RegCommitStatus, status);
+    if (status[1:0] == 0) tb_fail("commit not pending after the request");
+    next_cycle(cycle);
+    reg_check("PERSIST_LIMIT active", RegCoreActive + 16'(4 * CorePersistLimit), 2);
+
+    // wrong crc
+    write_core(CorePersistLimit, 4);
+    commit_core(1'b0);
+    wait_clocks(200);
+    reg_check("COMMIT_STATUS mismatch", RegCommitStatus, 32'h8, 32'hF);
+    write_core(CorePersistLimit, 2);
+    next_cycle(cycle);
+    reg_check("PERSIST_LIMIT kept", RegCoreActive + 16'(4 * CorePersistLimit), 2);
+
+    // failed rule
+    write_core(CoreWinOpen, 50000);
+    commit_core();
+    wait_clocks(200);
+    reg_check("COMMIT_STATUS rule", RegCommitStatus, 32'hC, 32'hF);
+    write_core(CoreWinOpen, CoreCfgReset.win_open);
+
+    // during an evaluation
+    cycle = u_model.eval_cycle + 1;
+    write_core(CoreDegradedCycles, 7);
+    begin
+      int unsigned sent[NumChan];
+      bit all_sent;
+      sent[0] = gen_chan[0].u_chan.frames_sent;
+      sent[1] = gen_chan[1].u_chan.frames_sent;
+      sent[2] = gen_chan[2].u_chan.frames_sent;
+      sent[3] = gen_chan[3].u_chan.frames_sent;
+      do begin
+        @(posedge clk);
+        all_sent = gen_chan[0].u_chan.frames_sent != sent[0] &&
+                   gen_chan[1].u_chan.frames_sent != sent[1] &&
+                   gen_chan[2].u_chan.frames_sent != sent[2] &&
+                   gen_chan[3].u_chan.frames_sent != sent[3];
+      end while (!all_sent);
+    end
+    wait_clocks(20);
+    commit_core();
+    wait_eval(cycle);
+    reg_read(RegCommitStatus, status);
+    if (status[1:0] == 0) u_model.apply_commits(64'hFFFF_FFFF_FFFF_FFFF);
+    check_status();
+    next_cycle(cycle);
+    reg_check("DEGRADED_CYCLES active", RegCoreActive + 16'(4 * CoreDegradedCycles), 7);
+
+    // analog table swap shows the old table in the shadow window
+    write_analog_point(3, point_entry(-200, 5, 300, 3, 2, 1'b0));
+    commit_analog();
+    reg_write(RegAnalogShadow + 16'(8 * 5), 32'h1, 1'b1);
+    next_cycle(cycle);
+    reg_check("analog shadow after swap", RegAnalogShadow + 16'(8 * 3), 32'h0);
+    u_model.analog_shadow[6] = '0;
+    run_cycles(1);
+  endtask
+
+  // status register accesses with wrong protection and strobes
+  task automatic test_registers();
+    logic [31:0] data;
+    bit error;
+    logic [31:0] rdata;
+    u_apb.access(1'b1, RegCoreShadow, 32'h1, 4'hF, 3'b000, rdata, error);
+    if (!error) tb_fail("unprivileged write to a safety register accepted");
+    u_apb.access(1'b1, RegAckArm, AckArmKey, 4'h3, 3'b001, rdata, error);
+    if (!error) tb_fail("partial strobe write to a key register accepted");
+    u_apb.read(16'h0F00, rdata, error);
+    if (!error) tb_fail("unmapped read accepted");
+    reg_write(RegIrqEnable, 32'h0000_00FF);
+    reg_check("IRQ_ENABLE", RegIrqEnable, 32'hFF, 32'hFF);
+    startup();
+    acknowledge(0);
+    run_cycles(1);
+  endtask
+
+  // reset in the middle of all four frames
+  task automatic test_reset_traffic();
+    int unsigned cycle;
+    run_cycles(2);
+    cycle = u_model.eval_cycle + 1;
+    for (int c = 0; c < NumChan; c++) send_offset[c] = 1000;
+    send_offset_random = 1'b0;
+    for (int c = 0; c < NumChan; c++) tx_gap_pct[c] = 0;
+    wait_until(tick_clock(cycle) + cfg_win_open + 1000 + 120);
+    if (ch_rx_tvalid != 4'hF) tb_fail("frames not in flight at the reset");
+    hub_reset(20);
+    send_offset_random = 1'b1;
+    for (int c = 0; c < NumChan; c++) tx_gap_pct[c] = 10;
+    startup(ProbationCycles);
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "after reset in traffic");
+    acknowledge(0);
+    run_cycles(1);
+  endtask
+
+  // an access in the first clock after reset
+  task automatic test_reset_apb();
+    logic [31:0] data;
+    bit error;
+    run_cycles(1);
+    hub_reset(10);
+    u_apb.start_now = 1'b1;
+    u_apb.read(RegId, data, error);
+    if (error || data != IdValue) tb_fail($sformatf("first access after reset: %08h %0b", data, error));
+    if (u_apb.last_done > tick1_clock - FirstTickDelay + 4) tb_fail("first access waited");
+    reg_check("TRIP_CAUSE after reset", RegTripCause, 32'h101);
+    run_cycles(3);
+  endtask
+
+  // input skew on one channel keeps the hashes equal
+  task automatic test_dr1_skew();
+    int unsigned cycle;
+    bring_up();
+    input_skew[rotate(1)] = 1;
+    run_cycles(6);
+    input_skew[rotate(1)] = 0;
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "input skew");
+    run_cycles(1);
+  endtask
+
+  // a one-off demand difference in 1oo2 raises no attribution
+  task automatic test_dr2_1oo2();
+    int unsigned cycle;
+    bring_up();
+    fault_isolates(rotate(2), INJ_CRC);
+    fault_isolates(rotate(3), INJ_CRC);
+    demand_flip_word[rotate(0)] = 3;
+    demand_flip_mask[rotate(0)] = 32'h0000_0001;
+    next_cycle(cycle);
+    demand_flip_mask[rotate(0)] = '0;
+    expect_state(rotate(0), CH_ACTIVE, "1oo2 demand difference");
+    expect_state(rotate(1), CH_ACTIVE, "1oo2 demand difference");
+    run_cycles(2);
+  endtask
+
+  // one channel silent from power-up
+  task automatic test_dr10_silent();
+    int unsigned cycle;
+    silent[rotate(3)] = 1'b1;
+    startup();
+    if (voting_count() != 3) tb_fail("three channels not active");
+    next_cycle(cycle);
+    expect_state(rotate(3), CH_ISOLATED, "silent channel");
+    acknowledge(0);
+    run_cycles(2);
+  endtask
+
+  // probation in 1oo1 cannot finish, the degraded timer trips
+  task automatic test_dr11_probation();
+    int unsigned cycle;
+    set_core(CoreDegradedCycles, 3);
+    silent[rotate(2)] = 1'b1;
+    silent[rotate(3)] = 1'b1;
+
+    // the first frame after reset is discarded, so the late channel starts one cycle early
+    run_cycles(ProbationCycles - 1);
+    silent[rotate(2)] = 1'b0;
+    startup(2);
+    next_cycle(cycle);
+    expect_state(rotate(3), CH_ISOLATED, "silent channel");
+    acknowledge(0);
+    run_cycles(2);
+    fault_isolates(rotate(1), INJ_CRC);
+    hash_xor[rotate(2)] = 64'h3;
+    for (int i = 0; i < 5; i++) next_cycle(cycle);
+    expect_state(rotate(2), CH_PROBATION, "probation in 1oo1");
+    if (!u_model.trip_latched[TC_DEGRADED]) tb_fail("degraded timer did not trip");
+    run_cycles(1);
+  endtask
+
+  // sync frame of a cycle as the channels received it
+  task automatic sync_seen(int unsigned chan, int unsigned cycle, output bit seen,
+                           output logic [31:0] status, output logic [31:0] agreed0);
+    seen = 1'b0;
+    case (chan)
+      0: if (gen_chan[0].u_chan.sync_agreed0_seen.exists(cycle)) begin
+        seen = 1'b1;
+        status = gen_chan[0].u_chan.sync_status_seen[cycle];
+        agreed0 = gen_chan[0].u_chan.sync_agreed0_seen[cycle];
+      end
+      1: if (gen_chan[1].u_chan.sync_agreed0_seen.exists(cycle)) begin
+        seen = 1'b1;
+        status = gen_chan[1].u_chan.sync_status_seen[cycle];
+        agreed0 = gen_chan[1].u_chan.sync_agreed0_seen[cycle];
+      end
+      2: if (gen_chan[2].u_chan.sync_agreed0_seen.exists(cycle)) begin
+        seen = 1'b1;
+        status = gen_chan[2].u_chan.sync_status_seen[cycle];
+        agreed0 = gen_chan[2].u_chan.sync_agreed0_seen[cycle];
+      end
+      default: if (gen_chan[3].u_chan.sync_agreed0_seen.exists(cycle)) begin
+        seen = 1'b1;
+        status = gen_chan[3].u_chan.sync_status_seen[cycle];
+        agreed0 = gen_chan[3].u_chan.sync_agreed0_seen[cycle];
+      end
+    endcase
+  endtask
+
+  // a channel isolated at a decision gives no agreed input for that cycle
+  task automatic test_r4_agreed_after_decision();
+    int unsigned cycle;
+    int unsigned target;
+    logic [31:0] plant;
+    logic [2:0] wanted;
+    bit seen;
+    logic [31:0] status;
+    logic [31:0] agreed0;
+    bring_up();
+    chan_cmd(4'(1 << rotate(3)), CMD_ISOLATE);
+    next_cycle(cycle);
+    expect_state(rotate(3), CH_ISOLATED, "isolate command");
+    if (u_model.mode != MODE_2OO3) tb_fail("isolate command did not leave 2oo3");
+
+    // point 7 reads 1, 1, 0 on the three voters, and the first has a wrong hash
+    target = u_model.eval_cycle + 1;
+    plant = plant_input_word(target, 0);
+    wanted = 3'b011;
+    for (int i = 0; i < 3; i++) begin
+      input_flip_word[rotate(i)] = 0;
+      input_flip_mask[rotate(i)] = 32'(plant[7] ^ wanted[i]) << 7;
+    end
+    inject(rotate(0), INJ_HASH, target);
+    next_cycle(cycle);
+    for (int i = 0; i < 3; i++) begin
+      input_flip_mask[rotate(i)] = '0;
+      if (u_model.win_payload[rotate(i)][InputBase][7] !== wanted[i]) begin
+        tb_fail($sformatf("channel %0d sent input 7 as %0b", rotate(i),
+                          u_model.win_payload[rotate(i)][InputBase][7]));
+      end
+    end
+    expect_state(rotate(0), CH_ISOLATED, "hash fault");
+    if (u_model.mode != MODE_1OO2) tb_fail("hash fault did not leave 1oo2");
+    if (u_model.agreed_slot[target%AgreedSlots][0][7] !== 1'b0) begin
+      tb_fail("model agreed input 7 not formed from the voting set after the decision");
+    end
+
+    // the tie of the two remaining voters reads 0 in the sync frame two ticks later
+    run_cycles(2);
+    for (int c = 0; c < NumChan; c++) begin
+      sync_seen(c, target + 2, seen, status, agreed0);
+      if (!seen) begin
+        tb_fail($sformatf("channel %0d received no sync frame for cycle %0d", c, target + 2));
+      end else begin
+        if (!status[8]) tb_fail($sformatf("sync %0d to channel %0d: agreed data not valid",
+                                          target + 2, c));
+        if (agreed0[7] !== 1'b0) begin
+          tb_fail($sformatf("sync %0d to channel %0d: agreed input 7 is %0b, expected 0",
+                            target + 2, c, agreed0[7]));
+        end
+      end
+    end
+  endtask
+
+  // output latency with full-rate links and backpressure
+  task automatic test_perf();
+    for (int c = 0; c < NumChan; c++) begin
+      tx_gap_pct[c] = 0;
+      sync_ready_pct[c] = 50;
+    end
+    om_ready_pct = 50;
+    bring_up();
+    run_cycles(3);
+    report_latency();
+  endtask
+
+  task automatic report_latency();
+    logic [31:0] data;
+    reg_read(RegLatency, data);
+    $display("latency register %0d latest, %0d largest", data[15:0], data[31:16]);
+    $display("TARGET output_latency %0d %0d %s", u_model.latency_max, OutputLatencyMax,
+             (u_model.latency_count != 0 && u_model.latency_max <= OutputLatencyMax) ? "PASS" :
+             "FAIL");
+  endtask
+
+  // readback mismatch and a pulse test
+  task automatic test_readback();
+    int unsigned cycle;
+    logic [31:0] data;
+    bring_up();
+    readback_flip[32*9+4] = 1'b1;
+    next_cycle(cycle);
+    wait_clocks(600);
+    reg_check("READBACK_ALARM", RegReadbackAlarm, 32'h0000_0200);
+    readback_flip = '0;
+    reg_write(RegPulseMask, 32'h0000_00F0);
+    reg_write(RegPulseCmd, 32'h8000_0004);
+    pulse_fail_mask = 32'h0000_0020;
+    next_cycle(cycle);
+    wait_clocks(600);
+    reg_read(RegPulseResult, data);
+    expect_equal("PULSE_RESULT", data, {25'b0, 5'd4, 1'b0, 1'b1}, 32'h7F);
+    reg_check("PULSE_FAIL", RegPulseFail, 32'h0000_0020);
+    reg_check("READBACK_ALARM clear", RegReadbackAlarm, 32'h0);
+    run_cycles(1);
+  endtask
+
+  // random faults; every faulty channel leaves the vote when found
+  task automatic test_campaign(int unsigned cycles);
+    int unsigned cycle;
+    int unsigned chan;
+    int unsigned kind;
+    int unsigned faults_injected;
+    int unsigned late_isolations;
+    int unsigned restarts;
+    int unsigned wait_count;
+    int unsigned output_errors;
+    inject_e one_shot[4];
+    one_shot = '{INJ_CRC, INJ_SEQ, INJ_LATE, INJ_HASH};
+    bring_up();
+    output_errors = u_model.check_errors;
+    for (int step = 0; step < cycles; step++) begin
+      if (voting_count() < 3) begin
+        software_trip();
+        chan_cmd(4'hF, CMD_RESTART);
+        for (int c = 0; c < NumChan; c++) begin
+          demand_flip_mask[c] = '0;
+          input_flip_mask[c] = '0;
+        end
+        next_cycle(cycle);
+        startup(ProbationCycles);
+        acknowledge(0);
+        restarts++;
+        step += ProbationCycles + 1;
+        continue;
+      end
+      chan = $urandom_range(NumChan - 1, 0);
+      while (!u_model.exp_voting[chan]) chan = (chan + 1) % NumChan;
+      kind = $urandom_range(5, 0);
+      if ($urandom_range(99, 0) < 40) begin
+        faults_injected++;
+        if (kind < 4) begin
+          inject(chan, one_shot[kind], u_model.eval_cycle + 1);
+          next_cycle(cycle);
+          if (u_model.state[chan] != CH_ISOLATED) begin
+            late_isolations++;
+            tb_fail($sformatf("cycle %0d: %s on channel %0d not isolated", cycle,
+                              inject_name(one_shot[kind]), chan));
+          end
+          continue;
+        end
+        if (kind == 4) begin
+          demand_flip_word[chan] = $urandom_range(DemandWords - 1, 0);
+          demand_flip_mask[chan] = 32'h1 << $urandom_range(31, 0);
+        end else begin
+          input_flip_word[chan] = $urandom_range(InputWords - 1, 0);
+          input_flip_mask[chan] = 32'h1 << $urandom_range(31, 0);
+        end
+        wait_count = 0;
+        do begin
+          next_cycle(cycle);
+          wait_count++;
+          step++;
+        end while (u_model.state[chan] != CH_ISOLATED && wait_count < 8);
+        demand_flip_mask[chan] = '0;
+        input_flip_mask[chan] = '0;
+        if (u_model.state[chan] != CH_ISOLATED) begin
+          late_isolations++;
+          tb_fail($sformatf("persistent disagreement on channel %0d not isolated", chan));
+        end
+      end else begin
+        next_cycle(cycle);
+      end
+    end
+    output_errors = u_model.check_errors - output_errors;
+    $display("campaign: %0d faults, %0d restarts, %0d cycles checked", faults_injected, restarts,
+             u_model.cycles_checked);
+    $display("TARGET fault_isolation_misses %0d 0 %s", late_isolations,
+             late_isolations == 0 ? "PASS" : "FAIL");
+    $display("TARGET voted_output_mismatches %0d 0 %s", output_errors,
+             output_errors == 0 ? "PASS" : "FAIL");
+  endtask
+
+  // verdict
+
+  task automatic finish_test();
+    tb_done = 1'b1;
+    if (u_model.check_errors != 0 || error_count != 0) begin
+      $error("TEST FAILED %s: %0d errors", test_name, error_count);
+    end else begin
+      $display("TEST PASSED %s", test_name);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    inject_e set_a[4];
+    inject_e set_b[4];
+    hub_in_reset = 1'b1;
+    reset_epoch = 1;
+    tick1_clock = 64'hFFFF_FFFF_FFFF;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", campaign_cycles)) campaign_cycles = 60;
+    void'($urandom(seed));
+    clear_stimulus();
+    cycle_limit = 60;
+    u_port.jtag_reset();
+    hub_reset(10);
+    $display("test %s seed %0d", test_name, seed);
+    set_a = '{INJ_CRC, INJ_SEQ, INJ_CYCLE, INJ_LENGTH};
+    set_b = '{INJ_ID, INJ_LATE, INJ_MISSING, INJ_EARLY};
+    case (test_name)
+      "smoke": test_smoke();
+      "rx_faults_a": test_rx_faults(set_a);
+      "rx_faults_b": test_rx_faults(set_b);
+      "rx_faults_c": test_rx_faults_c();
+      "window_close": test_window_close();
+      "babble": test_babble();
+      "cmp_faults": test_cmp_faults();
+      "xcheck_faults": test_xcheck_faults();
+      "two_faults": test_two_faults();
+      "hash_split": test_hash_split();
+      "analog_outliers": test_analog_outliers();
+      "group_1oo2": test_group_1oo2();
+      "degraded": test_degraded();
+      "restart": test_restart();
+      "trip_software": test_trip_software();
+      "trip_watchdog": test_trip_watchdog();
+      "trip_hold": test_trip_hold();
+      "trip_no_voter": test_trip_no_voter();
+      "commit": test_commit();
+      "registers": test_registers();
+      "reset_traffic": test_reset_traffic();
+      "reset_apb": test_reset_apb();
+      "dr1_skew": test_dr1_skew();
+      "dr2_1oo2": test_dr2_1oo2();
+      "dr10_silent": test_dr10_silent();
+      "dr11_probation": test_dr11_probation();
+      "r4_agreed_after_decision": test_r4_agreed_after_decision();
+      "perf": test_perf();
+      "readback": test_readback();
+      "campaign": begin
+        cycle_limit = campaign_cycles + 80;
+        test_campaign(campaign_cycles);
+      end
+      "campaign_long": begin
+        cycle_limit = 2200;
+        test_campaign(2000);
+      end
+      default: tb_fail({"unknown test ", test_name});
+    endcase
+    finish_test();
+  end
