@@ -411,8 +411,10 @@ Safety cycle
 ------------
 
 The cycle timer counts ``PERIOD`` clocks (64,000 to 6,400,000, that is
-1 ms to 100 ms). The first tick comes ``FirstTickDelay`` (8,192) clocks
-after the domain leaves reset and starts cycle 1. Every later tick comes
+1 ms to 100 ms). A clock here is a rising edge of ``clk_i``, and a
+signal or beat is on clock c when the logic samples it on that edge.
+The first tick is on the 8,192nd clock (``FirstTickDelay``) after the
+clock on which the domain leaves reset, and starts cycle 1. Every later tick comes
 ``PERIOD`` clocks after the previous one and increments the cycle
 number. Cycle numbers are 32 bits wide and wrap.
 
@@ -525,7 +527,12 @@ fails leaves its bank content unused.
 
 After reset a receiver discards beats up to and including the first
 ``tlast`` without recording any fault, so a link cut in mid-frame finds
-the next frame boundary.
+the next frame boundary. When the link was idle at reset, the first
+whole frame is discarded, so start-up probation after a reset ends one
+cycle later than after a restart.
+
+``RX_STATUS`` shows the verdict of every channel, expected or not, so
+an ISOLATED channel that sends nothing reads as ``missing``.
 
 The verdict of cycle k is taken when evaluation of cycle k starts. It
 holds every fault seen since the previous verdict and the ``frame_ok``
@@ -854,7 +861,8 @@ The system trips when any cause is latched.
      - uncorrectable error in data in use
    * - 6
      - ``TC_CFG_CRC``
-     - configuration CRC check failed
+     - the scheduled configuration CRC job found an active bank that
+       differs from its committed CRC; a commit mismatch never trips
    * - 7
      - ``TC_SOFTWARE``
      - write to ``SW_TRIP``
@@ -879,8 +887,10 @@ Acknowledge. The trip is released by two APB writes: the key
 0xA5A5_5A5A to ``ACK_ARM``, then the key 0x5A5A_A5A5 to
 ``ACK_CONFIRM`` within ``ACK_WINDOW`` clocks. The confirm is accepted
 only when the arm is still valid, no cause is present in the clock of
-the confirm, and the trip frame has been accepted by the output module.
-A cause that appears while armed disarms. A refused confirm leaves the
+the confirm, and the trip frame (the frame offered after the newest
+cause, not a per-cycle frame) has been accepted by the output module.
+A cause that is newly latched while armed disarms, and a level cause
+that is already present does not. A refused confirm leaves the
 trip latched and is shown in the acknowledge status, ``STATUS`` bits
 11:8: bit 8 armed, bit 9 last confirm refused for a present cause, bit
 10 refused because the trip frame was not accepted, bit 11 refused
@@ -906,8 +916,13 @@ tripped. A pending pulse test command rides in it.
 
 When a cause is newly latched, any output frame in flight is cut: its
 next beat carries zero data with ``tlast`` high, so that the module
-sees a frame of the wrong length and discards it. Within 64 clocks of
-the cause a trip frame is offered. It is sent whole, and
+sees a frame of the wrong length and discards it. A beat already
+offered is held until it transfers, as the stream rules require, and
+the cut beat follows it. Within 64 clocks of the cause a trip frame is
+offered, unless the module holds ``tready`` low on a beat already
+offered, in which case the trip frame follows the cut beat at once. The
+enable pair de-energizes the outputs whatever the link does. After
+reset a trip frame is offered as for any other cause. It is sent whole, and
 ``STATUS.TRIP_FRAME`` is set once its last beat has transferred. A
 later cause cuts and restarts it, clearing the flag.
 
@@ -1073,7 +1088,8 @@ mode; A APB only, never writable from the diagnostic port.
      - ``CMP_STATUS``
      - RO
      -
-     - [3:0] compare set, [7:4] hash attributed, [11:8] hash majority,
+     - [3:0] compare set, [7:4] hash attributed, [11:8] compared
+       channels whose hash equals the majority group's,
        [12] hash split, [19:16] demand dissenters, [23:20] demand
        matches reference, [27:24] input attributed, [31:28] analog
        attributed
@@ -1137,7 +1153,9 @@ writes ``COMMIT_CTRL``. The bank is locked from that write. The
 hardware computes the CRC of the shadow bank and checks the core bank's
 rules. On a match, the bank waits for the next configuration boundary,
 is swapped in there and unlocks. On a mismatch or a failed rule, it is
-rejected and unlocks at once. While locked, writes to the bank and to
+rejected and unlocks at once. The check of a bank of N words ends
+within N + 64 clocks of the request, plus one clock for every APB
+access to that bank in the meantime. While locked, writes to the bank and to
 its expected CRC fail with ``pslverr_o``, and a second ``COMMIT_CTRL``
 request for it also fails.
 
@@ -1370,7 +1388,8 @@ on any link is abandoned without its tail. After reset the receivers
 discard up to the first ``tlast``, the link sequence numbers restart,
 every channel is in PROBATION, the system is tripped with ``TC_RESET``
 latched, the configuration returns to its reset values, and the first
-tick comes 8,192 clocks later. An APB access in the first clock after
+tick comes 8,192 clocks later. ``TRIP_CAUSE`` reads 0x101 (``TC_RESET``
+and ``TC_NO_VOTER``) after reset. An APB access in the first clock after
 reset completes normally.
 
 A reset of the TCK domain alone leaves the safety function running.

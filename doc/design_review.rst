@@ -1,0 +1,170 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had
+only the requirements and the plan, and again later by a second reading
+of the plan against the requirements. Each finding below is a case that
+failed on the plan, with its fix. The last column names the test that
+shows the case now passes, or says why there is none yet. Tests are in
+``dv/top/tests.list`` unless marked as unit tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Skew between the channels' raw input sampling made healthy state
+       hashes differ, and a lone hash dissenter was isolated.
+     - major
+     - SYNC k carries the agreed inputs and analog values of cycle k-2,
+       and channels compute from that alone.
+     - ``dr1_skew``
+   * - DR-2
+     - In 1oo2 a one-off demand difference made both channels SUSPECT,
+       and resync needed two ACTIVE channels, so no channel could
+       rejoin.
+     - major
+     - The healthy pair is any two voting channels with equal hashes.
+       Nothing is attributed with two voting channels, so the difference
+       raises an alarm only.
+     - ``dr2_1oo2`` (no attribution in 1oo2); the rejoin half waits for the resync engine
+   * - DR-3
+     - A configuration swap at the tick changed a table under a running
+       configuration CRC job.
+     - major
+     - Commits act at the configuration boundary, before idle time, and
+       timing registers act from the next tick.
+     - ``commit`` (swap at the boundary); the configuration CRC job is not built
+   * - DR-4
+     - The resync forwarding FIFO overflowed under ordinary
+       backpressure on the rejoiner's link.
+     - major
+     - Credit-paced chunks of at most 256 words through a two-chunk
+       buffer.
+     - resync engine not built
+   * - DR-5
+     - Output pulse tests could not fit in idle time.
+     - major
+     - The pulse command rides in the next output frame and its result
+       returns in the readback.
+     - ``readback`` (command in the frame, result in the readback); the scheduler is not built
+   * - DR-6
+     - Two different wrong hashes in one cycle were never attributed.
+     - critical
+     - Every channel outside the majority group is attributed, and no
+       majority among three or more trips.
+     - ``two_faults``, ``hash_split``
+   * - DR-7
+     - A channel whose frame failed stayed in the compare set with a
+       stale hash and hid another channel's fault.
+     - critical
+     - Failed channels are left out of every comparison, and their ECC
+       errors do not trip.
+     - ``two_faults``
+   * - DR-8
+     - The acknowledge could release before the trip frame was taken,
+       and the module re-energized from a stale frame.
+     - critical
+     - Enables and a zero image within 64 clocks of the cause, and the
+       release needs the trip frame accepted.
+     - ``trip_hold``, ``trip_watchdog``
+   * - DR-9
+     - A SUSPECT channel alone could de-energize a 1oo2-trip group.
+     - critical
+     - The case holds, and is the configured behaviour of a 1oo2-trip
+       group, which acts on one voting channel's demand in the safe
+       direction. The plan's fix of leaving the dissenter out of the
+       vote was withdrawn, see R-1.
+     - ``group_1oo2``
+   * - DR-10
+     - Never-written image banks read as uncorrectable and tripped for
+       ever.
+     - major
+     - Every RAM is cleared to valid codewords after reset, and a
+       failed channel's bank is never read.
+     - ``dr10_silent``
+   * - DR-11
+     - Probation could finish in 1oo1 and stop the degraded timer.
+     - critical
+     - A probation cycle counts only against two agreeing voting
+       channels.
+     - ``dr11_probation``
+   * - DR-12
+     - A march job stopped at its budget left a live word inverted.
+     - critical
+     - Jobs work in steps and check the budget before each.
+     - diagnostics not built
+   * - DR-13
+     - The diagnostic port could supply a step of the trip acknowledge.
+     - critical
+     - Both steps are APB only, and port writes to them are refused.
+     - unit test ``regfile`` (port writes to both steps refused); the port is not built
+   * - DR-14
+     - The keystream FIFO reused keystream across IV changes and
+       one-sided resets.
+     - major
+     - Flush by handshake, hold empty while either side is in reset,
+       and mark the first word of a new IV.
+     - diagnostic port not built
+   * - DR-15
+     - A donor stalling mid-transfer left the rejoiner's link inside a
+       frame.
+     - major
+     - A chunk is forwarded only once it has arrived whole with a good
+       CRC.
+     - resync engine not built
+   * - DR-16
+     - A reset during the frame burst isolated every channel for good.
+     - major
+     - Receivers discard up to the first ``tlast`` after reset, start-up
+       probation restarts instead of isolating, and software can
+       restart while tripped.
+     - ``reset_traffic``
+   * - R-1
+     - Leaving a demand dissenter out of the vote disabled 1oo2-trip
+       groups and lost a valid 2oo4 trip (A and B demand output 5, A
+       alone also demands output 900).
+     - critical
+     - A SUSPECT dissenter stays in the vote until persistence isolates
+       it. Alone it can neither make nor block a two-channel quorum.
+     - ``group_1oo2``, ``cmp_faults``
+   * - R-2
+     - Three or four mutually different hashes caused neither isolation
+       nor a trip, and the healthy channel was later isolated.
+     - critical
+     - Three or more voting hashes with no majority group trip.
+     - ``hash_split`` (two against two, and three different hashes)
+   * - R-3
+     - "Nearer the trip setpoint" read as a distance missed trips with
+       two outliers past the setpoint.
+     - critical
+     - Of two candidates the one nearer the trip is taken, the larger
+       for a high trip and the smaller for a low trip.
+     - ``analog_outliers``
+   * - R-4
+     - The agreed input image included a channel isolated in the same
+       cycle.
+     - major
+     - The agreed data is formed in a pass after the decision, from the
+       new voting set.
+     - ``r4_agreed_after_decision``
+   * - R-5
+     - After a 1oo1 timeout the trip could not be cleared and repaired
+       channels could not rejoin.
+     - major
+     - Restart while tripped sends every channel to start-up probation,
+       voting or not, and start-up ends only when two channels have 16
+       clean cycles.
+     - ``restart``, ``degraded``
+   * - R-6
+     - A shadow bank could be changed between its CRC check and its
+       swap.
+     - major
+     - The bank is locked from the commit request to its swap or
+       rejection, and writes to it fail.
+     - ``commit`` (write during the check fails)

@@ -1,0 +1,408 @@
+Erythrite-ESD verification
+==========================
+
+The top-level testbench drives ``ery_top`` through its ports alone. Four
+channel processor models, an output module model, an APB master and idle
+models of the test access port, the entropy source and the key store
+surround the block. A transaction-level reference model watches every
+link and computes, for every safety cycle, what the block must do. The
+model and the tests are written from the interface specification, and
+where the two disagree with the RTL the specification decides.
+
+The testbench is module-based SystemVerilog with tasks. It uses no
+classes and no UVM, and draws every random choice from ``$urandom`` on
+the seed given with ``+seed``. It is built with Verilator
+(``--binary --assert --timing``) from ``dv/top/tb.f``, which includes the
+design list ``rtl/ery_sim.f``.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Contents
+   * - ``tb_top.sv``
+     - clock, reset, the block, the models and the reset value checks
+   * - ``ery_tb_tests.svh``
+     - test tasks, register checks and the test selection
+   * - ``ery_tb_pkg.sv``
+     - register map, CRC-32C and CRC-64/XZ, frame building, stimulus
+       controls shared by the models
+   * - ``ery_tb_chan_bfm.sv``
+     - channel processor model, instanced four times
+   * - ``ery_tb_om_bfm.sv``
+     - output module model with readback and pulse test answers
+   * - ``ery_tb_apb_bfm.sv``
+     - APB4 master with ``pslverr_o`` capture
+   * - ``ery_tb_port_bfm.sv``
+     - test access port, entropy source and key store, idle
+   * - ``ery_tb_model.sv``
+     - reference model, link monitors and scoreboard
+
+Channel processors
+~~~~~~~~~~~~~~~~~~
+
+Each channel model runs a small replicated application. Its state is 64
+words. On every good SYNC frame it checks the CRC, type, channel ID,
+link sequence number and length, then steps its state from the old state,
+the cycle number and the agreed data carried in the frame. The state hash
+is the CRC-64/XZ of the new state. Demands are derived from the state,
+inputs and analog values come from a plant model that changes every few
+cycles, and a test can skew a channel's inputs by whole cycles.
+
+The cycle frame for cycle k is sent after SYNC k has arrived, at a chosen
+or random offset after the window opens, with random gaps in
+``tvalid``. The SYNC link takes random backpressure, and a test can hold
+it for a whole cycle so that a SYNC frame is skipped.
+
+One fault can be injected per channel and cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Kind
+     - Frame sent
+   * - ``crc``
+     - CRC word inverted in one bit
+   * - ``seq``
+     - link sequence number 3 ahead
+   * - ``cycle``
+     - word 1 holds k + 1
+   * - ``length``
+     - length field 225
+   * - ``id``
+     - another channel's ID
+   * - ``ftype``
+     - frame type 0x05
+   * - ``late``
+     - starts 100 clocks before the window closes
+   * - ``missing``
+     - no frame
+   * - ``babble``
+     - a second whole frame straight after the first
+   * - ``early``
+     - starts and ends before the window opens
+   * - ``stall``
+     - a 1,000-clock pause after beat 100, still inside the window
+   * - ``stall_late``
+     - a 4,000-clock pause that carries the end past the window
+   * - ``hash``
+     - one state hash bit inverted
+   * - ``close_beat``
+     - last beat on the window-close clock
+   * - ``after_close``
+     - last beat one clock after the window-close clock
+
+Persistent disagreements are set per channel: a demand bit, an input bit,
+an analog value forced on one point, or a fixed XOR on the reported hash.
+
+Output module
+~~~~~~~~~~~~~
+
+The output module model takes frames with random ``tready`` or holds it
+low. It checks the CRC, type, length and link sequence number of every
+frame, counts frames of the wrong length as cut and drops them, and
+answers every whole frame with a readback frame. The measured states
+equal the received image unless a test flips readback bits, and a pulse
+test is answered as passed unless a fail mask is set.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model monitors the four channel links and applies the receiver rules
+to every frame: CRC, header checks, sequence learning, windows, late,
+missing and babble frames, and the discard up to the first ``tlast`` after
+reset. Two clocks after each window closes it takes the verdicts up to
+the start of evaluation and computes the whole evaluation: compare set,
+hash groups and majority, demand reference and dissenters, input
+discrepancy filters, analog selection and deviation filters, the health
+decision with start-up rules, probation and persistence counts, software
+commands, the mode and the degraded timer, trip causes, the agreed data
+and the voted image. Configuration commits are applied at the boundary
+that follows the request.
+
+The scoreboard checks:
+
+* every output frame against the image and trip flag of its cycle, and
+  every trip frame for a zero image;
+* every SYNC frame against the mode, channel states and trip flag at its
+  tick and the agreed data of cycle k-2;
+* the enable pair on every clock, which must be complementary, low
+  within 64 clocks of a cause and high after the first output frame
+  without the trip flag that follows a release;
+* after every evaluation, ``CHAN_STATE``, ``VOTING``, ``STATUS``,
+  ``TRIP_CAUSE``, ``EVAL_CYCLE``, ``RX_STATUS``, ``CMP_STATUS``,
+  ``PROBATION``, ``PERSIST``, ``DEGRADED``, ``CMD_STATUS`` and
+  ``COMMIT_STATUS``;
+* the reset value of every output while ``rst_ni`` is low.
+
+A receiver fault bit that the specification leaves open is masked in the
+``RX_STATUS`` check: ``missing`` after a frame with a bad CRC, and any
+fault stamped on the clock that evaluation starts.
+
+Targets
+-------
+
+Every measured target is printed as a line
+``TARGET <name> <value> <limit> PASS|FAIL``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Target
+     - Test
+     - Measurement
+   * - ``output_latency``
+     - ``perf``
+     - largest number of clocks from the start of evaluation to the first
+       ``om_tx_tvalid_o`` of the output frame, with all four links at
+       full rate, 50% ``tready`` on the SYNC links and the output link
+   * - ``trip_to_deenergized``
+     - ``trip_software``, ``trip_hold``
+     - clocks from the ``SW_TRIP`` write to ``out_enable_o`` low
+   * - ``trip_frame_offered``
+     - ``trip_software``
+     - clocks from the ``SW_TRIP`` write to the first beat of the trip
+       frame
+   * - ``fault_isolation_misses``
+     - ``campaign``, ``campaign_long``
+     - injected CRC, sequence, late and hash faults whose channel still
+       votes at the decision of that cycle, and persistent demand or
+       input disagreements not isolated within eight cycles
+   * - ``voted_output_mismatches``
+     - ``campaign``, ``campaign_long``
+     - model check failures during the campaign
+
+The start of evaluation is taken from the model as the clock after the
+last expected frame ended. Cycles where that clock depends on a reading
+the specification leaves open (a frame with a bad CRC ending last) are
+left out of the latency figure.
+
+The short campaign runs 60 cycles in CI. ``campaign_long`` runs 2,000
+cycles and is listed in ``dv/top/long_tests.list``, outside CI.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Test
+   * - every receiver fault on every channel
+     - ``rx_faults_a``, ``rx_faults_b``, ``rx_faults_c`` with seeds 0 to 3
+   * - last beat on the window-close clock, a stall inside the window
+     - ``window_close``
+   * - babble frame
+     - ``babble``
+   * - hash fault and persistent demand disagreement on every channel
+     - ``cmp_faults`` with seeds 0 to 3
+   * - persistent input and analog disagreement on every channel
+     - ``xcheck_faults`` with seeds 0 to 3
+   * - two channels failing in one cycle
+     - ``two_faults`` with seeds 0 to 3
+   * - 2-2 hash split, three different hashes
+     - ``hash_split`` with seeds 0 and 1
+   * - two equal full-scale analog outliers, trip hysteresis
+     - ``analog_outliers``
+   * - lone dissenter in a 1oo2-trip group
+     - ``group_1oo2``
+   * - modes 2oo4 to 1oo1 and the degraded timer trip
+     - ``degraded``
+   * - restart refused while running and taken while tripped
+     - ``restart``
+   * - trip from software, watchdog, no voter, degraded, hash split
+     - ``trip_software``, ``trip_watchdog``, ``trip_no_voter``,
+       ``degraded``, ``hash_split``
+   * - acknowledge refused for a present cause, an untaken trip frame, a
+       missing or expired arm, a wrong key
+     - ``hash_split``, ``trip_watchdog``, ``trip_software``
+   * - commit with matching and wrong CRC, failed rule, during evaluation,
+       shadow lock, analog bank swap
+     - ``commit``
+   * - protection, strobe and unmapped address errors
+     - ``registers``
+   * - reset in the middle of all four frames
+     - ``reset_traffic``
+   * - APB access in the first clock after reset
+     - ``reset_apb``
+   * - readback mismatch and pulse test result
+     - ``readback``
+
+Tests
+-----
+
+Each test is a task selected with ``+test=<name>``, runs from reset and
+ends with ``TEST PASSED`` only when every check passed, or with
+``$error`` otherwise. A cycle watchdog ends a test that runs past its
+safety cycle budget. ``dv/top/tests.list`` holds one line per run, the
+test name and its seed. Where a test takes a seed from 0 to 3, the seed
+rotates the channel assignment so that every channel takes every fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``smoke``
+     - reset, ID and version, four channels ACTIVE after the start-up
+       probation, acknowledge, outputs follow the vote
+   * - ``registers``
+     - write without privilege, partial strobe on a key register,
+       unmapped read, interrupt enable
+   * - ``reset_apb``
+     - reset, then an ID read whose setup phase is the first clock after
+       reset
+   * - ``reset_traffic``
+     - reset while all four cycle frames are in flight, channels ACTIVE
+       after 16 clean cycles (design review DR-16)
+   * - ``rx_faults_a``
+     - CRC, sequence, cycle and length faults, one per cycle, down to no
+       voter
+   * - ``rx_faults_b``
+     - ID, late, missing and early frames
+   * - ``rx_faults_c``
+     - frame type, stall past the close, a skipped SYNC frame, a last
+       beat one clock late
+   * - ``window_close``
+     - last beat on the close clock and a stall in the window are in
+       time
+   * - ``babble``
+     - a second frame in the window
+   * - ``cmp_faults``
+     - hash fault, then a persistent demand disagreement through SUSPECT
+       to ISOLATED
+   * - ``xcheck_faults``
+     - persistent input and analog disagreement through the filters
+   * - ``two_faults``
+     - hash and hash, CRC and CRC, late and late, late and hash in one
+       cycle (DR-6, DR-7)
+   * - ``hash_split``
+     - 2-2 split and three different hashes trip, acknowledge refused
+       while the cause is present
+   * - ``analog_outliers``
+     - 900, 990, 32,767 and 32,767 against a high trip at 1,000, then
+       the hysteresis band
+   * - ``group_1oo2``
+     - one channel demands de-energize on outputs 165 and 198, with group
+       5 in 1oo2-trip (DR-9)
+   * - ``degraded``
+     - ``DEGRADED_CYCLES`` of 3, modes down to 1oo1, degraded trip
+   * - ``restart``
+     - restart refused while running, taken while tripped, start-up
+       probation again
+   * - ``trip_software``
+     - trip latency, confirm without arm, expired arm, wrong key, release
+   * - ``trip_watchdog``
+     - output module holds ``tready`` low until the watchdog trips,
+       acknowledge refused until the trip frame is taken
+   * - ``trip_hold``
+     - trip during a held output frame, enables low within 64 clocks,
+       acknowledge refused until the trip frame is taken (DR-8)
+   * - ``trip_no_voter``
+     - every channel isolated by command, restart
+   * - ``commit``
+     - core commit with matching and wrong CRC, failed rule, commit
+       during evaluation, lock, analog bank swap
+   * - ``dr1_skew``
+     - one channel's inputs a cycle behind for six cycles (DR-1)
+   * - ``dr2_1oo2``
+     - a one-off demand difference in 1oo2 isolates nothing (DR-2, as
+       far as built)
+   * - ``dr10_silent``
+     - one channel silent from power-up, acknowledge with three ACTIVE
+       (DR-10)
+   * - ``dr11_probation``
+     - probation channel with a wrong hash in 1oo1, degraded trip (DR-11)
+   * - ``r4_agreed_after_decision``
+     - in 2oo3 after an isolate command, one voter sends a wrong hash and
+       reads 1 on input point 7 against 1 and 0 on the others, so the
+       agreed bit in the SYNC frame two ticks later must be the 0 of the
+       remaining tie
+   * - ``readback``
+     - readback mismatch in group 9, pulse test with one failed output
+   * - ``perf``
+     - output latency target
+   * - ``campaign``
+     - 60 cycles of random CRC, sequence, late, hash and persistent
+       faults
+   * - ``campaign_long``
+     - the same over 2,000 cycles
+
+Known issues
+------------
+
+Failing tests are listed in ``dv/known_issues.txt``, one line each with
+its reason. They still run, and ``make test`` prints their results
+without failing. At present every test of ``dv/top/tests.list`` and
+every unit test passes. The list below holds the features not yet
+built, the targets not yet measured and the weaknesses found so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - resync engine
+     - not built; no channel leaves RESYNC, so DR-4, DR-15 and the
+       rejoin half of DR-2 have no test yet
+   * - diagnostics scheduler and its jobs
+     - not built (self-test, march, configuration CRC, loopback and
+       pulse jobs), so DR-5 and DR-12 are covered only as far as the
+       pulse command path of ``readback``
+   * - proof-test tracker, event recorder
+     - not built; the health, output and safe-state units produce
+       events that nothing records yet, and refused port writes are not
+       logged
+   * - secured diagnostic port
+     - not built; DR-13 is covered by the register file unit test
+       only, DR-14 has no test
+   * - 2,000-cycle fault campaign
+     - ``campaign_long`` is listed in ``dv/top/long_tests.list`` and has
+       not been run (about two hours of simulation); the CI campaign
+       (``make test``, test ``campaign``) checks 79 cycles with 5
+       injected faults
+   * - output latency with a full diagnostics table
+     - measured without it, since the scheduler is not built
+   * - self-test stuck-at coverage
+     - not measured, since the self-test patterns are not built
+   * - coverage, formal, mutants of the whole block, layout
+     - closure work not started; the planted faults of the other
+       units run in every CI run
+   * - planted faults M005 and M010
+     - both survive their unit tests and are unobservable by reasoning
+       (a last flag read only with its valid flag, and a start-up guard
+       that matters only while two PROBATION channels wait at 16, which
+       happens only in start-up). No equivalence proof has been run yet,
+       and two waivers are already used, so the ``analog_sel`` and
+       ``health`` rows stay out of ``make mutants-ci`` until one is
+   * - ``SYNC_SKIPPED``
+     - counted per link but not readable through any register
+   * - trip frame under a stalled output link
+     - a beat already offered must be held until it transfers, so the
+       trip frame cannot be offered while the module holds ``tready``
+       low on it; the enable pair de-energizes the outputs regardless
+   * - pulse command in a cut frame
+     - a pulse command taken into a frame that is then cut is lost
+   * - health unit test
+     - its reference model and the RTL were written by the same
+       engineer; the top-level model is independent
+   * - input filter ECC test
+     - the ``xcheck`` unit test injects errors through the flop array of
+       the RAM wrapper and will need another route if that array moves
+       to a macro
+   * - Icarus Verilog
+     - the unit tests run under it, some with shorter random phases; the
+       top-level testbench has not been run under it
+   * - timing
+     - the synthesis estimate of the whole block meets 15.625 ns by
+       0.19 ns (``make synth``); the slowest path runs from the analog table RAM through
+       ECC decode to ``prdata_o`` without a register
