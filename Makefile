@@ -14,8 +14,9 @@ SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name
 
 UNIT_BENCHES := $(patsubst dv/unit/%/tb.f,%,$(sort $(wildcard dv/unit/*/tb.f)))
 TOP_TESTS := $(shell test -f dv/top/tests.list && awk 'NF && $$1 !~ /^#/ {print $$1 ":" $$2}' dv/top/tests.list)
+LONG_TESTS := $(shell test -f dv/top/long_tests.list && awk 'NF && $$1 !~ /^#/ {print $$1 ":" $$2}' dv/top/long_tests.list)
 
-.PHONY: all lint test test-one elab model mutants mutants-ci clean
+.PHONY: all lint test test-one test-long elab model mutants mutants-ci clean
 .DEFAULT_GOAL := all
 .SECONDARY:
 
@@ -98,6 +99,12 @@ test-one:
 	  [ -n "$$runs" ] || { echo "no test named $(T)"; exit 2; }; \
 	  $(MAKE) --no-print-directory $$runs; fi
 	@! grep -L '^PASS' $(RESULT_DIR)/$(T).* | grep -q .
+
+# long campaigns, outside CI
+test-long:
+	@$(MAKE) --no-print-directory -k TEST_TIMEOUT=14400 $(addprefix run/top/,$(LONG_TESTS)) || true
+	@for t in $(LONG_TESTS); do name=$${t%%:*}; \
+	  grep -qs '^PASS' $(RESULT_DIR)/$$name.* || { echo "$$name did not pass"; exit 1; }; done
 
 # protocol models
 model:
