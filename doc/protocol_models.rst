@@ -51,9 +51,11 @@ minutes.
      - 88 s
      - no error
 
-The times were measured on the 8-core development machine while other
-builds kept its load average near 40, so each verifier got little more
-than one core. Translation and compilation take a further 5 s each.
+The times in the table were measured with the commands of ``make
+model`` while other builds kept the load average of the 8-core machine
+near 40, so each verifier got little more than one core. A later run of
+``make model`` itself took 20 s for ``resync.m`` and 54 s for
+``pipeline.m``. Translation and compilation take a further 5 s each.
 
 Resync model
 ------------

@@ -366,7 +366,8 @@ built, the targets not yet measured and the weaknesses found so far.
      - not built; DR-13 is covered by the register file unit test
        only, DR-14 has no test
    * - 2,000-cycle fault campaign
-     - ``campaign_long`` is listed in ``dv/top/long_tests.list`` and has
+     - ``campaign_long`` (``make test-long``) is listed in
+       ``dv/top/long_tests.list`` and has
        not been run (about two hours of simulation); the CI campaign
        (``make test``, test ``campaign``) checks 79 cycles with 5
        injected faults

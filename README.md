@@ -53,7 +53,8 @@ low, and the diagnostic port of the register file is idle.
 | `make test` | unit and top-level tests under Verilator |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants-ci` | planted-fault runs of the units whose tests pass |
+| `make mutants-ci` | planted-fault runs of the units listed in `dv/mutants/ci_units.txt` |
+| `make test-long` | the 2,000-cycle fault campaign (outside CI) |
 | `make model` | protocol models (outside CI) |
 
 `.ci/run` installs what the checks need and runs lint, test, elab and
