@@ -34,7 +34,8 @@ lint:
 # simulator commands: $(1) file list, $(2) top, $(3) build folder, $(4) test, $(5) seed
 SIM_BUILD_verilator = verilator --binary --assert --timing -j $(JOBS) \
   --x-assign unique --x-initial unique -f $(1) --top-module $(2) -Mdir $(3) -o sim
-SIM_RUN_verilator = $(3)/sim +test=$(4) +seed=$(5) +verilator+seed+$(5) +verilator+rand+reset+2
+# Verilator draws a fresh start state for seed 0, so its seed is the test seed plus one.
+SIM_RUN_verilator = $(3)/sim +test=$(4) +seed=$(5) +verilator+seed+$$(($(5) + 1)) +verilator+rand+reset+2
 
 # Icarus resolves a nested file list from the folder of the list that names it, so the
 # lists are flattened first. It cannot run concurrent assertions and skips them.

@@ -1089,7 +1089,8 @@ mode; A APB only, never writable from the diagnostic port.
      - RO
      -
      - [3:0] compare set, [7:4] hash attributed, [11:8] compared
-       channels whose hash equals the majority group's,
+       channels whose hash equals the majority group's (0 without a
+       majority group),
        [12] hash split, [19:16] demand dissenters, [23:20] demand
        matches reference, [27:24] input attributed, [31:28] analog
        attributed
