@@ -70,7 +70,7 @@ the mutants. The tools behind each step and their versions are listed in
 | cause to trip frame offered | 64 clocks | 3 clocks | `make test`, test `trip_software` |
 | faulty channel out of the vote in its cycle | every fault | 0 misses in 79 cycles with 5 faults (2,000-cycle run not done) | `make test`, test `campaign` |
 | voted outputs differing from the model | none | 0 | `make test`, test `campaign` |
-| tests | all pass | 19 unit benches and 50 top-level runs pass | `make test` |
+| tests | all pass | 19 unit benches and 49 top-level runs pass | `make test` |
 | planted faults (30 drawn) | all killed or proved equivalent | 26 killed, 2 waived as unobservable, 2 open (M005, M010) | `make mutants` |
 
 The known issues, with the features not built and the targets not yet
