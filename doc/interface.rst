@@ -407,6 +407,32 @@ the system (cause ``TC_ECC``). After reset every RAM is written with
 the codeword of zero before it is used, which takes at most 4,096
 clocks.
 
+.. list-table:: Uncorrectable errors
+   :header-rows: 1
+   :widths: 28 72
+
+   * - RAM
+     - Read that latches ``TC_ECC``
+   * - image banks
+     - a sweep read of a channel in the compare set of that cycle; the
+       bank of a channel whose frame failed is not in use
+   * - agreed data store
+     - a read for a SYNC frame
+   * - input filter counters, analog deviation counters
+     - every read of the compare pass
+   * - analog point table, job table
+     - every read of the active bank, by its unit or a configuration
+       CRC job
+   * - resync chunk buffer
+     - every read of a chunk being forwarded (also ends the resync with
+       code 10)
+   * - proof-test tracker
+     - every read of an entry by the tracker
+   * - event ring
+     - every read of a record by ``SOE_DATA_LO``
+   * - every RAM
+     - a march slice that finds a word it cannot restore
+
 Safety cycle
 ------------
 
@@ -1018,21 +1044,35 @@ from where ``AUTO_RESYNC`` or a new command queues it again.
    * - 9
      - isolate
      - software isolate of the rejoining channel
+   * - 10
+     - buffer ECC
+     - an uncorrectable word in the chunk buffer
 
 Where several reasons meet at one decision, the lowest code other
 than 0 is counted, so a software isolate of the donor counts as a donor
-fault. An uncorrectable error in the chunk buffer reaches the rejoining
-channel as wrong data and ends as a snapshot mismatch; it does not
-trip. A reset in mid-transfer abandons the frames on every
+fault. A buffered word that reads uncorrectable while its chunk is
+forwarded latches ``TC_ECC`` and ends the resync with code 10. The
+forwarded frame still carries its declared length, and its CRC word is
+inverted, so the rejoining channel discards it and never loads a
+corrupt word. A reset in mid-transfer abandons the frames on every
 link (see `Resets`_) and every channel restarts in PROBATION.
 
 Rate. The rejoining link carries the forwarded chunks and its own SYNC
 frames. With a 1 ms cycle, a donor answering at once and the rejoining
 link taking a beat on half of the clocks, a 64 KiB snapshot (16,640
 beats with headers) leaves within about 34,000 clocks of tick k, before
-tick k+1. The result is taken at the decision of cycle k+1, because the
-pair hashes of cycle k are known only at the decision of cycle k, and
-the channel votes from the decision of cycle k+17.
+tick k+1.
+
+Decision. The decision that reports the pair hashes of cycle k (the
+decision of cycle k) only moves a finished transfer to a known result,
+and the rejoining channel leaves RESYNC at the first decision after
+that, as in the protocol models document (section Resync model). A
+commit is therefore taken at the decision of cycle k+1 at the earliest,
+even when the last chunk left before the evaluation of cycle k, and the
+channel votes from the decision of cycle k+17 at the earliest. An abort
+for differing pair hashes, a donor fault, a lost pair or an isolate is
+taken at the decision at which it arises. Any other abort is taken at
+the first decision after it arises.
 
 Diagnostics
 -----------
@@ -1274,7 +1314,11 @@ Before the first record of each second the recorder writes an
      - 1 safety gate, 2 APB only, 3 other error
      - [15:0] address
 
-Freeze. The record of a trip (``EV_TRIP``) arms the freeze. After
+Freeze. The record of a trip (``EV_TRIP``) arms the freeze. The
+causes latched by a reset (``TC_RESET``, and ``TC_NO_VOTER`` until the
+first channel votes) are not recorded, so the ring is not armed at
+power-up, and the first ``EV_TRIP`` after a reset is that of a cause
+latched later. After
 ``POSTTRIP_RECORDS`` further records the ring freezes, so it keeps the
 records before the trip and the post-trip window. A trip while armed or
 frozen does not restart the count. While frozen, records can be read
