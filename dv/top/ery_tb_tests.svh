@@ -1096,9 +1096,24 @@
     $finish;
   endtask
 
+  // Every test runs in an initial block of its own, so that the simulator compiles each
+  // one as a separate routine instead of one routine holding the whole suite.
+  bit tests_ready;
+  bit test_found;
+  inject_e fault_set_a[4];
+  inject_e fault_set_b[4];
+
+  `define ERY_TB_TEST(NAME, BODY) \
+    initial begin \
+      wait (tests_ready); \
+      if (test_name == NAME) begin \
+        test_found = 1'b1; \
+        BODY; \
+        finish_test(); \
+      end \
+    end
+
   initial begin
-    inject_e set_a[4];
-    inject_e set_b[4];
     hub_in_reset = 1'b1;
     reset_epoch = 1;
     tick1_clock = 64'hFFFF_FFFF_FFFF;
@@ -1111,52 +1126,48 @@
     u_port.jtag_reset();
     hub_reset(10);
     $display("test %s seed %0d", test_name, seed);
-    set_a = '{INJ_CRC, INJ_SEQ, INJ_CYCLE, INJ_LENGTH};
-    set_b = '{INJ_ID, INJ_LATE, INJ_MISSING, INJ_EARLY};
-    case (test_name)
-      "smoke": test_smoke();
-      "rx_faults_a": test_rx_faults(set_a);
-      "rx_faults_b": test_rx_faults(set_b);
-      "rx_faults_c": test_rx_faults_c();
-      "window_close": test_window_close();
-      "babble": test_babble();
-      "cmp_faults": test_cmp_faults();
-      "xcheck_faults": test_xcheck_faults();
-      "two_faults": test_two_faults();
-      "hash_split": test_hash_split();
-      "analog_outliers": test_analog_outliers();
-      "group_1oo2": test_group_1oo2();
-      "degraded": test_degraded();
-      "restart": test_restart();
-      "trip_software": test_trip_software();
-      "trip_watchdog": test_trip_watchdog();
-      "trip_hold": test_trip_hold();
-      "trip_no_voter": test_trip_no_voter();
-      "commit": test_commit();
-      "registers": test_registers();
-      "reset_traffic": test_reset_traffic();
-      "reset_apb": test_reset_apb();
-      "dr1_skew": test_dr1_skew();
-      "dr2_1oo2": test_dr2_1oo2();
-      "dr10_silent": test_dr10_silent();
-      "dr11_probation": test_dr11_probation();
-      "r4_agreed_after_decision": test_r4_agreed_after_decision();
-      "perf": test_perf();
-      "readback": test_readback();
-      "campaign": begin
-        cycle_limit = campaign_cycles + 80;
-        test_campaign(campaign_cycles);
-      end
-      "campaign_long": begin
-        cycle_limit = 2200;
-        test_campaign(2000);
-      end
-      default: begin
-        bit found;
-        run_channel_test(test_name, found);
-        if (!found) run_records_test(test_name, found);
-        if (!found) tb_fail({"unknown test ", test_name});
-      end
-    endcase
-    finish_test();
+    fault_set_a = '{INJ_CRC, INJ_SEQ, INJ_CYCLE, INJ_LENGTH};
+    fault_set_b = '{INJ_ID, INJ_LATE, INJ_MISSING, INJ_EARLY};
+    tests_ready = 1'b1;
   end
+
+  initial begin
+    wait (tests_ready);
+    @(posedge clk);
+    if (!test_found) begin
+      tb_fail({"unknown test ", test_name});
+      finish_test();
+    end
+  end
+
+  `ERY_TB_TEST("smoke", test_smoke())
+  `ERY_TB_TEST("rx_faults_a", test_rx_faults(fault_set_a))
+  `ERY_TB_TEST("rx_faults_b", test_rx_faults(fault_set_b))
+  `ERY_TB_TEST("rx_faults_c", test_rx_faults_c())
+  `ERY_TB_TEST("window_close", test_window_close())
+  `ERY_TB_TEST("babble", test_babble())
+  `ERY_TB_TEST("cmp_faults", test_cmp_faults())
+  `ERY_TB_TEST("xcheck_faults", test_xcheck_faults())
+  `ERY_TB_TEST("two_faults", test_two_faults())
+  `ERY_TB_TEST("hash_split", test_hash_split())
+  `ERY_TB_TEST("analog_outliers", test_analog_outliers())
+  `ERY_TB_TEST("group_1oo2", test_group_1oo2())
+  `ERY_TB_TEST("degraded", test_degraded())
+  `ERY_TB_TEST("restart", test_restart())
+  `ERY_TB_TEST("trip_software", test_trip_software())
+  `ERY_TB_TEST("trip_watchdog", test_trip_watchdog())
+  `ERY_TB_TEST("trip_hold", test_trip_hold())
+  `ERY_TB_TEST("trip_no_voter", test_trip_no_voter())
+  `ERY_TB_TEST("commit", test_commit())
+  `ERY_TB_TEST("registers", test_registers())
+  `ERY_TB_TEST("reset_traffic", test_reset_traffic())
+  `ERY_TB_TEST("reset_apb", test_reset_apb())
+  `ERY_TB_TEST("dr1_skew", test_dr1_skew())
+  `ERY_TB_TEST("dr2_1oo2", test_dr2_1oo2())
+  `ERY_TB_TEST("dr10_silent", test_dr10_silent())
+  `ERY_TB_TEST("dr11_probation", test_dr11_probation())
+  `ERY_TB_TEST("r4_agreed_after_decision", test_r4_agreed_after_decision())
+  `ERY_TB_TEST("perf", test_perf())
+  `ERY_TB_TEST("readback", test_readback())
+  `ERY_TB_TEST("campaign", begin cycle_limit = campaign_cycles + 80; test_campaign(campaign_cycles); end)
+  `ERY_TB_TEST("campaign_long", begin cycle_limit = 2200; test_campaign(2000); end)

@@ -734,32 +734,14 @@
              "FAIL");
   endtask
 
-  task automatic run_channel_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "resync_full": begin
-        cycle_limit = 80;
-        test_resync_full();
-      end
-      "resync_donor_fail": test_resync_donor_fail();
-      "resync_cex": begin
-        cycle_limit = 90;
-        test_resync_cex();
-      end
-      "resync_codes": begin
-        cycle_limit = 90;
-        test_resync_codes();
-      end
-      "diag_pulse": begin
-        cycle_limit = 100;
-        test_diag_pulse();
-      end
-      "diag_loopback": test_diag_loopback();
-      "diag_cfg_crc": test_diag_cfg_crc();
-      "diag_march": test_diag_march();
-      "diag_selftest": test_diag_selftest();
-      "diag_overrun": test_diag_overrun();
-      "perf_jobs": test_perf_jobs();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `ERY_TB_TEST("resync_full", begin cycle_limit = 80; test_resync_full(); end)
+  `ERY_TB_TEST("resync_donor_fail", test_resync_donor_fail())
+  `ERY_TB_TEST("resync_cex", begin cycle_limit = 90; test_resync_cex(); end)
+  `ERY_TB_TEST("resync_codes", begin cycle_limit = 90; test_resync_codes(); end)
+  `ERY_TB_TEST("diag_pulse", begin cycle_limit = 100; test_diag_pulse(); end)
+  `ERY_TB_TEST("diag_loopback", test_diag_loopback())
+  `ERY_TB_TEST("diag_cfg_crc", test_diag_cfg_crc())
+  `ERY_TB_TEST("diag_march", test_diag_march())
+  `ERY_TB_TEST("diag_selftest", test_diag_selftest())
+  `ERY_TB_TEST("diag_overrun", test_diag_overrun())
+  `ERY_TB_TEST("perf_jobs", test_perf_jobs())

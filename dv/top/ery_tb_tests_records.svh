@@ -710,20 +710,10 @@
     return u_rec.jobs[job].interval;
   endfunction
 
-  task automatic run_records_test(string name, output bit found);
-    found = 1'b1;
-    u_port.tck_move(1'b0);
-    case (name)
-      "port_basic": test_port_basic();
-      "port_safety": test_port_safety();
-      "port_trng": begin
-        cycle_limit = 200;
-        test_port_trng();
-      end
-      "port_reset": test_port_reset();
-      "soe_events": test_soe_events();
-      "soe_wrap": test_soe_wrap();
-      "proof_tracker": test_proof_tracker();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `ERY_TB_TEST("port_basic", begin u_port.tck_move(1'b0); test_port_basic(); end)
+  `ERY_TB_TEST("port_safety", begin u_port.tck_move(1'b0); test_port_safety(); end)
+  `ERY_TB_TEST("port_trng", begin u_port.tck_move(1'b0); cycle_limit = 200; test_port_trng(); end)
+  `ERY_TB_TEST("port_reset", begin u_port.tck_move(1'b0); test_port_reset(); end)
+  `ERY_TB_TEST("soe_events", begin u_port.tck_move(1'b0); test_soe_events(); end)
+  `ERY_TB_TEST("soe_wrap", begin u_port.tck_move(1'b0); test_soe_wrap(); end)
+  `ERY_TB_TEST("proof_tracker", begin u_port.tck_move(1'b0); test_proof_tracker(); end)
