@@ -1425,13 +1425,56 @@ setup rounds are done. An IV change empties the keystream FIFO on both
 sides, and the TCK side takes no keystream until the first word of the
 new IV.
 
-Resets. A reset of the TCK domain alone puts the TAP in
-Test-Logic-Reset, drops a DIAG access not yet passed on and makes the
-clk side draw a new IV, while the safety function runs on. A system
-reset alone ends the session: the keystream FIFO is held empty, a
-pending access is dropped, and the TAP answers IDCODE, BYPASS and
-GETIV (with the IV marked invalid until a new one is drawn) while DIAG
-accesses are invalid.
+Resets. The parts of the TCK domain that each reset clears are given
+in `Resets`_. A TAP reset by ``trst_ni`` alone puts the TAP in
+Test-Logic-Reset, ends the session and makes the clk side draw a new
+IV, while the safety function runs on. A system reset alone leaves the
+TAP controller and the instruction register as they are, so a probe
+keeps its place in the TMS sequence and the TAP answers IDCODE, BYPASS
+and GETIV through the reset, with the IV marked invalid until a new one
+is drawn. It ends the session: the keystream FIFO is held empty, and
+DIAG scans show 0 on TDO and are invalid until GETIV has shown the new
+IV. Entering Test-Logic-Reset through TMS ends the session and draws a
+new IV, but does not touch an access already passed on.
+
+An access is passed to ``clk_i`` on the rising edge of ``tck_i`` that
+leaves Update-DR, called the update edge here. It is made on the
+register file whole or not at all: either exactly one register-file
+access with the write flag, address and data of the scan, or none. A
+refused write that is made is counted and recorded as for any other
+access. The table gives the outcome of an access in flight at a reset.
+
+.. list-table:: DIAG access in flight at a reset
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Reset
+     - Access
+   * - ``trst_ni`` or ``rst_ni`` asserted before the update edge
+     - dropped
+   * - ``trst_ni`` asserted 3 or more ``clk_i`` periods after the
+       update edge
+     - made
+   * - ``trst_ni`` asserted less than 3 ``clk_i`` periods after the
+       update edge
+     - made or dropped
+   * - ``rst_ni`` asserted after the update edge
+     - made or dropped, and the register file is reset with the
+       ``clk_i`` domain
+   * - Test-Logic-Reset entered through TMS after the update edge
+     - made
+
+Because TCK runs at 8 MHz or less, ``trst_ni`` asserted at or after the
+falling edge of TCK that follows the update edge comes at least 4
+``clk_i`` periods late, and the access is always made. Note that five
+TMS ones from Shift-DR pass through Update-DR, so a complete scan is
+passed on before the TAP reaches Test-Logic-Reset.
+
+After a TAP reset, DIAG captures show status 2 while an access made
+across the reset is still being made, and then the status, write flag,
+address and read data of the latest access made, because the result
+registers belong to ``clk_i``. After a system reset they show status 0
+with zeros until the first access.
 
 Register map
 ------------
@@ -2151,6 +2194,49 @@ tick comes 8,192 clocks later. ``TRIP_CAUSE`` reads 0x101 (``TC_RESET``
 and ``TC_NO_VOTER``) after reset. An APB access in the first clock after
 reset completes normally.
 
-A reset of the TCK domain alone leaves the safety function running.
-The effect of each reset on the diagnostic access port is given in
+The TCK domain is reset in two parts. The TAP controller, the
+instruction register and the shared IDCODE, GETIV and BYPASS register
+are reset by ``trst_ni`` alone, and by five TMS ones as IEEE 1149.1
+provides. The TCK side of the port is reset by ``trst_ni`` or
+``rst_ni``. It contains the keystream session, the DIAG register, the
+read side of the keystream FIFO and the TCK ends of the handshakes with
+``clk_i``. This reset is asserted asynchronously and released on the
+second rising edge of ``tck_i`` after both pins are high.
+
+.. list-table:: Effect of each reset alone
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - ``rst_ni`` alone
+     - ``trst_ni`` alone
+   * - ``clk_i`` domain, safety function
+     - reset
+     - runs on
+   * - TAP controller, instruction register, IDCODE, GETIV and BYPASS
+     - runs on
+     - reset
+   * - TCK side of the port
+     - reset
+     - reset
+   * - Keystream FIFO
+     - held empty
+     - held empty
+   * - IV
+     - new IV drawn
+     - new IV drawn
+
+A board may tie ``trst_ni`` high and leave TCK stopped. A system reset
+then still brings the TCK side to its reset state, without TRST and
+without a TCK edge, because ``rst_ni`` reaches the asynchronous reset
+of the TCK side's reset synchronizer directly, with no flop between.
+The start state of that synchronizer therefore does not matter once
+``rst_ni`` has been asserted, and ``rst_ni`` must be asserted at power-up.
+Every other reset of the TCK side is derived from it and stays
+asserted until TCK has run, so no FIFO pointer or handshake flop is
+read before it has been reset. The TAP controller may start in any
+state when ``trst_ni`` is tied high, and five TMS ones bring it to
+Test-Logic-Reset.
+
+The outcome of a diagnostic access in flight at a reset is given in
 `Diagnostic access port`_.
