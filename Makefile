@@ -130,5 +130,11 @@ mutants-ci:
 mutants-prove:
 	dv/mutants/prove.sh $$(awk '{ print $$1 }' dv/mutants/equivalent.txt)
 
+# formal proofs, then the same properties as assertions on the unit benches
+.PHONY: formal
+
+formal: formal-sim
+	dv/formal/run.sh
+
 clean:
 	rm -rf $(BUILD)

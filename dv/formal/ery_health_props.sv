@@ -1,0 +1,124 @@
+module ery_health_props
+  import ery_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input health_in_t  in_i,
+    input logic        test_en_i,
+    input health_out_t health_o,
+    input logic        decide_done_o
+);
+
+  localparam int unsigned CountWidth = $clog2(NumChan + 1);
+  localparam int unsigned Spacing = 16;
+
+  rx_status_t  [NumChan-1:0] rx_status;
+  logic        [NumChan-1:0] lost;
+  chan_state_e [NumChan-1:0] start_state_q;
+  sys_mode_e                 start_mode_q;
+  logic        [NumChan-1:0] lost_q;
+  logic                      restart_q;
+  logic                      pending_q;
+  logic        [NumChan-1:0] rise_ok;
+  logic                      two_lost;
+  logic                      mode_ok;
+
+  function automatic logic [CountWidth-1:0] count_chan(logic [NumChan-1:0] mask);
+    logic [CountWidth-1:0] count;
+    count = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      count = count + CountWidth'(mask[c]);
+    end
+    return count;
+  endfunction
+
+  // a channel leaves the vote only for a fault, a disagreement or a command
+  for (genvar c = 0; c < NumChan; c++) begin : g_lost
+    assign rx_status[c] = rx_status_t'(in_i.rx_status[c]);
+    assign lost[c] = !rx_status[c].frame_ok || in_i.cmp.hash_attr[c] || in_i.cmp.demand_attr[c] ||
+        in_i.cmp.input_attr[c] || in_i.cmp.analog_attr[c] || in_i.cmd.isolate[c] ||
+        in_i.cmd.resync[c];
+  end
+
+  // state and inputs of the decision in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_state_q <= {NumChan{CH_PROBATION}};
+      start_mode_q  <= MODE_NONE;
+      lost_q        <= '0;
+      restart_q     <= 1'b0;
+      pending_q     <= 1'b0;
+    end else if (in_i.decide && !test_en_i) begin
+      start_state_q <= health_o.state;
+      start_mode_q  <= health_o.mode;
+      lost_q        <= lost;
+      restart_q     <= in_i.cmd.restart && in_i.tripped;
+      pending_q     <= 1'b1;
+    end else if (decide_done_o) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_rise
+    chan_state_e from;
+    chan_state_e to;
+    assign from = start_state_q[c];
+    assign to = health_o.state[c];
+    assign rise_ok[c] = (to == from) || (to == CH_ISOLATED) ||
+        (to == CH_RESYNC && (from == CH_ISOLATED || from == CH_SUSPECT)) ||
+        (to == CH_PROBATION && (from == CH_RESYNC || restart_q)) ||
+        (to == CH_ACTIVE && from == CH_PROBATION) || (to == CH_SUSPECT && from == CH_ACTIVE);
+  end
+
+  assign two_lost = start_mode_q == MODE_2OO4 && count_chan(lost_q) <= CountWidth'(2) && !restart_q;
+  assign mode_ok = health_o.mode inside {MODE_1OO2, MODE_2OO3, MODE_2OO4};
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+  logic [4:0] quiet_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    if (in_i.decide) begin
+      quiet_q <= '0;
+    end else if (quiet_q != '1) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  // live decisions only, one per safety cycle
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    assume (!test_en_i);
+    if (in_i.decide) begin
+      assume (started_q && quiet_q >= 5'(Spacing));
+    end
+    if (rst_ni && decide_done_o && pending_q) begin
+      RiseInOrder : assert (rise_ok == '1);
+      TwoFailuresKeep1oo2 : assert (!two_lost || mode_ok);
+    end
+  end
+`else
+  RiseInOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide_done_o && pending_q |-> rise_ok == '1)
+  else $error("%m: RiseInOrder_A failed");
+
+  TwoFailuresKeep1oo2_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide_done_o && pending_q && two_lost |-> mode_ok)
+  else $error("%m: TwoFailuresKeep1oo2_A failed");
+`endif
+
+endmodule
+
+bind ery_health ery_health_props u_health_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_i         (in_i),
+    .test_en_i    (test_en_i),
+    .health_o     (health_o),
+    .decide_done_o(decide_done_o)
+);

@@ -1,0 +1,177 @@
+module ery_resync_props
+  import ery_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      decide_i,
+    input logic                      decide_done_i,
+    input health_out_t               health_i,
+    input logic        [NumChan-1:0] cmd_valid_o,
+    input logic        [NumChan-1:0] cmd_ready_i,
+    input cmd_hdr_t    [NumChan-1:0] cmd_hdr_o,
+    input logic        [NumChan-1:0] cmd_last_o,
+    input logic        [NumChan-1:0] cmd_sent_i,
+    input logic                      sweep_valid_i,
+    input win_req_t                  win_req_i
+);
+
+  localparam int unsigned NumSlots = 2;
+
+  logic [NumChan-1:0]       beat;
+  logic [NumChan-1:0]       frame_end;
+  logic [NumChan-1:0][15:0] beats_q;
+  logic [NumChan-1:0]       unsent_q;
+  logic [NumChan-1:0]       whole;
+  logic                     request;
+  logic                     credit;
+  logic                     forward;
+  logic                     opening;
+  logic                     closing;
+  logic [        7:0]       credits_q;
+  logic [        7:0]       forwarded_q;
+  logic                     open_q;
+  logic                     credits_ok;
+  logic                     order_ok;
+
+  // frames leaving on the command ports
+  for (genvar c = 0; c < NumChan; c++) begin : g_port
+    assign beat[c] = cmd_valid_o[c] && cmd_ready_i[c];
+    assign frame_end[c] = beat[c] && cmd_last_o[c];
+    assign whole[c] = !frame_end[c] || (beats_q[c] + 16'd1 == cmd_hdr_o[c].word2.length);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beats_q[c]  <= '0;
+        unsent_q[c] <= 1'b0;
+      end else begin
+        if (frame_end[c]) begin
+          beats_q[c] <= '0;
+        end else if (beat[c]) begin
+          beats_q[c] <= beats_q[c] + 1'b1;
+        end
+        if (frame_end[c]) begin
+          unsent_q[c] <= 1'b1;
+        end else if (cmd_sent_i[c]) begin
+          unsent_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    request = 1'b0;
+    credit  = 1'b0;
+    forward = 1'b0;
+    opening = 1'b0;
+    closing = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (frame_end[c]) begin
+        request = request || cmd_hdr_o[c].ftype == FT_SNAP_REQ;
+        credit  = credit || cmd_hdr_o[c].ftype == FT_CREDIT;
+        forward = forward || cmd_hdr_o[c].ftype == FT_STATE_FWD;
+        opening = opening || cmd_hdr_o[c].ftype == FT_START;
+        closing = closing || cmd_hdr_o[c].ftype inside {FT_COMMIT, FT_ABORT};
+      end
+    end
+  end
+
+  // credits granted and chunks forwarded since the snapshot request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q   <= '0;
+      forwarded_q <= '0;
+      open_q      <= 1'b0;
+    end else begin
+      if (request) begin
+        credits_q   <= '0;
+        forwarded_q <= '0;
+      end else begin
+        credits_q   <= credits_q + 8'(credit);
+        forwarded_q <= forwarded_q + 8'(forward);
+      end
+      if (opening) begin
+        open_q <= 1'b1;
+      end else if (closing) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  assign credits_ok = forwarded_q <= credits_q && credits_q - forwarded_q <= 8'(NumSlots);
+
+  // on the rejoining link FT_START opens, chunks follow, and one marker closes
+  assign order_ok   = !(opening && open_q) && !((closing || forward) && !open_q);
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+  logic [2:0] deciding_q = '0;
+  health_out_t health_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q  <= 1'b1;
+    deciding_q <= {deciding_q[1:0], decide_i};
+    health_q   <= health_i;
+  end
+
+  // health copy A: result three clocks after the sample, valid states, voting as the states
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+
+    // The hash words only feed the snapshot check, which is free here, and the register
+    // window only reads, so both stay idle to keep the unrolling small.
+    assume (!sweep_valid_i);
+    assume (!win_req_i.valid);
+
+    assume (decide_done_i == deciding_q[2]);
+    if (decide_i) begin
+      assume (deciding_q == '0);
+    end
+    if (started_q && !decide_done_i) begin
+      assume (health_i == health_q);
+    end
+    for (int c = 0; c < NumChan; c++) begin
+      assume (health_i.state[c] inside {CH_ACTIVE, CH_SUSPECT, CH_ISOLATED, CH_RESYNC,
+                                        CH_PROBATION});
+      assume (health_i.voting[c] == (health_i.state[c] inside {CH_ACTIVE, CH_SUSPECT}));
+      assume (!cmd_sent_i[c] || unsent_q[c]);
+    end
+    if (rst_ni) begin
+      ForwardWhole : assert (whole == '1);
+      CreditsFitBuffer : assert (credits_ok);
+      EndsOnce : assert (order_ok);
+      ChunkForwarded : cover (forward);
+      ResyncClosed : cover (closing && forwarded_q != '0);
+    end
+  end
+`else
+  ForwardWhole_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) whole == '1)
+  else $error("%m: ForwardWhole_A failed");
+
+  CreditsFitBuffer_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_ok)
+  else $error("%m: CreditsFitBuffer_A failed");
+
+  EndsOnce_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok)
+  else $error("%m: EndsOnce_A failed");
+`endif
+
+endmodule
+
+bind ery_resync ery_resync_props u_resync_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .decide_i     (decide_i),
+    .decide_done_i(decide_done_i),
+    .health_i     (health_i),
+    .cmd_valid_o  (cmd_valid_o),
+    .cmd_ready_i  (cmd_ready_i),
+    .cmd_hdr_o    (cmd_hdr_o),
+    .cmd_last_o   (cmd_last_o),
+    .cmd_sent_i   (cmd_sent_i),
+    .sweep_valid_i(sweep_valid_i),
+    .win_req_i    (win_req_i)
+);

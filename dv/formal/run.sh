@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# usage: dv/formal/run.sh [proof...], every dv/formal/*.sby without an argument
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+limit=${FORMAL_TIMEOUT:-600}
+out=build/formal
+mkdir -p "$out"
+
+if [ $# -eq 0 ]; then
+  set -- $(ls dv/formal/*.sby | xargs -n1 basename | sed 's/\.sby$//')
+fi
+
+failed=0
+for proof in "$@"; do
+  script=dv/formal/$proof.sby
+  if [ ! -f "$script" ]; then
+    echo "FAIL formal_$proof: no $script"
+    failed=1
+    continue
+  fi
+
+  mode=$(awk '$1 == "mode" { print $2 }' "$script")
+  depth=$(awk '$1 == "depth" { print $2 }' "$script")
+  engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$script")
+  case "$mode" in
+    bmc) scope="bounded, depth $depth" ;;
+    prove) scope="unbounded, $engine${depth:+, induction depth $depth}" ;;
+    cover) scope="cover, depth $depth" ;;
+    *) scope="mode $mode" ;;
+  esac
+  kind=assert
+  label=assertions
+  if [ "$mode" = cover ]; then
+    kind=cover
+    label="cover points"
+  fi
+
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$out/$proof" "$script" > "$out/$proof.log" 2>&1
+  rc=$?
+  seconds=$(($(date +%s) - start))
+
+  # A model without assertions would pass anything, so the property module must be bound.
+  asserts=$(grep -c "cell \\\$$kind" "$out/$proof/model/design_prep.il" 2>/dev/null)
+  if [ "$rc" -eq 124 ]; then
+    result=TIMEOUT
+  elif [ "${asserts:-0}" -eq 0 ]; then
+    result=NOASSERT
+  elif [ "$rc" -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$out/$proof.log"; then
+    result=PASS
+  else
+    result=FAIL
+  fi
+
+  reason=$(awk -v t="formal_$proof" '$1 == t { $1 = ""; sub(/^ /, ""); print }' \
+    dv/known_issues.txt 2>/dev/null)
+  [ -n "$reason" ] && result=KNOWN-$result
+  [ "$result" = FAIL ] || [ "$result" = TIMEOUT ] || [ "$result" = NOASSERT ] && failed=1
+
+  echo "$result formal_$proof ($scope, ${asserts:-0} $label, $seconds s)${reason:+: $reason}"
+  if [ "$result" != PASS ] && [ "$result" != KNOWN-PASS ]; then
+    grep -E 'failed assertion|ERROR|error:' "$out/$proof.log" | head -n 5
+  fi
+done
+
+exit "$failed"
