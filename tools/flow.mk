@@ -56,3 +56,28 @@ stuck-at: $(STUCK_AT_PY) $(STUCK_AT_DIR)/ery_voter.v $(STUCK_AT_DIR)/ery_health.
 	    --liberty $(CELL_LIB) --jobs $(JOBS) --json $(STUCK_AT_DIR)/$$unit.json \
 	    --undetected $(STUCK_AT_DIR)/$$unit.undetected || exit 1; \
 	done
+
+# Bound formal properties as concurrent assertions in Poppy, on the unit bench of each unit.
+# Poppy exits 1 on a failed assertion, and its log still ends with the bench verdict.
+FORMAL_SIM_BENCHES = lib_fifo:ery_async_fifo safe_state:ery_safe_state \
+  health:ery_health,ery_dup_cmp regfile:ery_regfile_commit soe:ery_soe resync:ery_resync
+
+.PHONY: formal-sim
+
+formal-sim:
+	@mkdir -p $(BUILD)/formal-sim
+	@failed=0; for entry in $(FORMAL_SIM_BENCHES); do \
+	  bench=$${entry%%:*}; units=$$(echo $${entry#*:} | tr , ' '); \
+	  props=$$(for unit in $$units; do printf 'dv/formal/%s_props.sv ' $$unit; done); \
+	  log=$(BUILD)/formal-sim/$$bench.log; start=$$(date +%s); \
+	  timeout $(TEST_TIMEOUT) poppy sim -f dv/unit/$$bench/tb.f $$props --top tb_$$bench \
+	    --seed $(SEED) +test=$$bench +seed=$(SEED) > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 124 ]; then result=TIMEOUT; \
+	  elif [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && ! grep -q 'ERROR' $$log; then result=PASS; \
+	  else result=FAIL; fi; \
+	  reason=$$(awk -v t=formal_sim_$$bench '$$1 == t { $$1 = ""; sub(/^ /, ""); print }' dv/known_issues.txt); \
+	  if [ -n "$$reason" ]; then result=KNOWN-$$result; \
+	  elif [ $$result != PASS ]; then failed=1; fi; \
+	  echo "$$result formal_sim_$$bench ($$units, seed $(SEED), $$(($$(date +%s) - start)) s)$${reason:+: $$reason}"; \
+	  if [ $$result = FAIL ]; then grep -m 3 'ERROR' $$log; fi; \
+	done; exit $$failed
