@@ -447,6 +447,204 @@ apart, and any other difference fails the test.
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C
 
+Formal
+------
+
+The proofs run with SymbiYosys on Yosys, which reads the RTL through its
+built-in slang front end (``make formal``). Each unit gets a property
+module in ``dv/formal`` that is bound to it and watches its ports. The
+proof reads only immediate assertions and one-expression clocked
+assertions, so every property is written twice in its module: in that
+form under ``FORMAL``, and as a concurrent assertion for simulation.
+``make formal`` first runs the unit benches in the simulator with the
+property modules bound (``make formal-sim``), then the proofs through
+``dv/formal/run.sh``, one SymbiYosys file per proof. A proof that fails,
+times out (600 s each), ends without an answer or holds no assertion
+fails the target.
+
+Each proof starts from reset and leaves every other input free, except
+for the assumptions listed below. Unbounded proofs use ``abc pdr`` or
+k-induction. A bounded proof checks every trace up to its depth in
+clocks, and a cover run on the same model shows that the depth reaches
+the behaviour the property is about.
+
+.. list-table:: Properties
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Unit
+     - Assertion
+     - Property
+   * - ``ery_async_fifo``
+     - ``InOrderOnce``
+     - the word offered to the reader is the oldest word accepted and
+       not yet read, compared with a copy kept by the property module
+   * -
+     - ``FillBound``
+     - at most ``Depth`` words are held
+   * -
+     - ``EmptyInReset``
+     - while either reset is asserted, ``rvalid_o`` and ``wready_o``
+       are low, and no word accepted before it is read after it
+   * - ``ery_resync``
+     - ``CreditsFitBuffer``
+     - ``FT_CREDIT`` frames sent since the ``FT_SNAP_REQ``, less the
+       ``FT_STATE_FWD`` frames sent, is between 0 and 2
+   * -
+     - ``ForwardWhole``
+     - every frame on a command port, forwarded chunks included, has
+       exactly as many beats as the length in its header
+   * -
+     - ``EndsOnce``
+     - on the rejoining link ``FT_START`` opens a resync, chunks come
+       only while it is open, and one ``FT_COMMIT`` or ``FT_ABORT``
+       closes it
+   * - ``ery_health``
+     - ``RiseInOrder``
+     - at every decision a channel's state rises only from ISOLATED to
+       RESYNC, RESYNC to PROBATION and PROBATION to ACTIVE, enters
+       SUSPECT only from ACTIVE and RESYNC also from SUSPECT; a restart
+       of a tripped system may set PROBATION
+   * -
+     - ``TwoFailuresKeep1oo2``
+     - from 2oo4, a decision in which at most two channels have a
+       failed frame, an attributed fault or disagreement, or an isolate
+       or resync command ends in 1oo2 or higher
+   * - ``ery_safe_state``
+     - ``DisableWithin64``
+     - after a cause, ``out_enable_o`` is low and ``out_enable_n_o``
+       high within 64 clocks
+   * -
+     - ``TripHeldUntilAck``
+     - ``tripped_o`` falls only on the clock after an ``ACK_CONFIRM``
+       step that followed an ``ACK_ARM`` step, with no cause present
+       and the trip frame accepted
+   * - ``ery_dup_cmp``
+     - ``TripOnDifference``, ``NoTripWithoutDifference``
+     - ``mismatch_o`` is high exactly on the clock after any output of
+       copy A differs from the complement of copy B (the vote data while
+       either copy flags it valid)
+   * - ``ery_regfile_commit``
+     - ``LockedShadowHeld``
+     - a core shadow word or an expected CRC word does not change across
+       a clock in which its bank is locked
+   * -
+     - ``LockUntilSwapOrReject``
+     - ``lock_o`` rises only after the bank's commit request and falls
+       only with ``commit_done_o`` or ``commit_rejected_o``
+   * - ``ery_soe``
+     - ``WrittenOrCounted``
+     - whenever the intake FIFO is empty, the events offered so far
+       equal the records written to the ring (second markers aside) plus
+       ``SOE_DROPPED``
+
+Assumptions and cuts
+~~~~~~~~~~~~~~~~~~~~
+
+* ``ery_async_fifo`` is proved at the diagnostic port's depth of 4 with
+  a data width of 2 bits, because the FIFO does not look at the data.
+  Both clocks and both resets are free (``multiclock on``). The same
+  proof at the port's width of 9 bits passed once in 4 min 43 s and is
+  not run in CI.
+* ``ery_resync`` runs with the chunk buffer RAM (``ery_ram_1r1w``)
+  replaced by a model with free read data and ECC flags that is ready
+  one clock after reset, and with ``ery_crc64`` replaced by a free
+  value, so that both a snapshot match and a mismatch are explored. The
+  health inputs behave as copy A: the result follows the sample by three
+  clocks and changes only then, states are valid and ``voting`` matches
+  them. A transmitter reports a frame sent only after its last beat.
+  The hash words of the compare pass and the register window are idle.
+  ``EndsOnce`` is a safety property. That every started resync ends is
+  not proved.
+* ``ery_health`` is proved for copy A with the test port off and
+  decisions at least 16 clocks apart.
+* ``ery_safe_state`` and ``ery_dup_cmp`` are proved whole. The timing of
+  ``ACK_WINDOW`` is not part of ``TripHeldUntilAck``.
+* ``ery_regfile_commit`` is proved alone. It holds the core shadow bank
+  and the expected CRC words of all three banks. The table walks of the
+  analog and job banks are cut at ``check_done_i``, which is assumed
+  only while the bank is locked, and their shadow tables in
+  ``ery_regfile_cfg`` are not covered. The watched word is read
+  through ``rd_addr_i``, held at one free address for the whole trace.
+* ``ery_soe`` runs with the ring RAM (``ery_ram_sp``) replaced as for
+  the resync buffer, and no source offers ``EV_SECOND``. The property
+  watches the ring write port and ``dropped_q`` and ``fifo_count_q``
+  inside the unit. At depth 8 a full intake FIFO (128 entries, at least
+  22 clocks of events) cannot be reached, so loss is proved for the
+  frozen ring only, and loss by overflow is left to the ``soe`` unit
+  test.
+
+Results
+~~~~~~~
+
+.. list-table:: Proof results (``make formal``, one run on the shared machine)
+   :header-rows: 1
+   :widths: 26 34 14 26
+
+   * - Proof
+     - Kind
+     - Result
+     - Run time
+   * - ``async_fifo``
+     - unbounded, ``abc pdr``
+     - pass
+     - 38 s
+   * - ``dup_cmp``
+     - unbounded, k-induction depth 4
+     - pass
+     - 1 s
+   * - ``health``
+     - unbounded, ``abc pdr``
+     - pass
+     - 5 s
+   * - ``regfile_commit``
+     - unbounded, ``abc pdr``
+     - pass
+     - 12 s
+   * - ``resync``
+     - bounded, depth 24
+     - pass
+     - 114 s
+   * - ``resync_reach``
+     - cover, depth 24
+     - both reached
+     - 11 s
+   * - ``safe_state``
+     - unbounded, ``abc pdr``
+     - pass
+     - 1 s
+   * - ``soe``
+     - bounded, depth 8
+     - pass
+     - 8 s
+   * - ``soe_reach``
+     - cover, depth 8
+     - reached
+     - 2 s
+
+The whole target took 3 min 17 s, of which the simulator runs took
+about 5 s. ``resync_reach`` forwards a first chunk at step 19 and closes
+a resync that forwarded one at step 22. ``soe_reach`` drains the FIFO
+after both a written and a dropped event at step 5.
+
+The proofs were also run once against a planted fault in a copy of the
+unit, or against a property made false on purpose, and each of these
+runs failed: a read side that shows a word while empty
+(``async_fifo``), a comparator that ignores bit 31 of the degraded timer
+(``dup_cmp``), a resync that starts with three credits (``resync``, at
+step 17), a shadow write that ignores the lock (``regfile_commit``), a
+ring loss left out of ``SOE_DROPPED`` (``soe``), a trip limit of 0
+clocks (``safe_state``), and in ``health`` a rule that forbids a fall
+to ISOLATED and one that allows three failed channels. The concurrent
+forms in ``async_fifo``, ``resync`` and ``safe_state`` failed the same
+way in the simulator. Depth 9 of ``soe`` took 25 s more than depth 8
+and depth 10 over a minute more, so CI stops at 8.
+
+The bound properties pass on the ``lib_fifo``, ``safe_state``,
+``health``, ``regfile`` and ``resync`` unit benches (seed 1). The
+``soe`` bench fails in the simulator with or without them, at the first
+clock edge, and is listed in ``dv/known_issues.txt``.
+
 Planted faults
 --------------
 
