@@ -60,7 +60,8 @@ stuck-at: $(STUCK_AT_PY) $(STUCK_AT_DIR)/ery_voter.v $(STUCK_AT_DIR)/ery_health.
 # Bound formal properties as concurrent assertions in Poppy, on the unit bench of each unit.
 # Poppy exits 1 on a failed assertion, and its log still ends with the bench verdict.
 FORMAL_SIM_BENCHES = lib_fifo:ery_async_fifo safe_state:ery_safe_state \
-  health:ery_health,ery_dup_cmp regfile:ery_regfile_commit soe:ery_soe resync:ery_resync
+  health:ery_health,ery_dup_cmp regfile:ery_regfile_commit,ery_regfile_cfg soe:ery_soe \
+  resync:ery_resync
 
 .PHONY: formal-sim
 
