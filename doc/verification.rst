@@ -452,10 +452,12 @@ Formal
 
 The proofs run with SymbiYosys on Yosys, which reads the RTL through its
 built-in slang front end (``make formal``). Each unit gets a property
-module in ``dv/formal`` that is bound to it and watches its ports. The
-proof reads only immediate assertions and one-expression clocked
-assertions, so every property is written twice in its module: in that
-form under ``FORMAL``, and as a concurrent assertion for simulation.
+module in ``dv/formal`` that is bound to it and watches its ports, and
+in the recorder and the register file a few signals inside (listed
+below). The proof reads only immediate assertions and one-expression
+clocked assertions, so every property is written twice in its module:
+in that form under ``FORMAL``, and as a concurrent assertion for
+simulation.
 ``make formal`` first runs the unit benches in the simulator with the
 property modules bound (``make formal-sim``), then the proofs through
 ``dv/formal/run.sh``, one SymbiYosys file per proof. A proof that fails,
@@ -503,8 +505,8 @@ the behaviour the property is about.
      - ``RiseInOrder``
      - at every decision a channel's state rises only from ISOLATED to
        RESYNC, RESYNC to PROBATION and PROBATION to ACTIVE, enters
-       SUSPECT only from ACTIVE and RESYNC also from SUSPECT; a restart
-       of a tripped system may set PROBATION
+       SUSPECT only from ACTIVE, and enters RESYNC also from SUSPECT. A
+       restart of a tripped system may set PROBATION.
    * -
      - ``TwoFailuresKeep1oo2``
      - from 2oo4, a decision in which at most two channels have a
@@ -532,6 +534,10 @@ the behaviour the property is about.
      - ``LockUntilSwapOrReject``
      - ``lock_o`` rises only after the bank's commit request and falls
        only with ``commit_done_o`` or ``commit_rejected_o``
+   * - ``ery_regfile`` (bound in ``ery_regfile_cfg``)
+     - ``LockedTableHeld``
+     - from the commit request of the analog or job bank to its swap or
+       rejection, no table write reaches the shadow half of that bank
    * - ``ery_soe``
      - ``WrittenOrCounted``
      - whenever the intake FIFO is empty, the events offered so far
@@ -563,9 +569,14 @@ Assumptions and cuts
 * ``ery_regfile_commit`` is proved alone. It holds the core shadow bank
   and the expected CRC words of all three banks. The table walks of the
   analog and job banks are cut at ``check_done_i``, which is assumed
-  only while the bank is locked, and their shadow tables in
-  ``ery_regfile_cfg`` are not covered. The watched word is read
-  through ``rd_addr_i``, held at one free address for the whole trace.
+  only while the bank is locked. The watched word is read through
+  ``rd_addr_i``, held at one free address for the whole trace.
+* The shadow tables are proved on the whole register file with APB and
+  the diagnostic port free, and the table RAMs replaced as for the
+  resync buffer. The property watches the RAM write enables
+  (``a_we``, ``j_we``), ``commit_start`` and the active bank flags inside
+  ``ery_regfile_cfg``. Writes of the march engine through the RAM test
+  ports are not part of it.
 * ``ery_soe`` runs with the ring RAM (``ery_ram_sp``) replaced as for
   the resync buffer, and no source offers ``EV_SECOND``. The property
   watches the ring write port and ``dropped_q`` and ``fifo_count_q``
@@ -588,27 +599,31 @@ Results
    * - ``async_fifo``
      - unbounded, ``abc pdr``
      - pass
-     - 38 s
+     - 41 s
    * - ``dup_cmp``
      - unbounded, k-induction depth 4
      - pass
-     - 1 s
+     - under 1 s
    * - ``health``
      - unbounded, ``abc pdr``
      - pass
-     - 5 s
+     - 4 s
    * - ``regfile_commit``
      - unbounded, ``abc pdr``
      - pass
-     - 12 s
+     - 9 s
+   * - ``regfile_tables``
+     - bounded, depth 20
+     - pass
+     - 10 s
    * - ``resync``
      - bounded, depth 24
      - pass
-     - 114 s
+     - 88 s
    * - ``resync_reach``
      - cover, depth 24
      - both reached
-     - 11 s
+     - 9 s
    * - ``safe_state``
      - unbounded, ``abc pdr``
      - pass
@@ -622,23 +637,29 @@ Results
      - reached
      - 2 s
 
-The whole target took 3 min 17 s, of which the simulator runs took
-about 5 s. ``resync_reach`` forwards a first chunk at step 19 and closes
-a resync that forwarded one at step 22. ``soe_reach`` drains the FIFO
-after both a written and a dropped event at step 5.
+The steps took 3 min 0 s in all, the simulator runs 6 s of it. The
+whole ``make formal`` call took 10 min 52 s on the shared machine at a
+load average near 50, most of it before the first step started, which
+was not looked into. ``resync_reach`` forwards a first chunk at step 19
+and closes a resync that forwarded one at step 22. ``soe_reach`` drains
+the FIFO after both a written and a dropped event at step 5.
 
 The proofs were also run once against a planted fault in a copy of the
 unit, or against a property made false on purpose, and each of these
 runs failed: a read side that shows a word while empty
-(``async_fifo``), a comparator that ignores bit 31 of the degraded timer
-(``dup_cmp``), a resync that starts with three credits (``resync``, at
-step 17), a shadow write that ignores the lock (``regfile_commit``), a
-ring loss left out of ``SOE_DROPPED`` (``soe``), a trip limit of 0
-clocks (``safe_state``), and in ``health`` a rule that forbids a fall
-to ISOLATED and one that allows three failed channels. The concurrent
-forms in ``async_fifo``, ``resync`` and ``safe_state`` failed the same
-way in the simulator. Depth 9 of ``soe`` took 25 s more than depth 8
-and depth 10 over a minute more, so CI stops at 8.
+(``async_fifo``), a commit request that no longer waits for a table
+write in flight (``regfile_tables``, at step 4), a comparator that
+ignores bit 31 of the degraded timer (``dup_cmp``), a resync that
+starts with three credits (``resync``, at step 17), a shadow write that
+ignores the lock (``regfile_commit``), a ring loss left out of
+``SOE_DROPPED`` (``soe``), a trip limit of 0 clocks (``safe_state``),
+and in ``health`` a rule that forbids a fall to ISOLATED and one that
+allows three failed channels. The concurrent forms in ``async_fifo``,
+``resync`` and ``safe_state`` failed the same way in the simulator.
+
+The depths are set by run time. Depth 9 of ``soe`` took 25 s more than
+depth 8 and depth 10 over a minute more, and depth 28 of
+``regfile_tables`` took 6 min 36 s against 13 s for depth 20.
 
 The bound properties pass on the ``lib_fifo``, ``safe_state``,
 ``health``, ``regfile`` and ``resync`` unit benches (seed 1). The
