@@ -23,6 +23,7 @@ module ery_chan_tx
     input  cmd_hdr_t    [NumCmdPorts-1:0]                cmd_hdr_i,
     input  logic        [NumCmdPorts-1:0][WordWidth-1:0] cmd_data_i,
     input  logic        [NumCmdPorts-1:0]                cmd_last_i,
+    input  logic        [NumCmdPorts-1:0]                cmd_bad_i,
     output logic        [NumCmdPorts-1:0]                cmd_sent_o,
     output logic                                         m_tvalid_o,
     input  logic                                         m_tready_i,
@@ -91,6 +92,7 @@ module ery_chan_tx
   cmd_hdr_t command_hdr;
   logic [LengthWidth-1:0] payload_count_q;
   logic command_frame_q;
+  logic bad_frame_q;
 
   // tick capture
   sync_info_t tick_info;
@@ -317,8 +319,9 @@ module ery_chan_tx
           state_d = TX_CRC;
         end
       end
+      // a frame that carried a word flagged bad goes out with its check word inverted
       TX_CRC: begin
-        word      = crc;
+        word      = bad_frame_q ? ~crc : crc;
         word_ok   = 1'b1;
         word_last = 1'b1;
         state_d   = TX_IDLE;
@@ -364,9 +367,13 @@ module ery_chan_tx
       turn_q          <= '0;
       payload_count_q <= '0;
       command_frame_q <= 1'b0;
+      bad_frame_q     <= 1'b0;
     end else begin
       if (start_frame) begin
         command_frame_q <= !start_sync;
+        bad_frame_q     <= 1'b0;
+      end else if (advance && state_q == TX_COMMAND && cmd_bad_i[port_q]) begin
+        bad_frame_q <= 1'b1;
       end
       if (start_command) begin
         port_q <= pick;
@@ -429,6 +436,7 @@ module ery_chan_tx
       clk_i, rst_ni)
   `ERY_ASSERT(AgreedCountRange_A, state_q == TX_AGREED |-> word_count_q <= LastAgreedIndex, clk_i,
               rst_ni)
+  `ERY_ASSERT(BadOnlyInCommand_A, bad_frame_q |-> command_frame_q, clk_i, rst_ni)
   `ERY_COVER(SyncSkipped_C, tick_i && pending_q && !start_sync, clk_i, rst_ni)
   `ERY_COVER(SyncAfterCommand_C, start_sync && $past(state_q == TX_CRC), clk_i, rst_ni)
 

@@ -277,10 +277,11 @@ package ery_pkg;
     RS_PAIR_HASH    = 4'd6,
     RS_MISMATCH     = 4'd7,
     RS_PAIR_LOST    = 4'd8,
-    RS_ISOLATE      = 4'd9
+    RS_ISOLATE      = 4'd9,
+    RS_BUFFER_ECC   = 4'd10
   } resync_code_e;
 
-  localparam int unsigned NumResyncAborts = 9;
+  localparam int unsigned NumResyncAborts = 10;
 
   // diagnostics results towards the proof-test tracker
   typedef enum logic [1:0] {

@@ -27,6 +27,7 @@ module ery_resync_buffer
     input  logic                  rd_ready_i,
     output logic [ WordWidth-1:0] rd_data_o,
     output logic                  rd_last_o,
+    output logic                  rd_bad_o,
     output logic                  rd_busy_o,
     output logic                  ecc_corr_o,
     output logic                  ecc_uncorr_o,
@@ -61,6 +62,7 @@ module ery_resync_buffer
   typedef struct packed {
     logic [WordWidth-1:0] data;
     logic                 last;
+    logic                 bad;
   } read_t;
 
   logic                         ram_free;
@@ -162,6 +164,7 @@ module ery_resync_buffer
 
   assign rq_entry.data = ram_rdata;
   assign rq_entry.last = read_last_q;
+  assign rq_entry.bad  = ram_uncorr;
 
   always_ff @(posedge clk_i) begin
     if (read_q) begin
@@ -209,6 +212,7 @@ module ery_resync_buffer
   assign rd_valid_o   = rq_count_q != '0;
   assign rd_data_o    = rq_q[rq_head_q].data;
   assign rd_last_o    = rq_q[rq_head_q].last;
+  assign rd_bad_o     = rq_q[rq_head_q].bad;
   assign rd_busy_o    = rd_left_q != '0 || read_q || rq_count_q != '0;
   assign ecc_corr_o   = ram_corr;
   assign ecc_uncorr_o = ram_uncorr;
@@ -222,6 +226,7 @@ module ery_resync_buffer
   `ERY_ASSERT(GrantHeld_A, gnt_q && mt_req_i |=> gnt_q, clk_i, rst_ni)
   `ERY_ASSERT(StepWithinLimit_A, gnt_q [* MarchStepMax + 1] |=> !gnt_q, clk_i, rst_ni)
   `ERY_ASSERT(AccessOnlyGranted_A, mt_access_i |-> mt_req_i, clk_i, rst_ni)
+  `ERY_ASSERT(FlagsOnRead_A, ram_corr || ram_uncorr |-> read_q, clk_i, rst_ni)
   `ERY_COVER(MarchDuringRead_C, gnt_q && rd_left_q != '0, clk_i, rst_ni)
   `ERY_COVER(WritesQueued_C, gnt_q && wq_count_q > WriteCountWidth'(4), clk_i, rst_ni)
 

@@ -17,6 +17,8 @@ module ery_resync_regs
     input logic         [           31:0]       cycle_i,
     input logic         [            7:0]       forwarded_i,
     input logic         [    NumChan-1:0][15:0] sync_skipped_i,
+    input logic                                 ecc_corr_i,
+    input logic                                 ecc_uncorr_i,
 
     // window, record and interrupt
     input  win_req_t   win_req_i,
@@ -27,10 +29,13 @@ module ery_resync_regs
 );
 
   localparam int unsigned AbortCountWidth = 8;
+  localparam int unsigned EccCountWidth = 16;
 
   logic         [               15:0]                      started_q;
   logic         [               15:0]                      committed_q;
   logic         [NumResyncAborts-1:0][AbortCountWidth-1:0] aborts_q;
+  logic         [  EccCountWidth-1:0]                      ecc_corr_q;
+  logic         [  EccCountWidth-1:0]                      ecc_uncorr_q;
   resync_code_e                                            latest_code_q;
   logic                                                    result_seen_q;
   logic                                                    event_valid_q;
@@ -50,6 +55,8 @@ module ery_resync_regs
       started_q     <= '0;
       committed_q   <= '0;
       aborts_q      <= '0;
+      ecc_corr_q    <= '0;
+      ecc_uncorr_q  <= '0;
       latest_code_q <= RS_COMMIT;
       result_seen_q <= 1'b0;
       event_valid_q <= 1'b0;
@@ -60,6 +67,12 @@ module ery_resync_regs
       irq_q         <= result_i;
       if (start_i && started_q != '1) begin
         started_q <= started_q + 1'b1;
+      end
+      if (ecc_corr_i && ecc_corr_q != '1) begin
+        ecc_corr_q <= ecc_corr_q + 1'b1;
+      end
+      if (ecc_uncorr_i && ecc_uncorr_q != '1) begin
+        ecc_uncorr_q <= ecc_uncorr_q + 1'b1;
       end
       if (result_i) begin
         latest_code_q <= code_i;
@@ -96,9 +109,10 @@ module ery_resync_regs
       WindowIndexWidth'(2): reg_rdata = {committed_q, started_q};
       WindowIndexWidth'(3): reg_rdata = {aborts_q[3], aborts_q[2], aborts_q[1], aborts_q[0]};
       WindowIndexWidth'(4): reg_rdata = {aborts_q[7], aborts_q[6], aborts_q[5], aborts_q[4]};
-      WindowIndexWidth'(5): reg_rdata = {24'd0, aborts_q[8]};
+      WindowIndexWidth'(5): reg_rdata = {16'd0, aborts_q[9], aborts_q[8]};
       WindowIndexWidth'(6): reg_rdata = {sync_skipped_i[1], sync_skipped_i[0]};
       WindowIndexWidth'(7): reg_rdata = {sync_skipped_i[3], sync_skipped_i[2]};
+      WindowIndexWidth'(8): reg_rdata = {ecc_uncorr_q, ecc_corr_q};
       default: reg_mapped = 1'b0;
     endcase
   end
@@ -120,7 +134,8 @@ module ery_resync_regs
   assign event_o        = event_q;
   assign unused_request = ^{win_req_i.wdata, win_req_i.strb, win_req_i.safety_ok, win_req_i.port};
 
-  `ERY_ASSERT_KNOWN(RequestKnown_A, {win_req_i.valid, start_i, result_i}, clk_i, rst_ni)
+  `ERY_ASSERT_KNOWN(RequestKnown_A, {win_req_i.valid, start_i, result_i, ecc_corr_i, ecc_uncorr_i},
+                    clk_i, rst_ni)
   `ERY_ASSERT(ResponseOnRequest_A, win_rsp_o.ready |-> win_req_i.valid, clk_i, rst_ni)
   `ERY_ASSERT(ResponseInTime_A, win_req_i.valid && !win_rsp_o.ready |=> win_rsp_o.ready, clk_i,
               rst_ni)

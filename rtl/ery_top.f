@@ -39,6 +39,8 @@ rtl/ery_xcheck.sv
 rtl/ery_resync_buffer.sv
 rtl/ery_resync_regs.sv
 rtl/ery_resync_intake.sv
+rtl/ery_resync_link.sv
+rtl/ery_resync_queue.sv
 rtl/ery_resync.sv
 rtl/ery_diag_sched.sv
 rtl/ery_cfg_crc.sv

@@ -263,6 +263,7 @@ module ery_top
   cmd_hdr_t [NumChan-1:0] resync_cmd_hdr;
   logic [NumChan-1:0][WordWidth-1:0] resync_cmd_data;
   logic [NumChan-1:0] resync_cmd_last;
+  logic [NumChan-1:0] resync_cmd_bad;
   logic [NumChan-1:0] resync_cmd_ready;
   logic [NumChan-1:0] resync_cmd_sent;
   logic resync_irq;
@@ -278,6 +279,7 @@ module ery_top
   cmd_hdr_t [NumChan-1:0][NumCmdPorts-1:0] cmd_hdr;
   logic [NumChan-1:0][NumCmdPorts-1:0][WordWidth-1:0] cmd_data;
   logic [NumChan-1:0][NumCmdPorts-1:0] cmd_last;
+  logic [NumChan-1:0][NumCmdPorts-1:0] cmd_bad;
 
   // diagnostics scheduler and its jobs
   job_entry_t exec_entry;
@@ -498,6 +500,7 @@ module ery_top
       .cmd_hdr_i      (cmd_hdr[c]),
       .cmd_data_i     (cmd_data[c]),
       .cmd_last_i     (cmd_last[c]),
+      .cmd_bad_i      (cmd_bad[c]),
       .cmd_sent_o     (cmd_sent[c]),
       .m_tvalid_o     (ch_tx_tvalid_o[c]),
       .m_tready_i     (ch_tx_tready_i[c]),
@@ -514,6 +517,8 @@ module ery_top
       cmd_hdr[c][CmdPortResync]     = resync_cmd_hdr[c];
       cmd_data[c][CmdPortResync]    = resync_cmd_data[c];
       cmd_last[c][CmdPortResync]    = resync_cmd_last[c];
+      cmd_bad[c]                    = '0;
+      cmd_bad[c][CmdPortResync]     = resync_cmd_bad[c];
       cmd_valid[c][CmdPortLoopback] = loop_cmd_valid[c];
       cmd_hdr[c][CmdPortLoopback]   = loop_cmd_hdr[c];
       cmd_data[c][CmdPortLoopback]  = loop_cmd_data[c];
@@ -859,7 +864,7 @@ module ery_top
     trip_cause[TC_DUP]        = dup_mismatch;
     trip_cause[TC_ECC]        = sweep_ecc_trip || xcheck_uncorr || analog_uncorr ||
                                 agreed_uncorr || atab_uncorr || regfile_uncorr ||
-                                march_trip || proof_ecc_uncorr;
+                                march_trip || proof_ecc_uncorr || resync_ecc_uncorr;
     trip_cause[TC_CFG_CRC]    = cfg_crc_trip;
     trip_cause[TC_SOFTWARE]   = sw_trip;
   end
@@ -1017,6 +1022,7 @@ module ery_top
     .decide_done_i (decide_done),
     .health_i      (health_a),
     .cmp_i         (cmp),
+    .isolate_i     (sw_cmd.isolate),
     .result_o      (resync_result),
     .sweep_valid_i (sweep_valid),
     .sweep_word_i  (sweep_word),
@@ -1031,6 +1037,7 @@ module ery_top
     .cmd_hdr_o     (resync_cmd_hdr),
     .cmd_data_o    (resync_cmd_data),
     .cmd_last_o    (resync_cmd_last),
+    .cmd_bad_o     (resync_cmd_bad),
     .cmd_sent_i    (resync_cmd_sent),
     .sync_skipped_i(sync_skipped),
     .win_req_i     (win_req[WIN_RESYNC]),
@@ -1285,7 +1292,7 @@ module ery_top
 
   // outputs with no consumer
   assign unused_outputs = ^{
-    health_event_valid_b, health_event_b, cmd_taken_b, resync_ecc_corr, resync_ecc_uncorr,
+    health_event_valid_b, health_event_b, cmd_taken_b, resync_ecc_corr,
     proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done, us_tick,
     sec_tick
   };

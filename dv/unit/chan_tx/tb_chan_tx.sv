@@ -58,6 +58,7 @@ module tb_chan_tx;
       .cmd_hdr_i      (cmd_hdr),
       .cmd_data_i     (cmd_data),
       .cmd_last_i     (cmd_last),
+      .cmd_bad_i      ('0),
       .cmd_sent_o     (cmd_sent),
       .m_tvalid_o     (tvalid),
       .m_tready_i     (tready),

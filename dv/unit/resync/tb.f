@@ -8,5 +8,7 @@ rtl/ery_health.sv
 rtl/ery_resync_buffer.sv
 rtl/ery_resync_regs.sv
 rtl/ery_resync_intake.sv
+rtl/ery_resync_link.sv
+rtl/ery_resync_queue.sv
 rtl/ery_resync.sv
 dv/unit/resync/tb_resync.sv

@@ -128,6 +128,7 @@ module tb_resync;
   cmd_hdr_t [NumChan-1:0] cmd_hdr;
   logic [NumChan-1:0][WordWidth-1:0] cmd_data;
   logic [NumChan-1:0] cmd_last;
+  logic [NumChan-1:0] cmd_bad;
   logic [NumChan-1:0] cmd_sent;
   logic [NumChan-1:0][15:0] sync_skipped;
 
@@ -206,6 +207,7 @@ module tb_resync;
       .decide_done_i (decide_done),
       .health_i      (health),
       .cmp_i         (cmp),
+      .isolate_i     (sw_cmd.isolate),
       .result_o      (result),
       .sweep_valid_i (sweep_valid),
       .sweep_word_i  (sweep_word),
@@ -220,6 +222,7 @@ module tb_resync;
       .cmd_hdr_o     (cmd_hdr),
       .cmd_data_o    (cmd_data),
       .cmd_last_o    (cmd_last),
+      .cmd_bad_o     (cmd_bad),
       .cmd_sent_i    (cmd_sent),
       .sync_skipped_i(sync_skipped),
       .win_req_i     (win_req),
@@ -270,6 +273,7 @@ module tb_resync;
         .cmd_hdr_i      ({cmd_hdr_t'('0), cmd_hdr[c]}),
         .cmd_data_i     ({32'd0, cmd_data[c]}),
         .cmd_last_i     ({1'b0, cmd_last[c]}),
+        .cmd_bad_i      ({1'b0, cmd_bad[c]}),
         .cmd_sent_o     (sent_ports),
         .m_tvalid_o     (tx_tvalid[c]),
         .m_tready_i     (tx_tready[c]),
@@ -464,6 +468,8 @@ module tb_resync;
   marker_e markers[NumChan][$];
   int starts[NumChan];
   int forwarded[NumChan];
+  int discarded[NumChan];
+  bit discard_allowed[NumChan];
   int commits_loaded[NumChan];
   int relearns[NumChan];
   int link_seq[NumChan];
@@ -573,13 +579,25 @@ module tb_resync;
             link_frame[c].delete();
             checks++;
             if (frame.size() < 4 || frame.size() != int'(frame[2][15:0]) + 4 ||
-                frame[frame.size()-1] != crc32c_words(
-                    frame, frame.size() - 1
-                ) || frame[0][23:16] != 8'(c) || frame[0][15:0] != 16'(link_seq[c])) begin
+                frame[0][23:16] != 8'(c) || frame[0][15:0] != 16'(link_seq[c])) begin
               link_error(c, $sformatf(
                          "cut or damaged frame of %0d words, header %h", frame.size(), frame[0]));
-            end else begin
+            end else if (frame[frame.size()-1] == crc32c_words(frame, frame.size() - 1)) begin
               rejoin_frame(c, frame);
+            end else if (discard_allowed[c] && frame[0][31:24] == FT_STATE_FWD &&
+                         frame[frame.size()-1] == ~crc32c_words(
+                    frame, frame.size() - 1
+                )) begin
+              // the rejoining channel drops a chunk sent with its check word inverted
+              hdr_word2_t word2;
+              word2 = hdr_word2_t'(frame[2]);
+              discarded[c]++;
+              if (int'(word2.chunk_index) >= chunk_lens.size() ||
+                  int'(word2.length) != chunk_lens[word2.chunk_index]) begin
+                link_error(c, "discarded chunk lost its declared length");
+              end
+            end else begin
+              link_error(c, $sformatf("bad check word on a frame of type %h", frame[0][31:24]));
             end
             link_seq[c]++;
           end
@@ -598,7 +616,7 @@ module tb_resync;
             clocks,
             cycle,
             dut.phase_q,
-            dut.queue_count_q,
+            dut.u_queue.queue_count_q,
             health.state
         );
       if (decide_done)
@@ -649,6 +667,13 @@ module tb_resync;
   // records and interrupts
   event_req_t records[$];
   int irqs;
+  int corr_pulses;
+  int uncorr_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n && ecc_corr) corr_pulses++;
+    if (rst_n && ecc_uncorr) uncorr_pulses++;
+  end
 
   always @(posedge clk) begin
     if (rst_n && event_valid) records.push_back(event_rec);
@@ -672,11 +697,14 @@ module tb_resync;
   bit [NumChan-1:0] isolate_at[logic [31:0]];
   bit [NumChan-1:0] pending_isolate;
   bit [NumChan-1:0] pending_resync;
+  int eval_clock[logic [31:0]];
+  chan_state_e [NumChan-1:0] state_after[logic [31:0]];
 
   task automatic decision(input logic [31:0] k);
     logic [63:0] hash;
     hash = state_hash(k);
     eval_cycle = k;
+    eval_clock[k] = clocks;
     @(negedge clk);
     sweep_valid = 1'b1;
     sweep_word = '0;
@@ -704,6 +732,7 @@ module tb_resync;
     sw_cmd = '0;
     while (!decide_done) @(negedge clk);
     decisions++;
+    state_after[k] = health.state;
 
     // the health records of one decision leave one per clock
     repeat (2 * NumChan + 2) @(negedge clk);
@@ -748,6 +777,7 @@ module tb_resync;
   int expect_started;
   int expect_committed;
   int expect_aborts[NumResyncAborts];
+  int expect_uncorr;
 
   task automatic reset_bench();
     ticks_on = 0;
@@ -780,9 +810,14 @@ module tb_resync;
     fail_at.delete();
     minor_at.delete();
     isolate_at.delete();
+    eval_clock.delete();
+    state_after.delete();
     hash_cache.delete();
     records.delete();
     irqs = 0;
+    corr_pulses = 0;
+    uncorr_pulses = 0;
+    expect_uncorr = 0;
     expect_started = 0;
     expect_committed = 0;
     for (int r = 0; r < int'(NumResyncAborts); r++) expect_aborts[r] = 0;
@@ -801,6 +836,8 @@ module tb_resync;
       markers[c].delete();
       starts[c] = 0;
       forwarded[c] = 0;
+      discarded[c] = 0;
+      discard_allowed[c] = 0;
       commits_loaded[c] = 0;
       relearns[c] = 0;
       side_good[c] = 0;
@@ -869,7 +906,8 @@ module tb_resync;
       check(int'(record.data[5:4]) == donor, $sformatf(
             "record donor %0d, expected %0d", record.data[5:4], donor));
       check(record.data[31:16] == snap_cycle[15:0], "record cycle");
-      check(int'(record.data[15:8]) <= forwarded[rejoiner], "record counts unforwarded chunks");
+      check(int'(record.data[15:8]) <= forwarded[rejoiner] + discarded[rejoiner],
+            "record counts unforwarded chunks");
     end
     check(markers[rejoiner].size() != 0, $sformatf("no marker reached channel %0d", rejoiner));
     if (markers[rejoiner].size() != 0) begin
@@ -913,6 +951,11 @@ module tb_resync;
     check(!err && value == {sync_skipped[1], sync_skipped[0]}, "SYNC_SKIPPED0");
     read_reg(7, value, err);
     check(!err && value == {sync_skipped[3], sync_skipped[2]}, "SYNC_SKIPPED1");
+    read_reg(8, value, err);
+    check(!err && value == {16'(expect_uncorr), 16'd0}, $sformatf(
+          "RESYNC_ECC %h, expected %0d uncorrectable and no corrected", value, expect_uncorr));
+    check(corr_pulses == 0 && uncorr_pulses == expect_uncorr, $sformatf(
+          "%0d corrected and %0d uncorrectable buffer reads", corr_pulses, uncorr_pulses));
     read_reg(9, value, err);
     check(err, "unmapped index answered without error");
     @(negedge clk);
@@ -1075,7 +1118,7 @@ module tb_resync;
     uniform_chunks(8, FullChunk);
     send_to_resync(4'b1000);
     wait_start(3, k);
-    wait (dut.rj_q == 3'd2 && dut.rj_beats_q > 9'd20);
+    wait (dut.u_link.rj_q == 3'd2 && dut.u_link.rj_beats_q > 9'd20);
     hold_low[3] = 1;
     wait (records.size() != 0);
     repeat (300) @(negedge clk);
@@ -1205,6 +1248,94 @@ module tb_resync;
     check_counters();
   endtask
 
+  // A small snapshot has left before the evaluation of its cycle k. Differing pair hashes and a
+  // donor fault are taken at decision k, every other result at decision k+1.
+  task automatic test_decision_timing(input string name, input resync_code_e code,
+                                      input donor_fault_e fault);
+    logic [31:0] k;
+    int taken_at;
+    reset_bench();
+    $display("decision timing: %s", name);
+    period = 8_000;
+    decide_delay = 2_000;
+    uniform_chunks(1, 16);
+    donor_fault = fault;
+    fault_chunk = (fault == DF_NONE) ? NoFault : 0;
+    send_to_resync(4'b1000);
+    case (code)
+      RS_DONOR:     fail_at[cycle+1] = 4'b0001;
+      RS_PAIR_HASH: minor_at[cycle+1] = 4'b0001;
+      default:      ;
+    endcase
+    wait_start(3, k);
+    taken_at = (code == RS_DONOR || code == RS_PAIR_HASH) ? 0 : 1;
+    if (taken_at == 1) begin
+      wait (forwarded[3] == 1);
+      wait (eval_clock.exists(k));
+      check(last_forward_clock < eval_clock[k], "snapshot still moving at the evaluation of k");
+    end
+    finish_resync(3, 0, code, k, 60_000);
+    check(state_after.exists(k) && state_after.exists(k + taken_at), "decisions not seen");
+    if (taken_at == 1) begin
+      check(state_after[k][3] == CH_RESYNC, $sformatf(
+            "result taken at decision k, state %0d", state_after[k][3]));
+    end
+    check(state_after[k+taken_at][3] == ((code == RS_COMMIT) ? CH_PROBATION : CH_ISOLATED),
+          $sformatf(
+          "result not taken at decision k+%0d, state %0d", taken_at, state_after[k+taken_at][3]));
+    ticks_on = 0;
+    wait_idle(20_000);
+    check_counters();
+  endtask
+
+  // a double-bit error in a buffered word of the chunk on its way to the rejoining channel
+  localparam int EccChunkWords = 64;
+  localparam int EccWordOffset = 40;
+
+  task automatic test_buffer_ecc(input bit isolate_too);
+    logic [31:0] k;
+    logic [8:0] address;
+    resync_code_e code;
+    reset_bench();
+    if (isolate_too) $display("abort: uncorrectable buffer word and an isolate at one decision");
+    else $display("abort: uncorrectable word in the chunk buffer");
+    period = 8_000;
+    decide_delay = 3_000;
+    uniform_chunks(4, EccChunkWords);
+    discard_allowed[3] = 1;
+    send_to_resync(4'b1000);
+    wait_start(3, k);
+    wait (forwarded[3] == 1);
+
+    // stop the rejoining link inside chunk 1, before the read reaches the word
+    hold_low[3] = 1;
+    wait (dut.u_link.rj_q == 3'd2);
+    repeat (20) @(negedge clk);
+    check(dut.u_buffer.rd_addr_q[7:0] < 8'(EccWordOffset), "buffer read already past the word");
+    address = {dut.rd_slot_q, 8'(EccWordOffset)};
+    dut.u_buffer.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0].u_tile.g_512x32.u_macro
+        .u_model.memory[address] ^= 32'h0000_0201;
+    expect_uncorr = 1;
+    hold_low[3] = 0;
+
+    // the lower code counts when an isolate meets the buffer error at one decision
+    code = RS_BUFFER_ECC;
+    if (isolate_too) begin
+      wait (uncorr_pulses == 1);
+      check(!eval_clock.exists(k), "decision k came before the buffer error");
+      pending_isolate = 4'b1000;
+      code = RS_ISOLATE;
+    end
+    finish_resync(3, 0, code, k, 60_000);
+    check(uncorr_pulses == 1, $sformatf("%0d trip requests", uncorr_pulses));
+    check(discarded[3] == 1 && forwarded[3] == 1, $sformatf(
+          "%0d chunks taken and %0d discarded, expected 1 of each", forwarded[3], discarded[3]));
+    check(commits_loaded[3] == 0, "snapshot loaded after a buffer error");
+    ticks_on = 0;
+    wait_idle(20_000);
+    check_counters();
+  endtask
+
   initial begin
     rng = 32'h7E5_1C0D;
     if ($value$plusargs("seed=%d", rng)) rng = rng ^ 32'h7E5_1C0D;
@@ -1240,6 +1371,12 @@ module tb_resync;
     test_commit_vetoed();
     test_stale_chunk();
     test_march();
+    test_decision_timing("commit", RS_COMMIT, DF_NONE);
+    test_decision_timing("snapshot mismatch", RS_MISMATCH, DF_BAD_DATA);
+    test_decision_timing("pair hashes differ", RS_PAIR_HASH, DF_NONE);
+    test_decision_timing("donor fault", RS_DONOR, DF_NONE);
+    test_buffer_ecc(1'b0);
+    test_buffer_ecc(1'b1);
 
     $display("clocks %0d, decisions %0d, checks %0d, errors %0d", clocks, decisions, checks,
              errors);
