@@ -1912,6 +1912,12 @@ tables are from the window base.
      -
      - SYNC frames replaced on link 2n in bits 15:0 and link 2n+1 in
        bits 31:16
+   * - 0x20
+     - ``RESYNC_ECC``
+     - RO
+     -
+     - chunk buffer reads with a corrected error in bits 15:0 and with
+       an uncorrectable error in bits 31:16, each saturating
 
 .. list-table:: Diagnostics window
    :header-rows: 1

@@ -339,6 +339,7 @@
 #define ERY_RESYNC_COUNT_OFFSET      (ERY_WIN_RESYNC_BASE + 0x08u)
 #define ERY_RESYNC_ABORTS_OFFSET(n)  (ERY_WIN_RESYNC_BASE + 0x0Cu + 4u * (uint32_t)(n))
 #define ERY_SYNC_SKIPPED_OFFSET(n)   (ERY_WIN_RESYNC_BASE + 0x18u + 4u * (uint32_t)(n))
+#define ERY_RESYNC_ECC_OFFSET        (ERY_WIN_RESYNC_BASE + 0x20u)
 #define ERY_RESYNC_ENGINE_MASK       0x00000003u
 #define ERY_RESYNC_ENGINE_SHIFT      0u
 #define ERY_RESYNC_CHAN_MASK         0x0000000Cu
@@ -356,9 +357,26 @@
 #define ERY_RESYNC_STARTED_SHIFT     0u
 #define ERY_RESYNC_COMMITTED_MASK    0xFFFF0000u
 #define ERY_RESYNC_COMMITTED_SHIFT   16u
-/* count of result code r (1 to 9) in RESYNC_ABORTS((r - 1) / 4) */
+/* count of result code r (1 to 10) in RESYNC_ABORTS((r - 1) / 4) */
 #define ERY_RESYNC_ABORT_SHIFT(r)    (8u * (((uint32_t)(r) - 1u) % 4u))
 #define ERY_RESYNC_ABORT_MASK(r)     (0xFFu << ERY_RESYNC_ABORT_SHIFT(r))
+#define ERY_RESYNC_ECC_CORR_MASK     0x0000FFFFu
+#define ERY_RESYNC_ECC_CORR_SHIFT    0u
+#define ERY_RESYNC_ECC_UNCORR_MASK   0xFFFF0000u
+#define ERY_RESYNC_ECC_UNCORR_SHIFT  16u
+
+/* resync result codes */
+#define ERY_RESYNC_COMMIT       0u
+#define ERY_RESYNC_DONOR        1u
+#define ERY_RESYNC_TIMEOUT      2u
+#define ERY_RESYNC_CHUNK_CRC    3u
+#define ERY_RESYNC_CHUNK_INDEX  4u
+#define ERY_RESYNC_CHUNK_CREDIT 5u
+#define ERY_RESYNC_PAIR_HASH    6u
+#define ERY_RESYNC_MISMATCH     7u
+#define ERY_RESYNC_PAIR_LOST    8u
+#define ERY_RESYNC_ISOLATE      9u
+#define ERY_RESYNC_BUFFER_ECC   10u
 
 /* diagnostics window */
 #define ERY_DIAG_STATUS_OFFSET  (ERY_WIN_DIAG_BASE + 0x00u)
