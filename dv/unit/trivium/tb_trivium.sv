@@ -41,52 +41,14 @@ module tb_trivium;
       .ks_first_o(ks_first)
   );
 
-  // reference model, state bits s1 to s288 at their own index
+  // reference model, shared with the top-level testbench
+  ery_tb_trivium u_model ();
   logic [288:1] model;
-
-  function automatic logic model_round();
-    logic t1;
-    logic t2;
-    logic t3;
-    logic z;
-    t1 = model[66] ^ model[93];
-    t2 = model[162] ^ model[177];
-    t3 = model[243] ^ model[288];
-    z = t1 ^ t2 ^ t3;
-    t1 = t1 ^ (model[91] & model[92]) ^ model[171];
-    t2 = t2 ^ (model[175] & model[176]) ^ model[264];
-    t3 = t3 ^ (model[286] & model[287]) ^ model[69];
-    model[93:1] = {model[92:1], t3};
-    model[177:94] = {model[176:94], t1};
-    model[288:178] = {model[287:178], t2};
-    return z;
-  endfunction
-
-  // K(j) is bit j-1 of the key port, IV(j) bit j-1 of the IV
-  function automatic void model_setup(logic [79:0] k, logic [79:0] v);
-    logic unused;
-    model = '0;
-    for (int j = 1; j <= 80; j++) begin
-      model[j] = k[j-1];
-      model[93+j] = v[j-1];
-    end
-    model[288:286] = 3'b111;
-    for (int i = 0; i < 4 * 288; i++) unused = model_round();
-  endfunction
 
   function automatic logic [7:0] model_word();
     logic [7:0] word;
-    for (int b = 0; b < 8; b++) word[b] = model_round();
+    for (int b = 0; b < 8; b++) word[b] = u_model.round(model);
     return word;
-  endfunction
-
-  // a published key or IV string is a little-endian byte value with K80 at bit 0
-  function automatic logic [79:0] from_published(logic [79:0] text);
-    logic [79:0] value;
-    logic [79:0] bits;
-    for (int i = 0; i < 10; i++) value[8*i+:8] = text[79-8*i-:8];
-    for (int j = 0; j < 80; j++) bits[j] = value[79-j];
-    return bits;
   endfunction
 
   always @(negedge clk) begin
@@ -154,7 +116,7 @@ module tb_trivium;
       count = $sscanf(line, "%s %h %h %h", word, key_text, iv_text, stream);
       if (count != 4 || word != "vector") continue;
       ready_pct = 60;
-      start(from_published(key_text), from_published(iv_text), setup_clocks);
+      start(u_model.from_vector(key_text), u_model.from_vector(iv_text), setup_clocks);
       if (setup_clocks != SetupClocks) begin
         errors++;
         $error("setup took %0d clocks", setup_clocks);
@@ -204,7 +166,7 @@ module tb_trivium;
       k = {$urandom(), $urandom(), 16'($urandom())};
       v = {$urandom(), $urandom(), 16'($urandom())};
       ready_pct = $urandom_range(100, 5);
-      model_setup(k, v);
+      model = u_model.setup(k, v);
       start(k, v, setup_clocks);
       take(WordsPerSession);
       foreach (words[i]) begin
@@ -258,6 +220,10 @@ module tb_trivium;
     @(negedge clk);
     rst_n = 1'b1;
 
+    if (ery_tb_pkg::error_count != 0) begin
+      errors++;
+      $error("%0d errors from the model", ery_tb_pkg::error_count);
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
