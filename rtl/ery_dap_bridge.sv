@@ -125,6 +125,7 @@ module ery_dap_bridge
   );
 
   logic tck_reset_rise;
+  logic stale_seen;
   logic drop_seen;
   logic [3:0] drop_armed_q;
 
@@ -132,6 +133,9 @@ module ery_dap_bridge
   // the reset level, so a toggle caused by the reset is never counted as a dropped access.
   // Toggles from before the end of a system reset are not counted either.
   assign tck_reset_rise = tck_in_reset && !tck_in_reset_q;
+  // The stale flag is read only once the keystream side has left reset, because before its
+  // first TCK edge after power-up it need not hold its reset value.
+  assign stale_seen = stale_sync && !ks_in_reset;
   assign drop_seen = (drop_delay_q != drop_prev_q) && drop_armed_q[3] && !tck_in_reset &&
       !tck_in_reset_q;
 
@@ -163,8 +167,8 @@ module ery_dap_bridge
   logic iv_repeat;
   logic load;
 
-  assign renew = tck_reset_rise || stale_sync;
-  assign flush_done = (flush_age_q == 2'(FlushWait)) && ks_in_reset && !stale_sync;
+  assign renew = tck_reset_rise || stale_seen;
+  assign flush_done = (flush_age_q == 2'(FlushWait)) && ks_in_reset;
   assign trng_take = (iv_state_q == IV_DRAW) && trng_valid_i;
   // The previous IV is unknown after power-up, and a compare that cannot be decided counts
   // as no repeat.
@@ -251,7 +255,7 @@ module ery_dap_bridge
 
   assign trng_ready_o = (iv_state_q == IV_DRAW);
   assign triv_load_o  = load;
-  assign triv_clear_o = (iv_state_q != IV_READY) && !load;
+  assign triv_clear_o = (iv_state_q != IV_READY || !otp_key_valid_i) && !load;
   assign ks_flush_o   = flush_q;
   assign iv_o         = iv_q;
   assign iv_valid_o   = (iv_state_q == IV_READY) && otp_key_valid_i;
@@ -294,8 +298,11 @@ module ery_dap_bridge
       end
 
       unique case (acc_state_q)
+        // The request is taken only while the TCK side is seen out of reset. Both levels pass
+        // through synchronizers of the same depth, so a request that rose well before a TCK
+        // reset is taken and one cleared by it is not.
         ACC_IDLE: begin
-          if (req_sync) begin
+          if (req_sync && !tck_in_reset) begin
             acc_state_q <= ACC_REQ;
             dap_we_q    <= acc_we_i;
             dap_addr_q  <= acc_addr_i;
@@ -317,7 +324,7 @@ module ery_dap_bridge
           end
         end
         ACC_DONE: begin
-          if (!req_sync) begin
+          if (!req_sync || tck_in_reset) begin
             acc_state_q <= ACC_IDLE;
           end
         end
@@ -412,6 +419,10 @@ module ery_dap_bridge
   `ERY_ASSERT(DapStable_A, dap_req_o |=> $stable({dap_we_o, dap_addr_o, dap_wdata_o}), clk_i,
               rst_ni)
   `ERY_ASSERT(DapOnlyRequested_A, $rose(dap_req_o) |-> $past(req_sync), clk_i, rst_ni)
+  `ERY_ASSERT(NoAccessInTckReset_A,
+              acc_state_q == ACC_IDLE && tck_in_reset |=> acc_state_q == ACC_IDLE, clk_i, rst_ni)
+  `ERY_ASSERT(IdleAfterTckReset_A,
+              acc_state_q == ACC_DONE && tck_in_reset |=> acc_state_q == ACC_IDLE, clk_i, rst_ni)
   `ERY_ASSERT(NoStrayResult_A, dap_rvalid_i |-> acc_state_q == ACC_WAIT, clk_i, rst_ni)
   `ERY_ASSERT(WindowImmediate_A, win_req_i.valid |-> win_rsp_o.ready, clk_i, rst_ni)
   `ERY_ASSERT(EventOnePulse_A, event_valid_o |=> !event_valid_o, clk_i, rst_ni)

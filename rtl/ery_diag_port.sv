@@ -7,6 +7,7 @@ module ery_diag_port
     input  logic                         rst_ni,
     input  logic                         tck_i,
     input  logic                         trst_ni,
+    input  logic                         sys_rst_ni,
     input  logic                         tms_i,
     input  logic                         tdi_i,
     output logic                         tdo_o,
@@ -103,6 +104,7 @@ module ery_diag_port
   ery_tap u_tap (
       .tck_i        (tck_i),
       .trst_ni      (trst_ni),
+      .sys_rst_ni   (sys_rst_ni),
       .tms_i        (tms_i),
       .tdi_i        (tdi_i),
       .tdo_o        (tdo_o),

@@ -5,6 +5,7 @@ module ery_tap
 (
     input  logic                        tck_i,
     input  logic                        trst_ni,
+    input  logic                        sys_rst_ni,
     input  logic                        tms_i,
     input  logic                        tdi_i,
     output logic                        tdo_o,
@@ -67,19 +68,33 @@ module ery_tap
   } ks_state_e;
 
   // resets
+  logic tap_rst_n;
   logic tck_rst_n;
+  logic tck_rst_in_n;
   logic ks_rst_n;
   logic ks_rst_in_n;
 
-  ery_rst_sync u_tck_rst_sync (
+  ery_rst_sync u_tap_rst_sync (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
+      .rst_no(tap_rst_n)
+  );
+
+  // The session and handshake reset takes both reset pins with no flop in between, so the
+  // power-up assertion of rst_ni clears its synchronizer whatever its start state and
+  // without a TCK edge. Every reset derived from it below is then held asserted through
+  // the first two TCK edges, which clear their own synchronizers.
+  assign tck_rst_in_n = trst_ni & sys_rst_ni;
+
+  ery_rst_sync u_tck_rst_sync (
+      .clk_i (tck_i),
+      .rst_ni(tck_rst_in_n),
       .rst_no(tck_rst_n)
   );
 
   // The keystream side is also cleared asynchronously by the clk_i side at every IV change,
   // so no keystream of the old IV can be used once the flush has been asserted.
-  assign ks_rst_in_n = trst_ni & ~ks_flush_i;
+  assign ks_rst_in_n = tck_rst_n & ~ks_flush_i;
 
   ery_rst_sync u_ks_rst_sync (
       .clk_i (tck_i),
@@ -123,8 +138,8 @@ module ery_tap
     end
   end
 
-  always_ff @(posedge tck_i or negedge tck_rst_n) begin
-    if (!tck_rst_n) begin
+  always_ff @(posedge tck_i or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
       tap_q <= TAP_RESET;
     end else begin
       tap_q <= tap_d;
@@ -148,8 +163,8 @@ module ery_tap
   logic sel_getiv;
   logic sel_diag;
 
-  always_ff @(posedge tck_i or negedge tck_rst_n) begin
-    if (!tck_rst_n) begin
+  always_ff @(posedge tck_i or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
       ir_shift_q <= '0;
       ir_q       <= IR_IDCODE;
     end else begin
@@ -263,7 +278,7 @@ module ery_tap
       .ResetValue(1'b1)
   ) u_ack_sync (
       .clk_i (tck_i),
-      .rst_ni(ks_rst_n),
+      .rst_ni(tck_rst_n),
       .d_i   (acc_ack_i),
       .q_o   (ack_sync)
   );
@@ -308,7 +323,6 @@ module ery_tap
       diag_q         <= '0;
       keyed_count_q  <= '0;
       scan_bad_q     <= 1'b0;
-      req_q          <= 1'b0;
       last_invalid_q <= 1'b0;
     end else begin
       if (capture_dr && sel_diag) begin
@@ -324,12 +338,6 @@ module ery_tap
         end
       end
 
-      if (pass_on) begin
-        req_q <= 1'b1;
-      end else if (ack_sync) begin
-        req_q <= 1'b0;
-      end
-
       // a scan dropped because an access is pending leaves that access's status to be read
       if (update_diag && !pending) begin
         last_invalid_q <= !access_ok;
@@ -337,7 +345,19 @@ module ery_tap
     end
   end
 
-  // access fields are data, held from the update until the next access is passed on
+  // access request, cleared by the TCK-side reset and never by a keystream flush
+  always_ff @(posedge tck_i or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      req_q <= 1'b0;
+    end else if (pass_on) begin
+      req_q <= 1'b1;
+    end else if (ack_sync) begin
+      req_q <= 1'b0;
+    end
+  end
+
+  // Access fields are data with no reset, held from the update until the next access is
+  // passed on. The clk_i side may still be taking them when a TCK-side reset arrives.
   logic acc_we_q;
   logic [15:0] acc_addr_q;
   logic [WordWidth-1:0] acc_wdata_q;
@@ -371,8 +391,8 @@ module ery_tap
   // IDCODE, GETIV and BYPASS share one register
   logic [GetivWidth-1:0] dr_q;
 
-  always_ff @(posedge tck_i or negedge tck_rst_n) begin
-    if (!tck_rst_n) begin
+  always_ff @(posedge tck_i or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
       dr_q <= '0;
     end else if (capture_dr) begin
       if (sel_idcode) begin
@@ -399,8 +419,8 @@ module ery_tap
   logic tdo_diag_sel_q;
   logic tdo_diag_q;
 
-  always_ff @(negedge tck_i or negedge tck_rst_n) begin
-    if (!tck_rst_n) begin
+  always_ff @(negedge tck_i or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
       tdo_q          <= 1'b0;
       tdo_oe_q       <= 1'b0;
       tdo_diag_sel_q <= 1'b0;
@@ -458,19 +478,22 @@ module ery_tap
       tck_i, ks_rst_n)
 `endif
 
-  `ERY_ASSERT_KNOWN(TapStateKnown_A, {tap_q, ir_q}, tck_i, tck_rst_n)
-  `ERY_ASSERT_KNOWN(TmsKnown_A, tms_i, tck_i, tck_rst_n)
+  `ERY_ASSERT_KNOWN(TapStateKnown_A, {tap_q, ir_q}, tck_i, tap_rst_n)
+  `ERY_ASSERT_KNOWN(TmsKnown_A, tms_i, tck_i, tap_rst_n)
   `ERY_ASSERT(KeyedOnlyInSession_A, key_use |-> ks_state_q == KS_ACTIVE && ks_left_q != '0, tck_i,
               ks_rst_n)
   `ERY_ASSERT(PopOnlyLive_A, pop |-> ks_state_q inside {KS_WAIT, KS_ACTIVE}, tck_i, ks_rst_n)
   `ERY_ASSERT(NoMarkInSession_A, pop && ks_state_q == KS_ACTIVE |-> !ks_first_i, tck_i, ks_rst_n)
   `ERY_ASSERT(WordKnown_A, ks_valid_i |-> !$isunknown({ks_data_i, ks_first_i}), tck_i, ks_rst_n)
-  `ERY_ASSERT(ReqHeld_A, req_q && !ack_sync |=> req_q, tck_i, ks_rst_n)
+  `ERY_ASSERT(ReqHeld_A, req_q && !ack_sync |=> req_q, tck_i, tck_rst_n)
   `ERY_ASSERT(ReqFieldsStable_A, req_q |=> $stable({acc_we_q, acc_addr_q, acc_wdata_q}), tck_i,
-              ks_rst_n)
-  `ERY_ASSERT(ReqOnlyWhenIdle_A, $rose(req_q) |-> $past(!ack_sync), tck_i, ks_rst_n)
-  `ERY_ASSERT(NoSessionAfterTapReset_A, tap_q == TAP_RESET && $past(tap_q)
-                                        != TAP_RESET |-> ks_state_q == KS_STALE, tck_i, ks_rst_n)
+              tck_rst_n)
+  `ERY_ASSERT(ReqOnlyWhenIdle_A, $rose(req_q) |-> $past(!ack_sync), tck_i, tck_rst_n)
+  `ERY_ASSERT(FieldsHeldWhilePending_A, pending |=> $stable({acc_we_q, acc_addr_q, acc_wdata_q}),
+              tck_i, tck_rst_n)
+  // an entry to Test-Logic-Reset on the edge that releases the keystream side finds no session
+  `ERY_ASSERT(NoSessionAfterTapReset_A, tap_q == TAP_RESET && $past(tap_q != TAP_RESET && ks_rst_n)
+                                        |-> ks_state_q == KS_STALE, tck_i, ks_rst_n)
   `ERY_COVER(Underrun_C, ks_state_q == KS_ACTIVE && starve, tck_i, ks_rst_n)
   `ERY_COVER(UpdateWhilePending_C, update_diag && access_ok && pending, tck_i, ks_rst_n)
 

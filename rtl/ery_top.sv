@@ -1195,6 +1195,7 @@ module ery_top
     .rst_ni          (rst_n),
     .tck_i           (tck_i),
     .trst_ni         (trst_ni),
+    .sys_rst_ni      (rst_ni),
     .tms_i           (tms_i),
     .tdi_i           (tdi_i),
     .tdo_o           (tdo_o),

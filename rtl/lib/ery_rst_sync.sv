@@ -17,7 +17,9 @@ module ery_rst_sync (
     end
   end
 
-  assign rst_no = stage_q[1];
+  // The output follows an asserted input at once, so it reads as in reset even before the
+  // stages have seen a clock edge or an edge of their own reset.
+  assign rst_no = stage_q[1] & rst_ni;
 
   `ERY_ASSERT_KNOWN(OutputKnown_A, rst_no, clk_i, rst_ni)
 

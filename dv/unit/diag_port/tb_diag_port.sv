@@ -2,11 +2,15 @@ module tb_diag_port;
   import ery_pkg::*;
 
   localparam int unsigned ClockHalf = 8;
-  localparam int unsigned SetupRounds = 1152;
   localparam logic [7:0] MarkIn = 8'hA5;
   localparam logic [7:0] MarkOut = 8'h5A;
   localparam int unsigned ResetRounds = 54;
   localparam int unsigned PollLimit = 20;
+  localparam int unsigned PowerUpClocks = 400;
+  localparam int TrstEarly = 24;
+  localparam int TrstLate = 64;
+  localparam int TrstStep = 4;
+  localparam int TrstSure = 3 * 2 * ClockHalf;
 
   // register file model addresses
   localparam logic [15:0] RegAckArm = 16'h0024;
@@ -18,6 +22,8 @@ module tb_diag_port;
   localparam logic [15:0] RegPulseMask = 16'h004C;
   localparam logic [15:0] RegHole = 16'h0058;
   localparam logic [15:0] RegOutside = 16'h0F00;
+  localparam logic [15:0] RegShiftTarget = 16'h0074;
+  localparam logic [15:0] RegTrstTarget = 16'h0078;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -61,6 +67,7 @@ module tb_diag_port;
       .rst_ni          (rst_n),
       .tck_i           (tck),
       .trst_ni         (trst_n),
+      .sys_rst_ni      (rst_n),
       .tms_i           (tms),
       .tdi_i           (tdi),
       .tdo_o           (tdo),
@@ -244,6 +251,24 @@ module tb_diag_port;
     end
   end
 
+  // the register-file bus is quiet from a system reset until the first access
+  bit bus_fresh = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bus_fresh <= 1'b1;
+    end else if (dap_req) begin
+      bus_fresh <= 1'b0;
+    end else if (bus_fresh && (dap_we !== 1'b0 || dap_addr !== '0 || dap_wdata !== '0)) begin
+      fail($sformatf(
+           "register bus %0b %04h %08h before the first access after reset",
+           dap_we,
+           dap_addr,
+           dap_wdata
+           ));
+    end
+  end
+
   // every refused write is recorded with its reason and address
   always @(posedge clk) begin
     if (rst_n && event_valid) begin
@@ -321,6 +346,7 @@ module tb_diag_port;
   } tap_e;
 
   tap_e tap_model = T_RESET;
+  bit oe_check = 1'b1;
   int unsigned tck_half = 8 * ClockHalf;
 
   function automatic tap_e tap_next(tap_e s, logic m);
@@ -354,7 +380,7 @@ module tb_diag_port;
     tdi = d;
     repeat (tck_half) #1;
     o = tdo;
-    if (tdo_oe !== (tap_model == T_SHIFT_DR || tap_model == T_SHIFT_IR)) begin
+    if (oe_check && tdo_oe !== (tap_model == T_SHIFT_DR || tap_model == T_SHIFT_IR)) begin
       fail($sformatf("tdo_oe_o %0b in %s", tdo_oe, tap_model.name()));
     end
     tck = 1'b1;
@@ -434,41 +460,8 @@ module tb_diag_port;
     dr_end(count, din, dout);
   endtask
 
-  // tester keystream, from the Trivium specification
-  logic [288:1] ks;
-  bit ks_open = 1'b0;
-  longint unsigned ks_position = 0;
-
-  function automatic logic ks_round();
-    logic t1;
-    logic t2;
-    logic t3;
-    logic z;
-    t1 = ks[66] ^ ks[93];
-    t2 = ks[162] ^ ks[177];
-    t3 = ks[243] ^ ks[288];
-    z = t1 ^ t2 ^ t3;
-    t1 = t1 ^ (ks[91] & ks[92]) ^ ks[171];
-    t2 = t2 ^ (ks[175] & ks[176]) ^ ks[264];
-    t3 = t3 ^ (ks[286] & ks[287]) ^ ks[69];
-    ks[93:1] = {ks[92:1], t3};
-    ks[177:94] = {ks[176:94], t1};
-    ks[288:178] = {ks[287:178], t2};
-    return z;
-  endfunction
-
-  function automatic void ks_start(logic [79:0] key, logic [79:0] iv);
-    logic unused;
-    ks = '0;
-    for (int j = 1; j <= 80; j++) begin
-      ks[j] = key[j-1];
-      ks[93+j] = iv[j-1];
-    end
-    ks[288:286] = 3'b111;
-    for (int i = 0; i < SetupRounds; i++) unused = ks_round();
-    ks_open = 1'b1;
-    ks_position = 0;
-  endfunction
+  // tester keystream, from the shared Trivium model
+  ery_tb_trivium u_model ();
 
   // shift i enciphers TDI with z(2i+1) and TDO with z(2i+2)
   task automatic diag_scan(input logic [63:0] plain, output logic [63:0] captured,
@@ -478,11 +471,7 @@ module tb_diag_port;
     logic [127:0] dout;
     z_in  = '0;
     z_out = '0;
-    for (int i = 0; i < count; i++) begin
-      z_in[i]  = ks_round();
-      z_out[i] = ks_round();
-      ks_position += 2;
-    end
+    for (int i = 0; i < count; i++) u_model.next_pair(z_in[i], z_out[i]);
     dr_scan(count, (128'(plain) ^ z_in), dout);
     raw = dout[63:0];
     captured = raw ^ z_out[63:0];
@@ -527,7 +516,7 @@ module tb_diag_port;
     previous_iv = port_iv;
     previous_known = 1'b1;
     ivs_opened++;
-    ks_start(otp_key, port_iv);
+    u_model.start_session(otp_key, port_iv);
     set_ir(IR_DIAG);
   endtask
 
@@ -869,6 +858,207 @@ module tb_diag_port;
     check_counters("after system reset");
   endtask
 
+  // power-up from a random state with TRST high and TCK stopped: the system reset alone
+  // must clear the TCK side before TCK first runs
+  task automatic test_power_up();
+    logic [31:0] status;
+    logic [31:0] data;
+    logic err;
+    otp_key = {$urandom(), $urandom(), 16'($urandom())};
+    otp_key_valid = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    repeat (PowerUpClocks) @(posedge clk);
+    win_read(6'd0, status, err);
+    if (err || !status[4]) fail($sformatf("PORT_STATUS %08h before TCK ran", status));
+    if (made != 0) fail("register access before TCK ran");
+
+    // the TAP starts in any state, so TDO enable is only checked from Test-Logic-Reset on
+    oe_check = 1'b0;
+    logic_reset();
+    oe_check = 1'b1;
+    port_open();
+    data = $urandom();
+    port_write(16'h0044, data, DS_DONE);
+    port_read(16'h0044, data, DS_DONE);
+    win_check(6'd0, 32'hF, 32'h1F, "PORT_STATUS after power-up");
+    otp_key_valid = 1'b0;
+  endtask
+
+  // system reset alone in the middle of an encrypted write, first with TCK stopped during
+  // the pulse and then with TCK running through it
+  task automatic test_sys_reset_in_shift();
+    logic [127:0] z_in;
+    logic [127:0] z_out;
+    logic [127:0] dout;
+    logic [127:0] cipher;
+    logic [31:0] data;
+    logic [31:0] old_data;
+    int unsigned made_before;
+    for (int round = 0; round < 2; round++) begin
+      data = $urandom();
+      old_data = regs[RegShiftTarget[7:2]];
+      idle(2);
+      u_model.pairs(64, z_in, z_out);
+      cipher = 128'(frame(1'b1, RegShiftTarget, data)) ^ z_in;
+      made_before = made;
+      dr_begin(20, cipher, dout);
+      if (round == 0) begin
+        sys_reset(6);
+        dr_end(44, cipher >> 20, dout);
+      end else begin
+        fork
+          dr_end(44, cipher >> 20, dout);
+          begin
+            repeat (40) @(posedge clk);
+            sys_reset(6);
+          end
+        join
+      end
+      exp_invalid++;
+      if (round == 0 && dout[43:0] != '0) fail("TDO shows data after the system reset");
+      repeat (20) @(posedge clk);
+      if (made != made_before) fail("write cut by the system reset reached the file");
+      if (regs[RegShiftTarget[7:2]] != old_data) fail("cut write took effect");
+      port_open();
+      port_write(RegShiftTarget, data ^ 32'hFFFF, DS_DONE);
+      port_read(RegShiftTarget, data ^ 32'hFFFF, DS_DONE);
+    end
+    check_counters("after system resets in a shift");
+  endtask
+
+  // TRST at every clk phase around the update edge of a write: before the edge the write is
+  // dropped, from three clk periods after it the write is made, and it is never made in part
+  task automatic test_trst_around_update();
+    logic [127:0] z_in;
+    logic [127:0] z_out;
+    logic [127:0] dout;
+    logic [63:0] captured;
+    logic [63:0] raw;
+    logic [31:0] data;
+    logic [31:0] old_data;
+    access_t a;
+    int unsigned made_before;
+    int unsigned dropped;
+    int unsigned landed;
+    dropped = 0;
+    landed  = 0;
+    port_read(RegTrstTarget, regs[RegTrstTarget[7:2]], DS_DONE);
+    for (int offset = -TrstEarly; offset <= TrstLate; offset += TrstStep) begin
+      data = $urandom();
+      old_data = regs[RegTrstTarget[7:2]];
+      a = {1'b1, RegTrstTarget, data};
+      expected_access.push_back(a);
+      made_before = made;
+      idle(2);
+      repeat ($urandom_range(2 * ClockHalf - 1)) #1;
+      u_model.pairs(64, z_in, z_out);
+      dr_begin(0, '0, dout);
+      shift_bits(64, 128'(frame(1'b1, RegTrstTarget, data)) ^ z_in, dout, 1'b1);
+      tck_move(1'b1);
+
+      // the next rising edge leaves Update-DR
+      fork
+        tck_move(1'b0);
+        begin
+          repeat (tck_half + offset) #1;
+          trst_n = 1'b0;
+        end
+      join
+      tap_model = T_RESET;
+      repeat (6) @(posedge clk);
+      #3;
+      trst_n = 1'b1;
+      tck_move(1'b1);
+      tck_move(1'b1);
+      repeat (40) @(posedge clk);
+
+      if (made == made_before) begin
+        dropped++;
+        if (offset >= TrstSure)
+          fail($sformatf("write with TRST %0d after the update edge dropped", offset));
+        if (expected_access.size() != 1) fail("access queue out of step");
+        expected_access.delete();
+        if (regs[RegTrstTarget[7:2]] != old_data) fail("dropped write took effect");
+      end else begin
+        landed++;
+        if (offset < 0) fail($sformatf("write with TRST %0d before the update edge made", -offset));
+        if (made != made_before + 1) fail("one write made more than once");
+        if (regs[RegTrstTarget[7:2]] != data) fail("write made across TRST is not whole");
+      end
+
+      // the capture shows the latest access made, this write or the read before it
+      tck_move(1'b0);
+      port_open();
+      idle(2);
+      diag_scan('0, captured, raw);
+      exp_invalid++;
+      if (captured[50:49] != DS_DONE || captured[47:32] != RegTrstTarget ||
+          captured[48] != (made != made_before)) begin
+        fail($sformatf("capture %016h after TRST %0d from the update edge", captured, offset));
+      end
+      port_read(RegTrstTarget, regs[RegTrstTarget[7:2]], DS_DONE);
+    end
+    $display("TRST around the update edge: %0d writes made, %0d dropped", landed, dropped);
+    if (landed == 0 || dropped == 0) fail("TRST sweep did not reach both outcomes");
+    check_counters("after TRST around updates");
+  endtask
+
+  // IDCODE, BYPASS and GETIV scans across a system reset pulse, with no TMS reset in between
+  task automatic test_idcode_across_reset();
+    logic [127:0] first;
+    logic [127:0] second;
+    logic [127:0] din;
+    logic [ 79:0] iv;
+    for (int round = 0; round < 2; round++) begin
+      set_ir(IR_IDCODE);
+      dr_begin(16, '0, first);
+      if (round == 0) begin
+        sys_reset(5);
+        dr_end(16, '0, second);
+      end else begin
+        fork
+          dr_end(16, '0, second);
+          begin
+            repeat (20) @(posedge clk);
+            sys_reset(5);
+          end
+        join
+      end
+      if ({second[15:0], first[15:0]} != TapIdcode) begin
+        fail($sformatf("IDCODE %08h across a system reset", {second[15:0], first[15:0]}));
+      end
+      dr_scan(32, '0, first);
+      if (first[31:0] != TapIdcode) fail("IR lost by a system reset");
+
+      set_ir(IR_BYPASS);
+      din = 128'h2D;
+      dr_begin(3, din, first);
+      sys_reset(5);
+      dr_end(4, din >> 3, second);
+      if ({second[3:0], first[2:0]} != 7'(din << 1)) begin
+        fail($sformatf("BYPASS gave %02h across a system reset", {second[3:0], first[2:0]}));
+      end
+
+      port_open();
+      iv = port_iv;
+      set_ir(IR_GETIV);
+      dr_begin(40, '0, first);
+      sys_reset(5);
+      dr_end(41, '0, second);
+      if ({second[40:0], first[39:0]} != {1'b1, iv}) begin
+        fail($sformatf(
+             "GETIV %021h across a system reset, IV was %020h", {second[40:0], first[39:0]}, iv));
+      end
+    end
+    port_open();
+    port_read(RegTrstTarget, regs[RegTrstTarget[7:2]], DS_DONE);
+    check_counters("after scans across system resets");
+  endtask
+
   // every kind of reset draws a new IV, some from repeated entropy
   task automatic test_many_resets();
     int unsigned repeats_start;
@@ -919,26 +1109,8 @@ module tb_diag_port;
     foreach (regs[i]) regs[i] = $urandom();
     lcg = lcg ^ $urandom();
 
-    // Resets derived from flops, such as the keystream FIFO's, can start low and then see no
-    // falling edge, so the checks wait until both domains have been through reset.
-`ifndef __ICARUS__
-    $assertoff;
-`endif
-    #1;
-    rst_n  = 1'b0;
-    trst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    repeat (3) begin
-      tck = 1'b1;
-      #5;
-      tck = 1'b0;
-      #5;
-    end
-`ifndef __ICARUS__
-    $asserton;
-`endif
-    rst_n = 1'b1;
-
+    test_power_up();
+    $display("power-up done");
     test_basic();
     $display("basic done");
     test_accesses();
@@ -955,6 +1127,12 @@ module tb_diag_port;
     $display("TAP reset done");
     test_sys_reset();
     $display("system reset done");
+    test_sys_reset_in_shift();
+    $display("system reset in a shift done");
+    test_trst_around_update();
+    $display("TRST around updates done");
+    test_idcode_across_reset();
+    $display("scans across system resets done");
     test_many_resets();
     $display("%0d resets done", ResetRounds);
     test_window();
@@ -964,6 +1142,9 @@ module tb_diag_port;
       fail($sformatf("%0d accesses never reached the file", expected_access.size()));
     end
     if (expected_events.size() != 0) fail($sformatf("%0d events missing", expected_events.size()));
+    if (ery_tb_pkg::error_count != 0) begin
+      fail($sformatf("%0d errors from the keystream model", ery_tb_pkg::error_count));
+    end
     $display("%0d register accesses, %0d refused, %0d events, %0d IVs opened, %0d repeats", made,
              refused, events_seen, ivs_opened, exp_repeats);
     if (errors == 0) begin
