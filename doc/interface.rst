@@ -2236,7 +2236,9 @@ Every other reset of the TCK side is derived from it and stays
 asserted until TCK has run, so no FIFO pointer or handshake flop is
 read before it has been reset. The TAP controller may start in any
 state when ``trst_ni`` is tied high, and five TMS ones bring it to
-Test-Logic-Reset.
+Test-Logic-Reset. An entry to Test-Logic-Reset on one of the first
+four rising edges of ``tck_i`` after both reset pins are high draws no
+further IV, because no session can have started yet.
 
 The outcome of a diagnostic access in flight at a reset is given in
 `Diagnostic access port`_.
