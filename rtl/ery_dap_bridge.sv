@@ -16,6 +16,7 @@ module ery_dap_bridge
     output logic                       ks_flush_o,
     output logic       [  IvWidth-1:0] iv_o,
     output logic                       iv_valid_o,
+    input  logic                       tap_rst_ni,
     input  logic                       tck_rst_ni,
     input  logic                       ks_rst_ni,
     input  logic                       stale_i,
@@ -76,6 +77,8 @@ module ery_dap_bridge
   endfunction
 
   // TCK side levels
+  logic tap_in_reset;
+  logic tap_in_reset_q;
   logic tck_in_reset;
   logic tck_in_reset_q;
   logic ks_in_reset;
@@ -84,6 +87,15 @@ module ery_dap_bridge
   logic drop_delay_q;
   logic drop_prev_q;
   logic req_sync;
+
+  ery_sync_bit #(
+      .ResetValue(1'b1)
+  ) u_tap_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (!tap_rst_ni),
+      .q_o   (tap_in_reset)
+  );
 
   ery_sync_bit #(
       .ResetValue(1'b1)
@@ -124,7 +136,7 @@ module ery_dap_bridge
       .q_o   (req_sync)
   );
 
-  logic tck_reset_rise;
+  logic tap_reset_rise;
   logic stale_seen;
   logic drop_seen;
   logic [3:0] drop_armed_q;
@@ -132,7 +144,9 @@ module ery_dap_bridge
   // The drop toggle returns to 0 with a TCK reset. Its path is one clock longer than that of
   // the reset level, so a toggle caused by the reset is never counted as a dropped access.
   // Toggles from before the end of a system reset are not counted either.
-  assign tck_reset_rise = tck_in_reset && !tck_in_reset_q;
+  // Every TRST draws a new IV, also one that arrives while a system reset still holds the
+  // TCK side in reset.
+  assign tap_reset_rise = tap_in_reset && !tap_in_reset_q;
   // The stale flag is read only once the keystream side has left reset, because before its
   // first TCK edge after power-up it need not hold its reset value.
   assign stale_seen = stale_sync && !ks_in_reset;
@@ -141,11 +155,13 @@ module ery_dap_bridge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tap_in_reset_q <= 1'b1;
       tck_in_reset_q <= 1'b1;
       drop_delay_q   <= 1'b0;
       drop_prev_q    <= 1'b0;
       drop_armed_q   <= '0;
     end else begin
+      tap_in_reset_q <= tap_in_reset;
       tck_in_reset_q <= tck_in_reset;
       drop_delay_q   <= drop_sync;
       drop_prev_q    <= drop_delay_q;
@@ -167,7 +183,7 @@ module ery_dap_bridge
   logic iv_repeat;
   logic load;
 
-  assign renew = tck_reset_rise || stale_seen;
+  assign renew = tap_reset_rise || stale_seen;
   assign flush_done = (flush_age_q == 2'(FlushWait)) && ks_in_reset;
   assign trng_take = (iv_state_q == IV_DRAW) && trng_valid_i;
   // The previous IV is unknown after power-up, and a compare that cannot be decided counts

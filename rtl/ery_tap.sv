@@ -11,6 +11,7 @@ module ery_tap
     output logic                        tdo_o,
     output logic                        tdo_oe_o,
     input  logic                        ks_flush_i,
+    output logic                        tap_rst_no,
     output logic                        tck_rst_no,
     output logic                        ks_rst_no,
     input  logic [         IvWidth-1:0] iv_i,
@@ -102,6 +103,7 @@ module ery_tap
       .rst_no(ks_rst_n)
   );
 
+  assign tap_rst_no = tap_rst_n;
   assign tck_rst_no = tck_rst_n;
   assign ks_rst_no  = ks_rst_n;
 

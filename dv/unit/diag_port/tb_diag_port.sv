@@ -1059,6 +1059,22 @@ module tb_diag_port;
     check_counters("after scans across system resets");
   endtask
 
+  // TRST while a system reset still holds the TCK side in reset draws one more IV
+  task automatic test_trst_after_sys_reset();
+    int unsigned drawn_before;
+    sys_reset(4);
+    repeat (PowerUpClocks) @(posedge clk);
+    if (exp_drawn == drawn_base) fail("no IV drawn after the system reset with TCK stopped");
+    drawn_before = exp_drawn;
+    trst_pulse(4);
+    tck_move(1'b0);
+    repeat (PowerUpClocks) @(posedge clk);
+    if (exp_drawn != drawn_before + 1) fail("TRST after a system reset drew no new IV");
+    port_open();
+    port_read(RegTrstTarget, regs[RegTrstTarget[7:2]], DS_DONE);
+    check_counters("after TRST following a system reset");
+  endtask
+
   // every kind of reset draws a new IV, some from repeated entropy
   task automatic test_many_resets();
     int unsigned repeats_start;
@@ -1133,6 +1149,8 @@ module tb_diag_port;
     $display("TRST around updates done");
     test_idcode_across_reset();
     $display("scans across system resets done");
+    test_trst_after_sys_reset();
+    $display("TRST after a system reset done");
     test_many_resets();
     $display("%0d resets done", ResetRounds);
     test_window();
