@@ -112,6 +112,8 @@ module ery_diag_sched
   sched_state_e state_d;
 
   // boundary and commit requests
+  // The register file reports a swap one clock after the boundary, which is also the clock the
+  // sweep begins, so a commit of that clock belongs to this sweep.
   logic sweep_req_q;
   logic commit_pending_q;
   logic sweep_commit_q;
@@ -132,13 +134,13 @@ module ery_diag_sched
       end else if (sweep_begin) begin
         sweep_req_q <= 1'b0;
       end
-      if (jobs_commit_i) begin
-        commit_pending_q <= 1'b1;
-      end else if (sweep_begin) begin
+      if (sweep_begin) begin
         commit_pending_q <= 1'b0;
+      end else if (jobs_commit_i) begin
+        commit_pending_q <= 1'b1;
       end
       if (sweep_begin) begin
-        sweep_commit_q <= commit_pending_q;
+        sweep_commit_q <= commit_pending_q || jobs_commit_i;
       end
     end
   end

@@ -194,6 +194,7 @@ module tb_diag_sched;
   int idle_hi = 2500;
   int gap_min = 3000;
   bit commit_next = 1'b0;
+  int unsigned commit_at = 0;
   int uncorr_rate = 0;
 
   // table port
@@ -379,13 +380,15 @@ module tb_diag_sched;
           fail($sformatf("boundary with %0d due jobs left", due_queue.size()));
         end
         boundaries++;
-        if (jobs_commit) begin
-          for (int j = 0; j < NumJobs; j++) dispatched_at[j] = boundaries;
-          commits++;
-        end
         sweep_count  = 0;
         sweep_idle_m = !idle ? 16'h0 : (idle_left > 32'hFFFF) ? 16'hFFFF : idle_left[15:0];
         sweeps++;
+      end
+
+      // a commit restarts every age from the boundary of its swap
+      if (jobs_commit) begin
+        for (int j = 0; j < NumJobs; j++) dispatched_at[j] = boundaries;
+        commits++;
       end
 
       // plan
@@ -636,7 +639,7 @@ module tb_diag_sched;
         t = now + 1;
 
         cfg_boundary <= 1'b0;
-        jobs_commit  <= 1'b0;
+        jobs_commit  <= t == commit_at;
         if (t == next_boundary) begin
           int idle_len;
           cfg_boundary <= 1'b1;
@@ -645,8 +648,9 @@ module tb_diag_sched;
           open_at = t + idle_len;
           next_boundary = t + ((idle_len + 900 > gap_min) ? idle_len + 900 : gap_min) +
               $urandom_range(0, 200);
+          // the register file reports the swap on the clock after the boundary
           if (commit_next) begin
-            jobs_commit <= 1'b1;
+            commit_at   = t + 1;
             commit_next = 1'b0;
             for (int j = 0; j < NumJobs; j++) table_m[j] = table_next[j];
           end
