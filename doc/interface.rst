@@ -1082,7 +1082,10 @@ the configuration boundary of every evaluation it sweeps the table, one
 entry at a time, and marks every job that is due. A job is due when its
 interval is not 0 and at least that many cycles have passed since it
 was last dispatched, or since reset or the commit of the job table if
-it has not been dispatched since. The due jobs are then dispatched one
+it has not been dispatched since. Cycles are counted in configuration
+boundaries, and the boundary at which a committed table becomes active
+counts as the commit, so a job of interval n in a new table is first
+due at the nth boundary after it. The due jobs are then dispatched one
 at a time in table order. A job is dispatched only when its budget plus
 3 clocks is no larger than the clocks left until window k+1 opens, and
 otherwise it is reported as not run and stays due. Due jobs still
@@ -1199,6 +1202,9 @@ cycle of the last pass in bits 31:0, the pass count in bits 47:32 and
 the fail count in bits 63:48. Counts saturate. A pass sets the cycle
 and counts, a fail or an overrun counts a fail, and a not run changes
 nothing. Entries are zero after reset and are kept across commits.
+Corrected and uncorrectable errors found on every read of an entry by
+the tracker are counted in ``PROOF_ECC``, whether the read serves a
+sweep, a result or ``PROOF_SEL``. Both counts saturate.
 
 A job is in the plan when its interval and its weight are not 0. Its
 home entry is that of its channel as the scheduler reports it. Once per
@@ -1318,7 +1324,7 @@ Freeze. The record of a trip (``EV_TRIP``) arms the freeze. The
 causes latched by a reset (``TC_RESET``, and ``TC_NO_VOTER`` until the
 first channel votes) are not recorded, so the ring is not armed at
 power-up, and the first ``EV_TRIP`` after a reset is that of a cause
-latched later. After
+latched later. A trip left out this way is not counted as lost. After
 ``POSTTRIP_RECORDS`` further records the ring freezes, so it keeps the
 records before the trip and the post-trip window. A trip while armed or
 frozen does not restart the count. While frozen, records can be read
@@ -2038,6 +2044,11 @@ tables are from the window base.
      - RO
      -
      - bits 31:0 and 63:32 of the selected entry
+   * - 0x1C
+     - ``PROOF_ECC``
+     - RO
+     -
+     - [15:0] corrected, [31:16] uncorrectable errors on tracker reads
    * - 0x20 to 0x2C
      - ``PROOF_OVERDUE0`` to ``3``
      - RO

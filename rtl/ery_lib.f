@@ -15,3 +15,4 @@ rtl/lib/ery_ram_sp_array.sv
 rtl/lib/ery_ram_2p_array.sv
 rtl/lib/ery_ram_sp.sv
 rtl/lib/ery_ram_1r1w.sv
+rtl/lib/ery_ram_yield.sv

@@ -49,6 +49,7 @@ module ery_proof_track
   localparam int unsigned RegSel = 4;
   localparam int unsigned RegEntryLo = 5;
   localparam int unsigned RegEntryHi = 6;
+  localparam int unsigned RegEcc = 7;
   localparam int unsigned RegOverdue = 8;
   localparam int unsigned RegRecord = 16;
 
@@ -122,8 +123,8 @@ module ery_proof_track
   endfunction
 
   logic          init_done;
-  logic          gnt_q;
-  logic          gnt_d;
+  logic          gnt;
+  logic          gnt_next;
   logic          port_own;
   logic          port_fresh;
   logic   [63:0] ram_rdata;
@@ -138,10 +139,9 @@ module ery_proof_track
   logic          s_issue;
 
   assign read_entry = ram_rdata;
-  assign port_own   = init_done && !gnt_q;
+  assign port_own   = init_done && !gnt;
   assign port_fresh = port_own && !mt_req_i;
 
-  // ---------------------------------------------------------------------------
   // result queue
 
   report_item_t                      report_q       [ReportDepth];
@@ -179,7 +179,6 @@ module ery_proof_track
     end
   end
 
-  // ---------------------------------------------------------------------------
   // plan queue
 
   plan_item_t                    plan_q       [PlanDepth];
@@ -218,7 +217,6 @@ module ery_proof_track
     end
   end
 
-  // ---------------------------------------------------------------------------
   // RAM port, one access per clock
 
   sweep_state_e                      state_q;
@@ -289,43 +287,36 @@ module ery_proof_track
 
   // The entry fetch may still go while the march request waits, so a selected entry is ready
   // before the step holds the RAM.
-  assign gnt_d = mt_req_i && init_done && (gnt_q || (!f_issue && !fetch_needed));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gnt_q <= 1'b0;
-    end else begin
-      gnt_q <= gnt_d;
-    end
-  end
-
-  ery_ram_sp #(
+  ery_ram_yield #(
       .Depth    (ProofEntries),
       .DataWidth(64),
       .Ecc      (1'b1)
   ) u_entries (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_done_o (init_done),
-      .req_i       (w_issue || h_issue || f_issue || r_issue || s_issue),
-      .we_i        (w_issue),
-      .addr_i      (ram_addr),
-      .wdata_i     (updated),
-      .rdata_o     (ram_rdata),
-      .ecc_corr_o  (ram_corr),
-      .ecc_uncorr_o(ram_uncorr),
-      .test_en_i   (gnt_q),
-      .test_req_i  (mt_req_i && gnt_q && mt_access_i),
-      .test_we_i   (mt_we_i),
-      .test_addr_i (mt_addr_i),
-      .test_wdata_i(mt_wdata_i),
-      .test_rdata_o(mt_rdata_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_o  (init_done),
+      .re_i         (h_issue || f_issue || r_issue || s_issue),
+      .raddr_i      (ram_addr),
+      .rdata_o      (ram_rdata),
+      .ecc_corr_o   (ram_corr),
+      .ecc_uncorr_o (ram_uncorr),
+      .we_i         (w_issue),
+      .waddr_i      (ram_addr),
+      .wdata_i      (updated),
+      .yield_i      (!f_issue && !fetch_needed),
+      .mt_req_i     (mt_req_i),
+      .mt_gnt_o     (gnt),
+      .mt_gnt_next_o(gnt_next),
+      .mt_access_i  (mt_access_i),
+      .mt_we_i      (mt_we_i),
+      .mt_addr_i    (mt_addr_i),
+      .mt_wdata_i   (mt_wdata_i),
+      .mt_rdata_o   (mt_rdata_o)
   );
 
-  assign mt_gnt_o    = gnt_q;
+  assign mt_gnt_o    = gnt;
   assign init_done_o = init_done;
 
-  // ---------------------------------------------------------------------------
   // sweep
 
   logic     [             31:0] commit_cycle_q;
@@ -489,7 +480,6 @@ module ery_proof_track
     end
   end
 
-  // ---------------------------------------------------------------------------
   // selected entry, kept current through every write to it
 
   entry_t entry_q;
@@ -521,7 +511,30 @@ module ery_proof_track
     end
   end
 
-  // ---------------------------------------------------------------------------
+  // error pulses and counts
+  logic        ecc_corr_q;
+  logic        ecc_uncorr_q;
+  logic [15:0] ecc_corr_count_q;
+  logic [15:0] ecc_uncorr_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corr_q         <= 1'b0;
+      ecc_uncorr_q       <= 1'b0;
+      ecc_corr_count_q   <= '0;
+      ecc_uncorr_count_q <= '0;
+    end else begin
+      ecc_corr_q   <= ram_corr;
+      ecc_uncorr_q <= ram_uncorr;
+      if (ram_corr && ecc_corr_count_q != '1) begin
+        ecc_corr_count_q <= ecc_corr_count_q + 1'b1;
+      end
+      if (ram_uncorr && ecc_uncorr_count_q != '1) begin
+        ecc_uncorr_count_q <= ecc_uncorr_count_q + 1'b1;
+      end
+    end
+  end
+
   // window
 
   logic [ 5:0] index;
@@ -535,7 +548,7 @@ module ery_proof_track
   assign index = win_req_i.index;
 
   always_comb begin
-    mapped = 32'(index) <= RegEntryHi ||
+    mapped = 32'(index) <= RegEcc ||
         (32'(index) >= RegOverdue && 32'(index) < RegOverdue + OverdueWords) ||
         (32'(index) >= RegRecord && 32'(index) < RegRecord + ProofRecordWords);
     writable = 32'(index) == RegCtrl || 32'(index) == RegInterval || 32'(index) == RegSel;
@@ -574,6 +587,7 @@ module ery_proof_track
         RegSel: reg_rdata = 32'(sel_q);
         RegEntryLo: reg_rdata = entry_q[31:0];
         RegEntryHi: reg_rdata = entry_q[63:32];
+        RegEcc: reg_rdata = {ecc_uncorr_count_q, ecc_corr_count_q};
         default: reg_rdata = '0;
       endcase
     end
@@ -585,27 +599,10 @@ module ery_proof_track
           err: access_err
       };
 
-  // ---------------------------------------------------------------------------
-  // pulses
-
-  logic ecc_corr_q;
-  logic ecc_uncorr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_corr_q   <= 1'b0;
-      ecc_uncorr_q <= 1'b0;
-    end else begin
-      ecc_corr_q   <= ram_corr;
-      ecc_uncorr_q <= ram_uncorr;
-    end
-  end
-
-  assign ecc_corr_o    = ecc_corr_q;
-  assign ecc_uncorr_o  = ecc_uncorr_q;
+  assign ecc_corr_o = ecc_corr_q;
+  assign ecc_uncorr_o = ecc_uncorr_q;
   assign irq_overdue_o = irq_overdue_q;
 
-  // ---------------------------------------------------------------------------
   // checks
 
   `ERY_ASSERT_KNOWN(InputsKnown_A, {job_report_i.valid, job_plan_i.valid, plan_done_i,
@@ -620,11 +617,7 @@ module ery_proof_track
   `ERY_ASSERT(OneAccessPerClock_A, $onehot0({w_issue, h_issue, f_issue, r_issue, s_issue}), clk_i,
               rst_ni)
   `ERY_ASSERT(WriteFollowsRead_A, rmw_valid_q |-> $past(r_issue), clk_i, rst_ni)
-  `ERY_ASSERT(NoRamUseInGrant_A, gnt_q |-> !(w_issue || h_issue || f_issue || r_issue || s_issue),
-              clk_i, rst_ni)
-  `ERY_ASSERT(NoWriteAtGrant_A, gnt_d |-> !r_issue, clk_i, rst_ni)
-  `ERY_ASSERT(GrantFollowsRequest_A, gnt_q |-> $past(mt_req_i), clk_i, rst_ni)
-  `ERY_ASSERT(GrantHeld_A, gnt_q && mt_req_i |=> gnt_q, clk_i, rst_ni)
+  `ERY_ASSERT(NoWriteAtGrant_A, gnt_next |-> !r_issue, clk_i, rst_ni)
   `ERY_ASSERT(WindowHeld_A, win_req_i.valid && !win_rsp_o.ready |=> win_req_i.valid && $stable
                             (win_req_i), clk_i, rst_ni)
   `ERY_COVER(ReportQueueFull_C, report_count_q == (ReportPtrWidth + 1)'(ReportDepth), clk_i, rst_ni)

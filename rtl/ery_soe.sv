@@ -14,11 +14,13 @@ module ery_soe
     input  logic       [               19:0] usec_i,
     input  logic       [               31:0] sec_i,
     input  logic       [               31:0] posttrip_records_i,
+    input  logic                             no_voter_i,
     input  win_req_t                         win_req_i,
     output win_rsp_t                         win_rsp_o,
     output logic                             irq_frozen_o,
     output logic                             irq_lost_o,
     output logic                             init_done_o,
+    output logic                             ecc_uncorr_o,
     input  logic                             mt_req_i,
     output logic                             mt_gnt_o,
     input  logic                             mt_access_i,
@@ -65,9 +67,9 @@ module ery_soe
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
-  // ---------------------------------------------------------------------------
   // intake
 
+  logic   [NumEventSources-1:0]                     event_valid;
   logic                                             frozen_q;
   logic                                             armed_q;
   logic   [ FifoCountWidth-1:0]                     fifo_count_q;
@@ -90,10 +92,38 @@ module ery_soe
   event_t [NumEventSources-1:0]                     source_record;
 
   assign fifo_free = FifoCountWidth'(SoeFifoDepth) - fifo_count_q;
-  assign marker_due = (|event_valid_i) && !frozen_q && (!marked_valid_q || sec_i != marked_sec_q);
+  assign marker_due = (|event_valid) && !frozen_q && (!marked_valid_q || sec_i != marked_sec_q);
   assign push_marker = marker_due && fifo_free >= FifoCountWidth'(2);
 
   assign marker_record = '{etype: EV_SECOND, aux: '0, usec: usec_i, data: sec_i};
+
+  // reset causes
+  // A trip record that holds only the causes latched by reset is left out, so the ring is not
+  // armed at power-up. TC_NO_VOTER counts as such until the first channel has voted.
+  logic                     voted_q;
+  logic [NumTripCauses-1:0] reset_causes;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      voted_q <= 1'b0;
+    end else if (!no_voter_i) begin
+      voted_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    reset_causes              = '0;
+    reset_causes[TC_RESET]    = 1'b1;
+    reset_causes[TC_NO_VOTER] = !voted_q;
+  end
+
+  for (genvar s = 0; s < NumEventSources; s++) begin : g_offer
+    logic reset_trip;
+
+    assign reset_trip = event_i[s].etype == EV_TRIP &&
+        (event_i[s].data[NumTripCauses-1:0] & ~reset_causes) == '0;
+    assign event_valid[s] = event_valid_i[s] && !reset_trip;
+  end
 
   for (genvar s = 0; s < NumEventSources; s++) begin : g_source_record
     assign source_record[s] = '{
@@ -118,8 +148,8 @@ module ery_soe
     offered_count = '0;
     for (int s = 0; s < NumEventSources; s++) begin
       slot_of[s] = rank;
-      take[s]    = event_valid_i[s] && (FifoCountWidth'(rank) < room);
-      if (event_valid_i[s]) begin
+      take[s]    = event_valid[s] && (FifoCountWidth'(rank) < room);
+      if (event_valid[s]) begin
         rank          = rank + 1'b1;
         offered_count = offered_count + 1'b1;
       end
@@ -179,12 +209,11 @@ module ery_soe
     end
   end
 
-  // ---------------------------------------------------------------------------
   // ring writer
 
   logic                       init_done;
-  logic                       gnt_q;
-  logic                       gnt_d;
+  logic                       gnt;
+  logic                       gnt_next;
   logic                       port_own;
   logic   [RingAddrWidth-1:0] ring_wr_q;
   logic   [  UnreadWidth-1:0] unread_q;
@@ -221,7 +250,7 @@ module ery_soe
   assign ring_full = unread_q == UnreadWidth'(SoeDepth);
 
   // New ring work stops as soon as the march engine asks, and read-ahead reads may still finish.
-  assign port_own = init_done && !gnt_q;
+  assign port_own = init_done && !gnt;
   assign ring_wants = !fifo_empty && !frozen_q;
   assign ring_write = port_own && !mt_req_i && ring_wants && !fetch_issue;
   assign write_held = ring_write && held_valid_q && !head_marker;
@@ -321,7 +350,6 @@ module ery_soe
     end
   end
 
-  // ---------------------------------------------------------------------------
   // read-ahead of the oldest unread records
 
   ahead_t [     AheadDepth-1:0] ahead_q;
@@ -379,53 +407,42 @@ module ery_soe
     end
   end
 
-  // ---------------------------------------------------------------------------
   // ring RAM and march port
-
-  logic                     ram_req;
   logic [RingAddrWidth-1:0] ram_addr;
 
-  assign ram_req  = ring_write || fetch_issue;
   assign ram_addr = ring_write ? ring_wr_q : fetch_addr;
 
   // The grant waits for the read-ahead to settle, so a reader is served during the step.
-  assign gnt_d    = mt_req_i && init_done && (gnt_q || (!fetch_issue && !fetch_wanted));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gnt_q <= 1'b0;
-    end else begin
-      gnt_q <= gnt_d;
-    end
-  end
-
-  ery_ram_sp #(
+  ery_ram_yield #(
       .Depth    (SoeDepth),
       .DataWidth(64),
       .Ecc      (1'b1)
   ) u_ring (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_done_o (init_done),
-      .req_i       (ram_req),
-      .we_i        (ring_write),
-      .addr_i      (ram_addr),
-      .wdata_i     (ring_record),
-      .rdata_o     (ram_rdata),
-      .ecc_corr_o  (ram_corr),
-      .ecc_uncorr_o(ram_uncorr),
-      .test_en_i   (gnt_q),
-      .test_req_i  (mt_req_i && gnt_q && mt_access_i),
-      .test_we_i   (mt_we_i),
-      .test_addr_i (mt_addr_i),
-      .test_wdata_i(mt_wdata_i),
-      .test_rdata_o(mt_rdata_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_o  (init_done),
+      .re_i         (fetch_issue),
+      .raddr_i      (ram_addr),
+      .rdata_o      (ram_rdata),
+      .ecc_corr_o   (ram_corr),
+      .ecc_uncorr_o (ram_uncorr),
+      .we_i         (ring_write),
+      .waddr_i      (ram_addr),
+      .wdata_i      (ring_record),
+      .yield_i      (!fetch_issue && !fetch_wanted),
+      .mt_req_i     (mt_req_i),
+      .mt_gnt_o     (gnt),
+      .mt_gnt_next_o(gnt_next),
+      .mt_access_i  (mt_access_i),
+      .mt_we_i      (mt_we_i),
+      .mt_addr_i    (mt_addr_i),
+      .mt_wdata_i   (mt_wdata_i),
+      .mt_rdata_o   (mt_rdata_o)
   );
 
-  assign mt_gnt_o    = gnt_q;
+  assign mt_gnt_o    = gnt;
   assign init_done_o = init_done;
 
-  // ---------------------------------------------------------------------------
   // window
 
   logic          access;
@@ -504,29 +521,30 @@ module ery_soe
     end
   end
 
-  // interrupts
+  // interrupts and trip
   logic irq_frozen_q;
   logic irq_lost_q;
+  logic read_uncorr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_frozen_q <= 1'b0;
-      irq_lost_q   <= 1'b0;
+      irq_frozen_q  <= 1'b0;
+      irq_lost_q    <= 1'b0;
+      read_uncorr_q <= 1'b0;
     end else begin
-      irq_frozen_q <= freeze_now;
-      irq_lost_q   <= intake_drop != '0 || ring_drop;
+      irq_frozen_q  <= freeze_now;
+      irq_lost_q    <= intake_drop != '0 || ring_drop;
+      read_uncorr_q <= remove && oldest.uncorrectable;
     end
   end
 
   assign irq_frozen_o = irq_frozen_q;
   assign irq_lost_o   = irq_lost_q;
+  assign ecc_uncorr_o = read_uncorr_q;
 
-  // ---------------------------------------------------------------------------
   // checks
-
   `ERY_ASSERT_KNOWN(EventValidKnown_A, event_valid_i, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(WindowValidKnown_A, win_req_i.valid, clk_i, rst_ni)
-  `ERY_ASSERT_KNOWN(MarchRequestKnown_A, {mt_req_i, mt_access_i}, clk_i, rst_ni)
   `ERY_ASSERT(FifoNoOverflow_A, FifoCountWidth'(push_count) <= fifo_free, clk_i, rst_ni)
   `ERY_ASSERT(FifoCountInRange_A, fifo_count_q <= FifoCountWidth'(SoeFifoDepth), clk_i, rst_ni)
   `ERY_ASSERT(FifoNoUnderflow_A, fifo_pop |-> !fifo_empty, clk_i, rst_ni)
@@ -539,6 +557,7 @@ module ery_soe
                              || &dropped_q, clk_i, rst_ni)
   `ERY_ASSERT(OverwriteCounted_A, overwrite |=> overwritten_q != $past(overwritten_q)
                                   || &overwritten_q, clk_i, rst_ni)
+  `ERY_ASSERT(NoWriteAtGrant_A, gnt_next |-> !ring_write, clk_i, rst_ni)
   `ERY_ASSERT(FrozenNeverWritten_A, frozen_q |-> !ring_write, clk_i, rst_ni)
   `ERY_ASSERT(UnreadInRange_A, unread_q <= UnreadWidth'(SoeDepth), clk_i, rst_ni)
   `ERY_ASSERT(
@@ -546,9 +565,6 @@ module ery_soe
       ahead_count_q <= AheadCountWidth'(AheadDepth) && UnreadWidth'(ahead_count_q) <= unread_q,
       clk_i, rst_ni)
   `ERY_ASSERT(RemoveHasRecord_A, remove |-> ahead_count_q != '0, clk_i, rst_ni)
-  `ERY_ASSERT(NoRingUseInGrant_A, gnt_q |-> !ram_req, clk_i, rst_ni)
-  `ERY_ASSERT(GrantFollowsRequest_A, gnt_q |-> $past(mt_req_i), clk_i, rst_ni)
-  `ERY_ASSERT(GrantHeld_A, gnt_q && mt_req_i |=> gnt_q, clk_i, rst_ni)
   `ERY_ASSERT(WindowHeld_A, win_req_i.valid && !win_rsp_o.ready |=> win_req_i.valid && $stable
                             (win_req_i), clk_i, rst_ni)
   `ERY_COVER(FifoFull_C, fifo_count_q == FifoCountWidth'(SoeFifoDepth), clk_i, rst_ni)

@@ -16,6 +16,7 @@ rtl/lib/ery_ram_sp_array.sv
 rtl/lib/ery_ram_2p_array.sv
 rtl/lib/ery_ram_sp.sv
 rtl/lib/ery_ram_1r1w.sv
+rtl/lib/ery_ram_yield.sv
 rtl/ery_agreed_store.sv
 rtl/ery_analog_sel.sv
 rtl/ery_chan_rx.sv

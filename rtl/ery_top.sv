@@ -338,6 +338,7 @@ module ery_top
   logic [NumEventSources-1:0] soe_valid;
   event_req_t [NumEventSources-1:0] soe_event;
   logic soe_init_done;
+  logic soe_ecc_uncorr;
   logic soe_mt_gnt;
   logic [71:0] soe_mt_rdata;
   logic proof_init_done;
@@ -859,7 +860,7 @@ module ery_top
     trip_cause[TC_DUP]        = dup_mismatch;
     trip_cause[TC_ECC]        = sweep_ecc_trip || xcheck_uncorr || analog_uncorr ||
                                 agreed_uncorr || atab_uncorr || regfile_uncorr ||
-                                march_trip || proof_ecc_uncorr;
+                                march_trip || proof_ecc_uncorr || soe_ecc_uncorr;
     trip_cause[TC_CFG_CRC]    = cfg_crc_trip;
     trip_cause[TC_SOFTWARE]   = sw_trip;
   end
@@ -1246,11 +1247,13 @@ module ery_top
     .usec_i            (usec),
     .sec_i             (sec),
     .posttrip_records_i(core_cfg.posttrip_records),
+    .no_voter_i        (health_a.trip_no_voter),
     .win_req_i         (win_req[WIN_SOE]),
     .win_rsp_o         (win_rsp[WIN_SOE]),
     .irq_frozen_o      (soe_irq_frozen),
     .irq_lost_o        (soe_irq_lost),
     .init_done_o       (soe_init_done),
+    .ecc_uncorr_o      (soe_ecc_uncorr),
     .mt_req_i          (mt_req[RAM_SOE]),
     .mt_gnt_o          (soe_mt_gnt),
     .mt_access_i       (mt_access[RAM_SOE]),

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit/common
 -f rtl/ery_lib.f
 -f rtl/ery_sram_models.f
 rtl/ery_pkg.sv

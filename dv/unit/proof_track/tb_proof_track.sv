@@ -13,6 +13,7 @@ module tb_proof_track;
   localparam int unsigned RegSel = 4;
   localparam int unsigned RegEntryLo = 5;
   localparam int unsigned RegEntryHi = 6;
+  localparam int unsigned RegEcc = 7;
   localparam int unsigned RegOverdue = 8;
   localparam int unsigned RegRecord = 16;
 
@@ -31,7 +32,8 @@ module tb_proof_track;
   logic mt_req = 1'b0;
   logic mt_access = 1'b0;
   logic mt_we = 1'b0;
-  logic [8:0] mt_addr = '0;
+  localparam int unsigned MarchAddrWidth = 9;
+  logic [MarchAddrWidth-1:0] mt_addr = '0;
   logic [71:0] mt_wdata = '0;
 
   // results
@@ -246,6 +248,14 @@ module tb_proof_track;
     if (waited > longest_wait) longest_wait = waited;
     rdata = win_rsp.rdata;
     err   = win_rsp.err;
+    // the unit answers a write or a refused access with read data 0
+    if (write || err) begin
+      checks++;
+      if (rdata !== '0) begin
+        fail($sformatf("index %0d answers a %s with read data 0x%08h", index,
+                       err ? "refused access" : "write", rdata));
+      end
+    end
     next_clock();
     win_req = '0;
   endtask
@@ -390,48 +400,7 @@ module tb_proof_track;
   // ---------------------------------------------------------------------------------------------
   // march port
 
-  task automatic march_begin();
-    int unsigned waited;
-    next_clock();
-    mt_req = 1'b1;
-    waited = 0;
-    while (!mt_gnt) begin
-      next_clock();
-      waited++;
-      if (waited > 16) begin
-        fail("march grant not given");
-        return;
-      end
-    end
-  endtask
-
-  task automatic march_end();
-    next_clock();
-    mt_req = 1'b0;
-    mt_access = 1'b0;
-  endtask
-
-  task automatic march_read(input logic [8:0] addr, output logic [71:0] data);
-    next_clock();
-    mt_access = 1'b1;
-    mt_we = 1'b0;
-    mt_addr = addr;
-    next_clock();
-    mt_access = 1'b0;
-    #1;
-    data = mt_rdata;
-  endtask
-
-  task automatic march_write(input logic [8:0] addr, input logic [71:0] data);
-    next_clock();
-    mt_access = 1'b1;
-    mt_we = 1'b1;
-    mt_addr = addr;
-    mt_wdata = data;
-    next_clock();
-    mt_access = 1'b0;
-    mt_we = 1'b0;
-  endtask
+  `include "tb_march_port.svh"
 
   // ---------------------------------------------------------------------------------------------
   // tests
@@ -462,7 +431,7 @@ module tb_proof_track;
     for (int unsigned index = 0; index < 64; index++) begin
       bit mapped;
       bit writable;
-      mapped   = index <= 6 || (index >= 8 && index <= 11) || (index >= 16 && index <= 26);
+      mapped   = index <= RegEcc || (index >= 8 && index <= 11) || (index >= 16 && index <= 26);
       writable = index == RegCtrl || index == RegInterval || index == RegSel;
       if (!mapped) expect_err(1'b0, index, 1'b0);
       if (!writable) expect_err(1'b1, index, 1'b1);
@@ -541,6 +510,13 @@ module tb_proof_track;
     check32("selected entry low", value, pass_cycle_m[index]);
   endtask
 
+  // PROOF_ECC counts every error pulse of the tracker reads
+  task automatic check_ecc_counts(string where);
+    logic [31:0] value;
+    win_read(RegEcc, value);
+    check32({where, " PROOF_ECC"}, value, {16'(uncorr_seen), 16'(corr_seen)});
+  endtask
+
   // results and a selection arrive while a march step holds the RAM
   task automatic test_march_yield();
     logic [71:0] raw;
@@ -549,6 +525,7 @@ module tb_proof_track;
     int unsigned corr_before;
     int unsigned uncorr_before;
     $display("test: march yield and ECC on entries");
+    check_ecc_counts("before errors");
     index = 4 * 17 + 2;
     report(7'd17, 2'd2, JR_PASS);
     idle(10);
@@ -573,6 +550,7 @@ module tb_proof_track;
     check_entry(index);
     checks++;
     if (corr_seen == corr_before) fail("corrected error not signalled");
+    check_ecc_counts("corrected");
 
     // two flipped bits are flagged, then the word is restored
     uncorr_before = uncorr_seen;
@@ -587,6 +565,7 @@ module tb_proof_track;
     idle(4);
     checks++;
     if (uncorr_seen == uncorr_before) fail("uncorrectable error not signalled");
+    check_ecc_counts("uncorrectable");
     march_begin();
     march_write(9'(index), saved);
     march_end();
@@ -641,6 +620,7 @@ module tb_proof_track;
     test_march_yield();
     test_saturation();
     test_random_cycles(6);
+    check_ecc_counts("end");
 
     $display("%0d checks, %0d errors, %0d overdue interrupts, longest window wait %0d clocks",
              checks, errors, irq_seen, longest_wait);

@@ -26,11 +26,13 @@ module tb_soe;
   logic [19:0] usec = '0;
   logic [31:0] sec = '0;
   logic [31:0] posttrip = 32'd64;
+  logic no_voter = 1'b1;
   win_req_t win_req = '0;
   logic mt_req = 1'b0;
   logic mt_access = 1'b0;
   logic mt_we = 1'b0;
-  logic [11:0] mt_addr = '0;
+  localparam int unsigned MarchAddrWidth = 12;
+  logic [MarchAddrWidth-1:0] mt_addr = '0;
   logic [71:0] mt_wdata = '0;
 
   // results
@@ -38,6 +40,7 @@ module tb_soe;
   logic irq_frozen;
   logic irq_lost;
   logic init_done;
+  logic ecc_uncorr;
   logic mt_gnt;
   logic [71:0] mt_rdata;
 
@@ -49,11 +52,13 @@ module tb_soe;
       .usec_i            (usec),
       .sec_i             (sec),
       .posttrip_records_i(posttrip),
+      .no_voter_i        (no_voter),
       .win_req_i         (win_req),
       .win_rsp_o         (win_rsp),
       .irq_frozen_o      (irq_frozen),
       .irq_lost_o        (irq_lost),
       .init_done_o       (init_done),
+      .ecc_uncorr_o      (ecc_uncorr),
       .mt_req_i          (mt_req),
       .mt_gnt_o          (mt_gnt),
       .mt_access_i       (mt_access),
@@ -93,6 +98,7 @@ module tb_soe;
   bit marker_valid_m = 1'b0;
   logic [31:0] marker_sec_m = '0;
   bit frozen_m = 1'b0;
+  bit voted_m = 1'b0;
   bit armed_m = 1'b0;
   longint unsigned post_m = 0;
   longint unsigned dropped_m = 0;
@@ -154,12 +160,24 @@ module tb_soe;
     write_record(make_record(e.etype, e.aux, us, e.data));
   endfunction
 
+  // a trip that holds only causes latched by reset is not recorded
+  function automatic bit reset_trip(event_req_t e);
+    logic [NumTripCauses-1:0] causes;
+    causes = e.data[NumTripCauses-1:0];
+    causes[TC_RESET] = 1'b0;
+    if (!voted_m) causes[TC_NO_VOTER] = 1'b0;
+    return e.etype == EV_TRIP && causes == '0;
+  endfunction
+
   // every event of one clock, sources in table order
   function automatic void offer_clock(logic [NumEventSources-1:0] valid,
                                       event_req_t [NumEventSources-1:0] events, logic [19:0] us,
                                       logic [31:0] s);
     int unsigned free;
     bit need_marker;
+    for (int i = 0; i < NumEventSources; i++) begin
+      if (valid[i] && reset_trip(events[i])) valid[i] = 1'b0;
+    end
     if (valid == '0) return;
     if (!fifo_mode) begin
       for (int i = 0; i < NumEventSources; i++) begin
@@ -223,7 +241,10 @@ module tb_soe;
   int unsigned irq_frozen_seen = 0;
   int unsigned irq_lost_seen = 0;
 
+  int unsigned ecc_uncorr_seen = 0;
+
   always @(negedge clk) begin
+    if (rst_n && ecc_uncorr) ecc_uncorr_seen++;
     if (rst_n && irq_frozen) irq_frozen_seen++;
     if (rst_n && irq_lost) irq_lost_seen++;
   end
@@ -260,6 +281,11 @@ module tb_soe;
     if (waited > longest_wait) longest_wait = waited;
     rdata = win_rsp.rdata;
     err   = win_rsp.err;
+    // the unit answers a write with read data 0
+    if (write) begin
+      checks++;
+      if (rdata !== '0) fail($sformatf("index %0d answers a write with 0x%08h", index, rdata));
+    end
     next_clock();
     win_req = '0;
   endtask
@@ -374,57 +400,24 @@ module tb_soe;
     next_clock();
   endtask
 
+  // a directed trip always holds a cause latched after reset
   task automatic one_event(int unsigned source, logic [5:0] etype);
     next_valid[source] = 1'b1;
     next_event[source] = '{etype: event_type_e'(etype), aux: 6'($urandom), data: $urandom};
+    if (etype == EV_TRIP) next_event[source].data[TC_SOFTWARE] = 1'b1;
+    next_clock();
+  endtask
+
+  task automatic trip_event(logic [NumTripCauses-1:0] causes);
+    next_valid[ES_SAFE] = 1'b1;
+    next_event[ES_SAFE] = '{etype: EV_TRIP, aux: '0, data: 32'(causes)};
     next_clock();
   endtask
 
   // ---------------------------------------------------------------------------------------------
   // march port
 
-  task automatic march_begin();
-    int unsigned waited;
-    next_clock();
-    mt_req = 1'b1;
-    waited = 0;
-    while (!mt_gnt) begin
-      next_clock();
-      waited++;
-      if (waited > 16) begin
-        fail("march grant not given");
-        return;
-      end
-    end
-  endtask
-
-  task automatic march_end();
-    next_clock();
-    mt_req = 1'b0;
-    mt_access = 1'b0;
-  endtask
-
-  task automatic march_read(input logic [11:0] addr, output logic [71:0] data);
-    next_clock();
-    mt_access = 1'b1;
-    mt_we = 1'b0;
-    mt_addr = addr;
-    next_clock();
-    mt_access = 1'b0;
-    #1;
-    data = mt_rdata;
-  endtask
-
-  task automatic march_write(input logic [11:0] addr, input logic [71:0] data);
-    next_clock();
-    mt_access = 1'b1;
-    mt_we = 1'b1;
-    mt_addr = addr;
-    mt_wdata = data;
-    next_clock();
-    mt_access = 1'b0;
-    mt_we = 1'b0;
-  endtask
+  `include "tb_march_port.svh"
 
   function automatic logic [11:0] record_addr(int unsigned position);
     return 12'((ring_wr_m + RingDepth - ring_m.size() + position) % RingDepth);
@@ -660,6 +653,50 @@ module tb_soe;
     read_all("read busy");
   endtask
 
+  // trips of the causes latched by reset are left out until a channel has voted
+  task automatic test_reset_trip();
+    logic [NumTripCauses-1:0] reset_only;
+    logic [NumTripCauses-1:0] no_voter_only;
+    logic [NumTripCauses-1:0] ecc_only;
+    logic [31:0] value;
+    $display("test: trips of reset causes");
+    posttrip = 32'd1000;
+    reset_only = '0;
+    reset_only[TC_RESET] = 1'b1;
+    no_voter_only = '0;
+    no_voter_only[TC_NO_VOTER] = 1'b1;
+    ecc_only = '0;
+    ecc_only[TC_ECC] = 1'b1;
+    trip_event(reset_only | no_voter_only);
+    quiesce();
+    win_read(RegStatus, value);
+    check32("SOE_STATUS after reset trips", value, 32'h0);
+    trip_event(reset_only | no_voter_only | ecc_only);
+    quiesce();
+    win_read(RegStatus, value);
+    check32("SOE_STATUS after a later cause", value, 32'h0002_0002);
+    check_status("later cause");
+    win_write(RegCtrl, 32'h1);
+    armed_m = 1'b0;
+    no_voter = 1'b0;
+    voted_m  = 1'b1;
+    idle(2);
+    no_voter = 1'b1;
+    trip_event(reset_only);
+    quiesce();
+    win_read(RegStatus, value);
+    check32("SOE_STATUS after a reset trip once voted", value, 32'h0002_0000);
+    trip_event(no_voter_only);
+    quiesce();
+    win_read(RegStatus, value);
+    check32("SOE_STATUS after losing every voter", value, 32'h0003_0002);
+    check_status("no voter");
+    win_write(RegCtrl, 32'h1);
+    armed_m = 1'b0;
+    no_voter = 1'b0;
+    read_all("reset trips");
+  endtask
+
   task automatic test_window_errors();
     logic [31:0] value;
     bit err;
@@ -688,12 +725,16 @@ module tb_soe;
     void'($urandom(seed));
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    // the safe state reports the reset trip while the ring is still being cleared
+    next_valid[ES_SAFE] = 1'b1;
+    next_event[ES_SAFE] = '{etype: EV_TRIP, aux: '0, data: 32'(1) << TC_RESET};
     while (!init_done) next_clock();
     idle(4);
     check_status("reset");
     check_counters("reset");
     read_record("empty after reset", 0);
 
+    test_reset_trip();
     test_window_errors();
     test_order_and_time();
     test_burst();
@@ -705,6 +746,11 @@ module tb_soe;
     test_freeze_wrap();
     check_counters("end");
     check_status("end");
+    checks++;
+    if (ecc_uncorr_seen != ecc_uncorr_m) begin
+      fail($sformatf("%0d trip pulses for %0d uncorrectable read-outs", ecc_uncorr_seen,
+                     ecc_uncorr_m));
+    end
 
     $display("%0d checks, %0d errors, longest window wait %0d clocks", checks, errors,
              longest_wait);
