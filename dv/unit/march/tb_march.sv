@@ -24,6 +24,7 @@ module tb_march;
   // worst step period: request, a grant after at most four clocks, six accesses, check, gap
   localparam int WorstStep = 14;
   localparam int StepBudget = 8;
+  localparam int GrantedStep = WorstStep - 4;
 
   // stuck bits: a data bit of a kept RAM, a check bit of an image bank
   localparam int StuckKept = 17;
@@ -310,6 +311,21 @@ module tb_march;
       end
     end
     sweep_all();
+
+    // With the grant on the first clock of every request, step i is decided GrantedStep * i
+    // clocks after the start and is taken when the budget left then covers StepBudget.
+    for (budget = 0; budget <= 60; budget++) begin
+      int want;
+      want = (budget < StepBudget) ? 0 : (budget - StepBudget) / GrantedStep + 1;
+      if (want > 5) want = 5;
+      traffic_gap($urandom_range(5, 30));
+      run_job(6, 5, budget, job_result, steps);
+      if (steps != want || job_result != ((want == 5) ? JR_PASS : JR_OVERRUN)) begin
+        errors++;
+        $error("budget %0d: %s after %0d steps, expected %0d", budget, job_result.name(), steps,
+               want);
+      end
+    end
 
     // slice length 0 means 16, and a slice longer than the RAM wraps
     traffic_gap(20);
