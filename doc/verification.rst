@@ -462,10 +462,17 @@ in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 The table holds 47 rows. Rows M006, M020 and M021 left it because the
 lines they were drawn on are gone, and M004 was moved to the same
 statement after a change of spacing. Of the 20 rows drawn for the new
-units, 15 were killed, M039 is waived (it changes a parity that has no
-load) and M040, M043, M044 and M049 survive. M005 is proved equivalent
-(48 minutes, ``make mutants-prove``), and M010 is killed by a test of
-the health manager's self-test port.
+units, 17 were killed, M039 is waived (it changes a parity that has no
+load) and M043 and M049 survive. M040 is killed by the march bench
+check that a job takes exactly the steps its budget covers, and M044 by
+the tracker bench check that a write is answered with read data 0.
+M043 cannot change a result: an overwrite never meets an empty
+read-ahead with a fetch in flight, because that fetch then holds the
+ring port, and the read-ahead count never exceeds 4. Its eqy proof on
+``ery_soe`` splits into 2,581 partitions and did not finish on the
+shared machine, so ``soe`` stays out of ``make mutants-ci``. M005 is
+proved equivalent (48 minutes, ``make mutants-prove``), and M010 is
+killed by a test of the health manager's self-test port.
 
 Known issues
 ------------
@@ -513,11 +520,10 @@ measured, the checks not yet run and the weaknesses found so far.
        is no figure. The CI campaign (``make test``, test ``campaign``)
        runs with the same check
    * - planted faults of the new units
-     - M040 (march budget boundary), M043 (recorder read-ahead), M044
-       (tracker read data on a write) and M049 (port write data reset
-       value) survive their unit tests, so ``march``, ``soe``,
-       ``proof_track`` and ``diag_port`` stay out of ``make mutants-ci``
-       until each gets a test or a proof
+     - M043 (recorder read-ahead, equivalent but not yet proved) and
+       M049 (port write data reset value) survive their unit tests, so
+       ``soe`` and ``diag_port`` stay out of ``make mutants-ci`` until
+       each gets a test or a proof
    * - coverage, formal, layout
      - closure work not started
    * - Icarus Verilog
