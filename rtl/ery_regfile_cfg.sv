@@ -132,78 +132,88 @@ module ery_regfile_cfg
 
   // table RAMs, analog per bank and point parity, jobs per bank
   // analog RAM r holds the points of parity r[0] of bank r[1]
-  logic a_req[4];
-  logic a_we[4];
-  logic [TabIndexWidth-1:0] a_addr[4];
-  logic [EntryWidth-1:0] a_wdata[4];
-  logic [EntryWidth-1:0] a_rdata[4];
-  logic [ECC72_WIDTH-1:0] a_test_rdata[4];
-  logic [3:0] a_test_req;
+  logic [3:0] a_req;
+  logic [3:0] a_we;
+  logic [3:0][TabIndexWidth-1:0] a_addr;
+  logic [3:0][EntryWidth-1:0] a_wdata;
+  logic [3:0][EntryWidth-1:0] a_rdata;
   logic [3:0] a_uncorr;
-  logic [3:0] a_init;
-  logic j_req[2];
-  logic j_we[2];
-  logic [TabIndexWidth-1:0] j_addr[2];
-  logic [EntryWidth-1:0] j_wdata[2];
-  logic [EntryWidth-1:0] j_rdata[2];
-  logic [ECC72_WIDTH-1:0] j_test_rdata[2];
-  logic [1:0] j_test_req;
+  logic [3:0] unused_analog_corr;
+  logic a_init;
+  logic [1:0] j_req;
+  logic [1:0] j_we;
+  logic [1:0][TabIndexWidth-1:0] j_addr;
+  logic [1:0][EntryWidth-1:0] j_wdata;
+  logic [1:0][EntryWidth-1:0] j_rdata;
   logic [1:0] j_uncorr;
-  logic [1:0] j_init;
-  logic a_gnt_q;
-  logic j_gnt_q;
+  logic [1:0] unused_jobs_corr;
+  logic j_init;
+  logic a_gnt;
+  logic j_gnt;
+  logic a_busy;
+  logic j_busy;
+  logic unused_a_gnt_next;
+  logic unused_j_gnt_next;
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    for (genvar p = 0; p < 2; p++) begin : g_parity
-      logic unused_analog_corr;
+  // The top march address bit picks the physical bank, whichever is active, and for the analog
+  // table the next bit picks the point parity. The analog table is granted only in idle time
+  // because the selector cannot wait.
+  ery_ram_yield #(
+      .Depth    (TabDepth),
+      .DataWidth(EntryWidth),
+      .NumRams  (4)
+  ) u_analog (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_o  (a_init),
+      .re_i         (a_req & ~a_we),
+      .raddr_i      (a_addr),
+      .rdata_o      (a_rdata),
+      .ecc_corr_o   (unused_analog_corr),
+      .ecc_uncorr_o (a_uncorr),
+      .we_i         (a_we),
+      .waddr_i      (a_addr),
+      .wdata_i      (a_wdata),
+      .yield_i      (!a_busy && idle_i),
+      .mt_req_i     (atab_mt_req_i),
+      .mt_gnt_o     (a_gnt),
+      .mt_gnt_next_o(unused_a_gnt_next),
+      .mt_access_i  (atab_mt_access_i),
+      .mt_we_i      (atab_mt_we_i),
+      .mt_addr_i    (atab_mt_addr_i),
+      .mt_wdata_i   (atab_mt_wdata_i),
+      .mt_rdata_o   (atab_mt_rdata_o)
+  );
 
-      ery_ram_sp #(
-          .Depth    (TabDepth),
-          .DataWidth(EntryWidth)
-      ) u_analog (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .init_done_o (a_init[2*b+p]),
-          .req_i       (a_req[2*b+p]),
-          .we_i        (a_we[2*b+p]),
-          .addr_i      (a_addr[2*b+p]),
-          .wdata_i     (a_wdata[2*b+p]),
-          .rdata_o     (a_rdata[2*b+p]),
-          .ecc_corr_o  (unused_analog_corr),
-          .ecc_uncorr_o(a_uncorr[2*b+p]),
-          .test_en_i   (a_gnt_q),
-          .test_req_i  (a_test_req[2*b+p]),
-          .test_we_i   (atab_mt_we_i),
-          .test_addr_i (atab_mt_addr_i[TabIndexWidth-1:0]),
-          .test_wdata_i(atab_mt_wdata_i),
-          .test_rdata_o(a_test_rdata[2*b+p])
-      );
-    end
+  ery_ram_yield #(
+      .Depth    (TabDepth),
+      .DataWidth(EntryWidth),
+      .NumRams  (2)
+  ) u_jobs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_o  (j_init),
+      .re_i         (j_req & ~j_we),
+      .raddr_i      (j_addr),
+      .rdata_o      (j_rdata),
+      .ecc_corr_o   (unused_jobs_corr),
+      .ecc_uncorr_o (j_uncorr),
+      .we_i         (j_we),
+      .waddr_i      (j_addr),
+      .wdata_i      (j_wdata),
+      .yield_i      (!j_busy),
+      .mt_req_i     (jtab_mt_req_i),
+      .mt_gnt_o     (j_gnt),
+      .mt_gnt_next_o(unused_j_gnt_next),
+      .mt_access_i  (jtab_mt_access_i),
+      .mt_we_i      (jtab_mt_we_i),
+      .mt_addr_i    (jtab_mt_addr_i),
+      .mt_wdata_i   (jtab_mt_wdata_i),
+      .mt_rdata_o   (jtab_mt_rdata_o)
+  );
 
-    logic unused_jobs_corr;
-
-    ery_ram_sp #(
-        .Depth    (TabDepth),
-        .DataWidth(EntryWidth)
-    ) u_jobs (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .init_done_o (j_init[b]),
-        .req_i       (j_req[b]),
-        .we_i        (j_we[b]),
-        .addr_i      (j_addr[b]),
-        .wdata_i     (j_wdata[b]),
-        .rdata_o     (j_rdata[b]),
-        .ecc_corr_o  (unused_jobs_corr),
-        .ecc_uncorr_o(j_uncorr[b]),
-        .test_en_i   (j_gnt_q),
-        .test_req_i  (j_test_req[b]),
-        .test_we_i   (jtab_mt_we_i),
-        .test_addr_i (jtab_mt_addr_i[TabIndexWidth-1:0]),
-        .test_wdata_i(jtab_mt_wdata_i),
-        .test_rdata_o(j_test_rdata[b])
-    );
-  end
+  assign atab_mt_gnt_o = a_gnt;
+  assign jtab_mt_gnt_o = j_gnt;
 
   // The march engine owns a table from the grant until its request falls. Every other user
   // except the selector holds its work while the request is high, so the grant comes once
@@ -211,8 +221,8 @@ module ery_regfile_cfg
   logic a_hold;
   logic j_hold;
 
-  assign a_hold = atab_mt_req_i || a_gnt_q;
-  assign j_hold = jtab_mt_req_i || j_gnt_q;
+  assign a_hold = atab_mt_req_i || a_gnt;
+  assign j_hold = jtab_mt_req_i || j_gnt;
 
   // register access engine
   tab_state_e tab_state_q;
@@ -242,7 +252,7 @@ module ery_regfile_cfg
       tab_word_q[TabWordWidth-1:1];
   assign tab_bank = (tab_state_q == TAB_IDLE || tab_state_q == TAB_WAIT) ?
       (tab_jobs ? !jobs_active_q : !analog_active_q) : tab_bank_q;
-  assign tab_ready = tab_jobs ? (j_init == '1 && !j_hold) : (a_init == '1 && !a_hold);
+  assign tab_ready = tab_jobs ? (j_init && !j_hold) : (a_init && !a_hold);
 
   // Point p sits in the RAM of parity p[0] at index p/2, and job j at index j.
   assign tab_parity = tab_point[1];
@@ -347,8 +357,8 @@ module ery_regfile_cfg
 
   // Register accesses win the shadow RAM port and the checker waits for them.
   assign a_walk_gnt = !(tab_issue && !tab_jobs && tab_parity == a_walk_index[0]) &&
-      !(tab_write && !tab_jobs_q && tab_word_q[1] == a_walk_index[0]) && (a_init == '1) && !a_hold;
-  assign j_walk_gnt = !(tab_issue && tab_jobs) && !(tab_write && tab_jobs_q) && (j_init == '1) &&
+      !(tab_write && !tab_jobs_q && tab_word_q[1] == a_walk_index[0]) && a_init && !a_hold;
+  assign j_walk_gnt = !(tab_issue && tab_jobs) && !(tab_write && tab_jobs_q) && j_init &&
       !j_hold;
 
   // shadow read data for the checkers
@@ -415,7 +425,7 @@ module ery_regfile_cfg
 
   assign jt_want  = jtab_re_i || jt_pend_q;
   assign jt_addr  = jt_pend_q ? jt_addr_q : jtab_addr_i;
-  assign jt_issue = jt_want && !j_hold && (j_init == '1);
+  assign jt_issue = jt_want && !j_hold && j_init;
 
   // configuration reader of the CRC job, one read pending at most
   logic cf_pend_q;
@@ -446,9 +456,9 @@ module ery_regfile_cfg
   assign cf_addr = cf_pend_q ? cf_addr_q : cfg_addr_i;
   assign cf_issue_core = cf_want && cf_bank == 2'(BankCore);
   assign cf_issue_analog = cf_want && cf_bank == 2'(BankAnalog) && !atab_re_i && !a_hold &&
-      (a_init == '1);
+      a_init;
   assign cf_issue_jobs = cf_want && cf_bank == 2'(BankJobs) && !jt_issue && !j_hold &&
-      (j_init == '1);
+      j_init;
   assign cf_issue = cf_issue_core || cf_issue_analog || cf_issue_jobs ||
       (cf_want && cf_bank == 2'd3);
 
@@ -531,53 +541,13 @@ module ery_regfile_cfg
   assign cfg_rdata_o   = cf_rdata_q;
   assign cfg_uncorr_o  = cf_rvalid_q && cf_uncorr_q;
 
-  // march grants, the analog table only in idle time because the selector cannot wait
-  logic a_busy;
-  logic j_busy;
-
+  // march yield
   assign a_busy = atab_re_i || a_walk_read_q || (a_walk_req && a_walk_gnt) ||
       (cf_read_q && !cf_jobs_q) || cf_issue_analog || (tab_issue && !tab_jobs) ||
       ((tab_state_q == TAB_CAPTURE || tab_state_q == TAB_FINISH) && !tab_jobs_q);
   assign j_busy = jt_issue || jt_read_q || j_walk_read_q || (j_walk_req && j_walk_gnt) ||
       (cf_read_q && cf_jobs_q) || cf_issue_jobs || (tab_issue && tab_jobs) ||
       ((tab_state_q == TAB_CAPTURE || tab_state_q == TAB_FINISH) && tab_jobs_q);
-
-  logic [AtabTestAddrWidth-TabIndexWidth-1:0] a_test_ram_q;
-  logic j_test_ram_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_gnt_q      <= 1'b0;
-      j_gnt_q      <= 1'b0;
-      a_test_ram_q <= '0;
-      j_test_ram_q <= 1'b0;
-    end else begin
-      a_gnt_q <= atab_mt_req_i && (a_gnt_q || (!a_busy && idle_i && a_init == '1));
-      j_gnt_q <= jtab_mt_req_i && (j_gnt_q || (!j_busy && j_init == '1));
-      if (atab_mt_req_i && a_gnt_q && atab_mt_access_i) begin
-        a_test_ram_q <= atab_mt_addr_i[AtabTestAddrWidth-1:TabIndexWidth];
-      end
-      if (jtab_mt_req_i && j_gnt_q && jtab_mt_access_i) begin
-        j_test_ram_q <= jtab_mt_addr_i[JtabTestAddrWidth-1];
-      end
-    end
-  end
-
-  // The top address bit picks the physical bank, whichever is active, and for the analog
-  // table the next bit picks the point parity.
-  for (genvar r = 0; r < 4; r++) begin : g_atest
-    assign a_test_req[r] = atab_mt_req_i && a_gnt_q && atab_mt_access_i &&
-        atab_mt_addr_i[AtabTestAddrWidth-1:TabIndexWidth] == 2'(r);
-  end
-  for (genvar r = 0; r < 2; r++) begin : g_jtest
-    assign j_test_req[r] = jtab_mt_req_i && j_gnt_q && jtab_mt_access_i &&
-        jtab_mt_addr_i[JtabTestAddrWidth-1] == 1'(r);
-  end
-
-  assign atab_mt_gnt_o   = a_gnt_q;
-  assign atab_mt_rdata_o = a_test_rdata[a_test_ram_q];
-  assign jtab_mt_gnt_o   = j_gnt_q;
-  assign jtab_mt_rdata_o = j_test_rdata[j_test_ram_q];
 
   // port select
   logic atab_bank_q;
@@ -673,18 +643,18 @@ module ery_regfile_cfg
               atab_re_i |-> !(tab_issue && !tab_jobs && tab_bank == analog_active_q), clk_i, rst_ni)
   `ERY_ASSERT(WalkOnlyWhenLocked_A, a_walk_busy |-> locked[BankAnalog], clk_i, rst_ni)
   `ERY_ASSERT(JobsWalkOnlyWhenLocked_A, j_walk_busy |-> locked[BankJobs], clk_i, rst_ni)
-  `ERY_ASSERT(ReaderReady_A, atab_re_i |-> a_init == '1, clk_i, rst_ni)
-  `ERY_ASSERT(ReaderNotInMarch_A, atab_re_i |-> !a_gnt_q, clk_i, rst_ni)
+  `ERY_ASSERT(ReaderReady_A, atab_re_i |-> a_init, clk_i, rst_ni)
+  `ERY_ASSERT(ReaderNotInMarch_A, atab_re_i |-> !a_gnt, clk_i, rst_ni)
   `ERY_ASSERT(JobReadOnePending_A, jtab_re_i |-> !jt_pend_q && !jt_read_q, clk_i, rst_ni)
   `ERY_ASSERT(CfgReadOnePending_A, cfg_re_i |-> !cf_pend_q && !cf_read_q, clk_i, rst_ni)
   `ERY_ASSERT(MarchGrantHeld_A, atab_mt_gnt_o && atab_mt_req_i |=> atab_mt_gnt_o, clk_i, rst_ni)
   `ERY_ASSERT(JobsMarchGrantHeld_A, jtab_mt_gnt_o && jtab_mt_req_i |=> jtab_mt_gnt_o, clk_i,
               rst_ni)
-  `ERY_ASSERT(NoUseInMarch_A, a_gnt_q |-> !a_busy, clk_i, rst_ni)
-  `ERY_ASSERT(JobsNoUseInMarch_A, j_gnt_q |-> !j_busy, clk_i, rst_ni)
-  `ERY_ASSERT(JobReadLatency_A, jtab_re_i && !j_hold && j_init == '1 |-> ##2 jtab_rvalid_o, clk_i,
+  `ERY_ASSERT(NoUseInMarch_A, a_gnt |-> !a_busy, clk_i, rst_ni)
+  `ERY_ASSERT(JobsNoUseInMarch_A, j_gnt |-> !j_busy, clk_i, rst_ni)
+  `ERY_ASSERT(JobReadLatency_A, jtab_re_i && !j_hold && j_init |-> ##2 jtab_rvalid_o, clk_i,
               rst_ni)
-  `ERY_ASSERT_KNOWN(StateKnown_A, {tab_state_q, lock_o, a_gnt_q, j_gnt_q}, clk_i, rst_ni)
+  `ERY_ASSERT_KNOWN(StateKnown_A, {tab_state_q, lock_o, a_gnt, j_gnt}, clk_i, rst_ni)
   `ERY_COVER(MarchWhilePending_C, a_hold && (tab_state_q == TAB_WAIT), clk_i, rst_ni)
 
 endmodule
