@@ -653,12 +653,21 @@ module tb_soe;
     read_all("read busy");
   endtask
 
+  // one trip, then SOE_STATUS against a fixed value and the model
+  task automatic trip_status(logic [NumTripCauses-1:0] causes, logic [31:0] want, string what);
+    logic [31:0] value;
+    trip_event(causes);
+    quiesce();
+    win_read(RegStatus, value);
+    check32({"SOE_STATUS after ", what}, value, want);
+    check_status(what);
+  endtask
+
   // trips of the causes latched by reset are left out until a channel has voted
   task automatic test_reset_trip();
     logic [NumTripCauses-1:0] reset_only;
     logic [NumTripCauses-1:0] no_voter_only;
     logic [NumTripCauses-1:0] ecc_only;
-    logic [31:0] value;
     $display("test: trips of reset causes");
     posttrip = 32'd1000;
     reset_only = '0;
@@ -667,30 +676,16 @@ module tb_soe;
     no_voter_only[TC_NO_VOTER] = 1'b1;
     ecc_only = '0;
     ecc_only[TC_ECC] = 1'b1;
-    trip_event(reset_only | no_voter_only);
-    quiesce();
-    win_read(RegStatus, value);
-    check32("SOE_STATUS after reset trips", value, 32'h0);
-    trip_event(reset_only | no_voter_only | ecc_only);
-    quiesce();
-    win_read(RegStatus, value);
-    check32("SOE_STATUS after a later cause", value, 32'h0002_0002);
-    check_status("later cause");
+    trip_status(reset_only | no_voter_only, 32'h0, "reset trips");
+    trip_status(reset_only | no_voter_only | ecc_only, 32'h0002_0002, "a later cause");
     win_write(RegCtrl, 32'h1);
     armed_m = 1'b0;
     no_voter = 1'b0;
     voted_m  = 1'b1;
     idle(2);
     no_voter = 1'b1;
-    trip_event(reset_only);
-    quiesce();
-    win_read(RegStatus, value);
-    check32("SOE_STATUS after a reset trip once voted", value, 32'h0002_0000);
-    trip_event(no_voter_only);
-    quiesce();
-    win_read(RegStatus, value);
-    check32("SOE_STATUS after losing every voter", value, 32'h0003_0002);
-    check_status("no voter");
+    trip_status(reset_only, 32'h0002_0000, "a reset trip once voted");
+    trip_status(no_voter_only, 32'h0003_0002, "losing every voter");
     win_write(RegCtrl, 32'h1);
     armed_m = 1'b0;
     no_voter = 1'b0;
