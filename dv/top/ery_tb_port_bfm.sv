@@ -47,11 +47,16 @@ module ery_tb_port_bfm
   int unsigned exp_unhealthy;
   int unsigned seen_epoch;
 
+  // the power-up test starts with TRST high and TCK stopped, and the start-up leaves both alone
+  function automatic bit tap_untouched_at_start();
+    return $test$plusargs("test=port_power_up");
+  endfunction
+
   initial begin
     tck_o = 1'b0;
     tms_o = 1'b1;
     tdi_o = 1'b0;
-    trst_no = 1'b0;
+    trst_no = tap_untouched_at_start();
     trng_data_o = trng_seed_word;
     trng_valid_o = 1'b1;
     trng_health_ok_o = 1'b1;
@@ -92,6 +97,7 @@ module ery_tb_port_bfm
   // tap reset then release, left in Test-Logic-Reset
   // a falling edge of TRST, so that the TCK domain resets while TCK stands still
   task automatic jtag_reset();
+    if (tap_untouched_at_start()) return;
     trst_no = 1'b1;
     #1ns;
     trst_no = 1'b0;
@@ -103,6 +109,15 @@ module ery_tb_port_bfm
   task automatic trst_pulse(int unsigned clocks);
     trst_no = 1'b0;
     repeat (clocks) @(posedge clk_i);
+    #1ns;
+    trst_no = 1'b1;
+  endtask
+
+  task automatic trst_assert();
+    trst_no = 1'b0;
+  endtask
+
+  task automatic trst_release();
     #1ns;
     trst_no = 1'b1;
   endtask
@@ -173,6 +188,24 @@ module ery_tb_port_bfm
     tck_move(1'b0);
   endtask
 
+  // reset values while either domain is in reset
+  int unsigned trst_clocks;
+  int unsigned hub_reset_clocks;
+  int unsigned reset_errors;
+
+  always @(posedge clk_i) begin
+    trst_clocks = trst_no ? 0 : trst_clocks + 1;
+    hub_reset_clocks = hub_in_reset ? hub_reset_clocks + 1 : 0;
+    if (trst_clocks > 1 && (tdo_oe_i !== 1'b0 || tdo_i !== 1'b0)) begin
+      reset_errors++;
+      tb_fail("port: TDO or its enable not at the reset value while TRST is asserted");
+    end
+    if (hub_reset_clocks > 2 && trng_ready_i !== 1'b0) begin
+      reset_errors++;
+      tb_fail("port: trng_ready_o high during the system reset");
+    end
+  end
+
   // entropy source
 
   task automatic set_health(bit healthy);
@@ -197,12 +230,17 @@ module ery_tb_port_bfm
     return trng_seed_word ^ (trng_seed_word >> 13);
   endfunction
 
+  // A falling TRST edge restarts the draw, and the words taken while TRST stays low count,
+  // because the clk side may draw the new IV before the TCK domain leaves reset.
+  logic trst_before = 1'b1;
+
   // every word taken, the hub's draw rules applied to it
   always @(posedge clk_i) begin
-    if (hub_in_reset || seen_epoch != reset_epoch || !trst_no) begin
+    if (hub_in_reset || seen_epoch != reset_epoch || (trst_before && !trst_no)) begin
       draw_words.delete();
       seen_epoch = reset_epoch;
     end
+    trst_before = trst_no;
     if (trng_ready_i && trng_valid_o) begin
       trng_words_taken++;
       if (!trng_health_ok_o) begin

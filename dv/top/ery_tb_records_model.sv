@@ -117,6 +117,23 @@ module ery_tb_records_model
     return 1'b0;
   endfunction
 
+  // the whole frames around a record, for the failure message
+  function automatic string frames_near(logic [63:0] record);
+    string text = "";
+    longint unsigned usec = record[51:32];
+    int unsigned group = record[57:52];
+    om_frame_t frame;
+    logic [DemandWords-1:0][31:0] image;
+    foreach (frames[i]) begin
+      frame = frames[i];
+      image = frame.image;
+      if (micros(frame.last) + 2000 < usec || micros(frame.first) > usec + 2000) continue;
+      text = {text, $sformatf("; frame of cycle %0d from %0d to %0d us, group %08h", frame.cycle,
+                              micros(frame.first), micros(frame.last), image[group % DemandWords])};
+    end
+    return text;
+  endfunction
+
   // records oldest first against the expected events
   function automatic void check_records(input logic [63:0] records[$], input bit first_is_second);
     bit used[];
@@ -169,8 +186,8 @@ module ery_tb_records_model
       if (etype == EV_OUT_CHANGE) begin
         out_changes++;
         if (!out_change_known(records[i])) begin
-          rec_error($sformatf("record %0d (%s) matches no change of the output frames", i,
-                              record_text(records[i])));
+          rec_error($sformatf("record %0d (%s) matches no change of the output frames%s", i,
+                              record_text(records[i]), frames_near(records[i])));
         end
       end else if (!used[i] && strict_type[etype]) begin
         rec_error($sformatf("unexpected record %0d: %s", i, record_text(records[i])));
@@ -178,6 +195,144 @@ module ery_tb_records_model
     end
     $display("records: %0d read, %0d expected, %0d output changes, %0d output frames",
              records.size(), expected.size(), out_changes, frames.size());
+  endfunction
+
+  // ring contents from the events offered since the last discard; only a recorded EV_TRIP
+  // arms the freeze, as the causes latched by a reset are not recorded
+  typedef struct packed {
+    event_type_e     etype;
+    logic [5:0]      aux;
+    logic [31:0]     data;
+    logic [31:0]     data_mask;
+    longint unsigned earliest;
+    longint unsigned latest;
+  } ring_event_t;
+
+  ring_event_t offered[$];
+  bit ring_tracking;
+  int unsigned ring_posttrip = 64;
+
+  function automatic void ring_start(int unsigned posttrip);
+    offered.delete();
+    ring_posttrip = posttrip;
+    ring_tracking = 1'b1;
+  endfunction
+
+  function automatic void ring_offer(event_type_e etype, logic [5:0] aux, logic [31:0] data,
+                                     longint unsigned earliest, longint unsigned latest,
+                                     logic [31:0] data_mask = '1);
+    ring_event_t item;
+    if (!ring_tracking) return;
+    item.etype = etype;
+    item.aux = aux;
+    item.data = data;
+    item.data_mask = data_mask;
+    item.earliest = earliest;
+    item.latest = latest;
+    offered.push_back(item);
+  endfunction
+
+  function automatic void ring_predict(output ring_event_t kept[$], output int unsigned overwritten,
+                                       output int unsigned dropped, output bit armed,
+                                       output bit frozen);
+    int unsigned after_trip;
+    kept.delete();
+    overwritten = 0;
+    dropped = 0;
+    armed = 1'b0;
+    frozen = 1'b0;
+    after_trip = 0;
+    foreach (offered[i]) begin
+      if (frozen) begin
+        dropped++;
+        continue;
+      end
+      if (kept.size() == SoeDepth) begin
+        void'(kept.pop_front());
+        overwritten++;
+      end
+      kept.push_back(offered[i]);
+      if (armed) begin
+        after_trip++;
+        if (after_trip == ring_posttrip) begin
+          armed = 1'b0;
+          frozen = 1'b1;
+        end
+      end else if (offered[i].etype == EV_TRIP) begin
+        armed = 1'b1;
+        after_trip = 0;
+      end
+    end
+  endfunction
+
+  function automatic void ring_state(output int unsigned overwritten, output int unsigned dropped,
+                                     output bit armed, output bit frozen, output int unsigned held,
+                                     output int unsigned changes);
+    ring_event_t kept[$];
+    ring_predict(kept, overwritten, dropped, armed, frozen);
+    held = kept.size();
+    changes = 0;
+    foreach (offered[i]) if (offered[i].etype == EV_OUT_CHANGE) changes++;
+  endfunction
+
+  function automatic bit ring_match(logic [63:0] record, ring_event_t item);
+    return record[63:58] == item.etype && record[57:52] == item.aux &&
+           (record[31:0] & item.data_mask) == (item.data & item.data_mask) &&
+           time_in(record, item.earliest, item.latest);
+  endfunction
+
+  function automatic string ring_text(ring_event_t item);
+    return $sformatf("%s aux %0d data %08h from %0d to %0d us", item.etype.name(), item.aux,
+                     item.data, micros(item.earliest), micros(item.latest));
+  endfunction
+
+  // the read-out against the predicted window; a run of output changes may come in any order
+  function automatic void ring_check(input logic [63:0] records[$]);
+    ring_event_t kept[$];
+    ring_event_t item;
+    int unsigned overwritten;
+    int unsigned dropped;
+    int unsigned run_end;
+    bit armed;
+    bit frozen;
+    bit used[];
+    bit found;
+    ring_predict(kept, overwritten, dropped, armed, frozen);
+    if (records.size() != kept.size()) begin
+      rec_error($sformatf("%0d records read, the ring should hold %0d", records.size(),
+                          kept.size()));
+      return;
+    end
+    for (int i = 0; i < kept.size(); i = run_end) begin
+      run_end = i + 1;
+      if (kept[i].etype != EV_OUT_CHANGE) begin
+        if (!ring_match(records[i], kept[i])) begin
+          rec_error($sformatf("record %0d is %s, expected %s", i, record_text(records[i]),
+                              ring_text(kept[i])));
+          return;
+        end
+        continue;
+      end
+      while (run_end < kept.size() && kept[run_end].etype == EV_OUT_CHANGE) run_end++;
+      used = new[run_end - i];
+      for (int k = i; k < run_end; k++) begin
+        item = kept[k];
+        found = 1'b0;
+        for (int r = i; r < run_end; r++) begin
+          if (!used[r-i] && ring_match(records[r], item)) begin
+            used[r-i] = 1'b1;
+            found = 1'b1;
+            break;
+          end
+        end
+        if (!found) begin
+          rec_error($sformatf("records %0d to %0d hold no %s", i, run_end - 1, ring_text(item)));
+          return;
+        end
+      end
+    end
+    $display("records: ring window of %0d checked, %0d offered, %0d overwritten, %0d lost",
+             kept.size(), offered.size(), overwritten, dropped);
   endfunction
 
   // output frame monitor
@@ -193,12 +348,27 @@ module ery_tb_records_model
 
   initial zero_frame();
 
+  function automatic void offer_changes(om_frame_t earlier, om_frame_t later);
+    logic [DemandWords-1:0][31:0] image_before;
+    logic [DemandWords-1:0][31:0] image_after;
+    image_before = earlier.image;
+    image_after = later.image;
+    for (int g = 0; g < DemandWords; g++) begin
+      if (image_after[g] != image_before[g]) begin
+        ring_offer(EV_OUT_CHANGE, 6'(g), image_after[g], earlier.last, later.last + 200);
+      end
+    end
+  endfunction
+
   always @(posedge clk_i) begin
     om_frame_t frame;
     logic [DemandWords-1:0][31:0] image;
     if (hub_in_reset || seen_epoch != reset_epoch) begin
       om_words.delete();
-      if (seen_epoch != reset_epoch) zero_frame();
+      if (seen_epoch != reset_epoch) begin
+        zero_frame();
+        ring_tracking = 1'b0;
+      end
       seen_epoch = reset_epoch;
     end else if (om_tx_tvalid_i && om_tx_tready_i) begin
       if (om_words.size() == 0) om_first = clk_count;
@@ -210,6 +380,7 @@ module ery_tb_records_model
           frame.cycle = om_words[1];
           for (int w = 0; w < DemandWords; w++) image[w] = om_words[HeaderWords+2+w];
           frame.image = image;
+          offer_changes(frames[frames.size()-1], frame);
           frames.push_back(frame);
         end
         om_words.delete();

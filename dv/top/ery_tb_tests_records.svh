@@ -25,6 +25,12 @@
   localparam logic [7:0] DiagMarkOut = 8'h5A;
   localparam int unsigned ProofIntervalReset = 3_600_000;
 
+  // clocks with the outputs disabled while a test watches them
+  int unsigned enable_drops;
+  bit watch_enable;
+
+  always @(posedge clk) if (watch_enable && out_enable !== 1'b1) enable_drops++;
+
   // tester side of the diagnostic port
   int unsigned port_idle = 24;
   int unsigned port_made;
@@ -379,8 +385,12 @@
     startup(ProbationCycles);
     for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "after reset with the port open");
     acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail("outputs not enabled after the acknowledge");
 
     // TAP reset while a write is half shifted, the safety function runs on
+    enable_drops = 0;
+    watch_enable = 1'b1;
     reg_write(RegIrqEnable, 32'h0000_0003);
     plain = diag_frame(1'b1, RegIrqEnable, 32'h0000_0F00);
     u_triv.pairs(64, z_in, z_out);
@@ -393,7 +403,10 @@
     expect_equal("IDCODE in the first cycle after TAP reset", data_out[31:0], TapIdcode);
     reg_check("IRQ_ENABLE after the dropped write", RegIrqEnable, 32'h3, 32'h3FFF);
     reg_write(RegIrqEnable, 32'h0);
-    if (!out_enable) tb_fail("TAP reset dropped the outputs");
+    watch_enable = 1'b0;
+    if (enable_drops != 0) begin
+      tb_fail($sformatf("TAP reset dropped the outputs for %0d clocks", enable_drops));
+    end
     port_open();
     if (port_iv == old_iv) tb_fail("TAP reset kept the IV");
     port_check("ID", RegId, IdValue);
@@ -401,23 +414,14 @@
     port_check("CHAN_STATE", RegChanState, 32'h1111);
   endtask
 
-  // every recorded event with its time, order and content
+  // every recorded event with its time, order and content; the trip latched by reset is not
+  // recorded
   task automatic test_soe_events();
     logic [63:0] records[$];
-    logic [31:0] status;
     longint unsigned start;
     int unsigned cycle;
     int unsigned chan;
     u_rec.clear_expected();
-    u_rec.expect_event(EV_TRIP, 0, 32'h100, u_rec.leave_clock(), u_rec.leave_clock() + 200,
-                       "reset trip", 32'h100, 1'b1);
-
-    // confirm with no arm
-    start = clk_count;
-    reg_write(RegAckConfirm, AckConfirmKey);
-    reg_read(RegStatus, status);
-    u_rec.expect_event(EV_ACK_REFUSE, 0, {28'b0, status[11:9], 1'b0}, start, clk_count,
-                       "confirm without arm");
     set_core(CorePosttrip, 4000);
 
     // start-up ends with four state changes and a mode change
@@ -434,6 +438,11 @@
     acknowledge(0);
     u_rec.expect_event(EV_TRIP_CLEAR, 0, 32'h0, start, clk_count, "first release");
     run_cycles(2);
+
+    // confirm with no arm, the only reason for the refusal
+    start = clk_count;
+    acknowledge(3, 1'b0);
+    u_rec.expect_event(EV_ACK_REFUSE, 0, 32'h8, start, clk_count, "confirm without arm");
 
     // software trip and release
     start = clk_count;
@@ -475,99 +484,382 @@
     reg_check("SOE_ECC", RegSoeEcc, 32'h0);
   endtask
 
-  // ring wrap by refused confirms, a trip in the burst, the frozen window and its counts
+  // a refused confirm with no arm, offered to the ring model
+  task automatic refused_confirm();
+    int refusal;
+    reg_write(RegAckConfirm, AckConfirmKey);
+    refusal = u_model.do_ack_confirm(u_apb.last_done);
+    if (refusal != 3) tb_fail($sformatf("confirm without arm: model refusal %0d", refusal));
+    u_rec.ring_offer(EV_ACK_REFUSE, 0, 32'h8, u_apb.last_done, u_apb.last_done + 16);
+  endtask
+
+  // the ring fills to a few records short of its end and wraps inside the burst of a trip
+  // from running, then freezes after the post-trip window
   task automatic test_soe_wrap();
-    localparam int unsigned Extra = 300;
+    localparam int unsigned Spare = 4;
     localparam int unsigned Lost = 50;
     localparam int unsigned PostTrip = 64;
     logic [63:0] records[$];
     logic [31:0] status;
-    logic [31:0] refuse_data;
     logic [31:0] overwritten;
     logic [31:0] dropped;
-    longint unsigned times[$];
-    longint unsigned trip_time;
-    int unsigned total;
+    int unsigned exp_overwritten;
+    int unsigned exp_dropped;
+    int unsigned held;
+    int unsigned changes;
+    int unsigned frame_count;
     int unsigned guard;
-    int unsigned first_kept;
-    int unsigned index;
+    bit armed;
+    bit frozen;
 
-    // start empty, and out of a freeze left by the reset trip
+    // the trip latched by reset neither arms nor freezes the ring; if it does, refusals run
+    // the ring into its freeze, which is then undone, so that the rest of the test can run
+    wait_clocks(500);
     reg_read(RegSoeStatus, status);
-    $display("SOE_STATUS after reset %08h", status);
+    expect_equal("SOE_STATUS after reset", status, 32'h0, 32'h0000_0003);
     guard = 0;
     while (status[1:0] != 0 && guard < 200) begin
-      reg_write(RegAckConfirm, AckConfirmKey);
+      refused_confirm();
       reg_read(RegSoeStatus, status);
       if (status[0]) reg_write(RegSoeCtrl, 32'h1);
       reg_read(RegSoeStatus, status);
       guard++;
     end
-    if (status[1:0] != 0) tb_fail($sformatf("SOE_STATUS %08h, ring stays armed", status));
+    bring_up();
+
+    // start after a per-cycle frame, so that only the trip frame ends before the freeze
+    frame_count = u_rec.frames.size();
+    wait (u_rec.frames.size() != frame_count);
+    wait_clocks(300);
     reg_write(RegSoeCtrl, 32'h2);
+    u_rec.ring_start(PostTrip);
     reg_check("SOE_STATUS after discard", RegSoeStatus, 32'h0, 32'h1FFF_0003);
     reg_read(RegSoeOverwritten, overwritten);
     reg_read(RegSoeDropped, dropped);
     reg_write(RegIrqStatus, 32'h0000_3000);
-
-    // fill the ring past its end
-    reg_write(RegAckConfirm, AckConfirmKey);
-    times.push_back(u_apb.last_done);
-    reg_read(RegStatus, status);
-    refuse_data = {28'b0, status[11:9], 1'b0};
-    total = SoeDepth + Extra;
-    for (int i = 1; i < total; i++) begin
-      reg_write(RegAckConfirm, AckConfirmKey);
-      times.push_back(u_apb.last_done);
-    end
+    for (int i = 0; i < SoeDepth - Spare; i++) refused_confirm();
     reg_read(RegSoeStatus, status);
-    expect_equal("SOE_STATUS full", status, {3'b0, 13'(SoeDepth), 16'h0}, 32'h1FFF_0003);
+    expect_equal("SOE_STATUS before the trip", status, {3'b0, 13'(SoeDepth - Spare), 16'h0},
+                 32'h1FFF_0003);
 
-    // trip, then the post-trip window and lost events
-    reg_write(RegSwTrip, 32'h1);
-    trip_time = u_apb.last_done;
-    for (int i = 0; i < PostTrip + Lost; i++) begin
-      reg_write(RegAckConfirm, AckConfirmKey);
-      times.push_back(u_apb.last_done);
+    // the trip and its output changes, then the post-trip window and lost events; the
+    // refusals wait for the next per-cycle frame, so that the window keeps its order when the
+    // output changes are recorded late
+    frame_count = u_rec.frames.size();
+    software_trip();
+    u_rec.ring_offer(EV_TRIP, 0, 32'h80, u_apb.last_done, u_apb.last_done + 64);
+    wait (u_rec.frames.size() >= frame_count + 2);
+    wait_clocks(300);
+    u_rec.ring_state(exp_overwritten, exp_dropped, armed, frozen, held, changes);
+    if (changes + 1 <= Spare) begin
+      tb_fail($sformatf("trip burst of %0d output changes does not wrap the ring", changes));
     end
+    for (int i = 0; i < PostTrip + Lost; i++) refused_confirm();
+    u_rec.ring_state(exp_overwritten, exp_dropped, armed, frozen, held, changes);
+    if (!frozen || exp_dropped < Lost) tb_fail("the ring model did not freeze");
     reg_read(RegSoeStatus, status);
-    expect_equal("SOE_STATUS frozen", status, {3'b0, 13'(SoeDepth), 16'h1}, 32'h1FFF_0001);
-    reg_check("SOE_DROPPED", RegSoeDropped, dropped + Lost);
-    reg_check("SOE_OVERWRITTEN", RegSoeOverwritten, overwritten + Extra + 1 + PostTrip);
+    expect_equal("SOE_STATUS frozen", status, {3'b0, 13'(held), 15'b0, frozen}, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED", RegSoeDropped, dropped + exp_dropped);
+    reg_check("SOE_OVERWRITTEN", RegSoeOverwritten, overwritten + exp_overwritten);
     reg_check("IRQ_STATUS frozen and lost", RegIrqStatus, 32'h0000_3000, 32'h0000_3000);
+    $display("soe_wrap: %0d output changes in the trip burst, %0d overwritten, %0d lost", changes,
+             exp_overwritten, exp_dropped);
 
-    // the frozen window: the newest pre-trip records, the trip, the post-trip window
+    // the frozen window against the model
     soe_read_all(records);
-    if (records.size() != SoeDepth) tb_fail($sformatf("%0d records read", records.size()));
-    first_kept = total - (SoeDepth - 1 - PostTrip);
-    foreach (records[i]) begin
-      if (i == SoeDepth - 1 - PostTrip) begin
-        if (records[i][63:58] != EV_TRIP || records[i][31:0] != 32'h80 ||
-            !u_rec.time_in(records[i], trip_time, trip_time + 64)) begin
-          tb_fail($sformatf("record %0d is %s, expected the trip", i,
-                            u_rec.record_text(records[i])));
-        end
-        continue;
-      end
-      index = (i < SoeDepth - 1 - PostTrip) ? first_kept + i : total + i - (SoeDepth - PostTrip);
-      if (records[i][63:58] != EV_ACK_REFUSE || records[i][31:0] != refuse_data ||
-          !u_rec.time_in(records[i], times[index], times[index] + 16)) begin
-        tb_fail($sformatf("record %0d is %s, expected refusal %0d at %0d us", i,
-                          u_rec.record_text(records[i]), index, u_rec.micros(times[index])));
-        break;
-      end
-    end
+    u_rec.ring_check(records);
+    u_rec.clear_expected();
+    u_rec.check_records(records, 1'b0);
 
     // empty reads, then unfreeze and discard
     reg_check("SOE_DATA_LO empty", RegSoeDataLo, 32'h0);
     reg_check("SOE_DATA_HI empty", RegSoeDataHi, 32'h0);
     reg_write(RegSoeCtrl, 32'h1);
     reg_check("SOE_STATUS unfrozen", RegSoeStatus, 32'h0, 32'h1FFF_0001);
-    reg_write(RegAckConfirm, AckConfirmKey);
+    refused_confirm();
     reg_check("SOE_STATUS one record", RegSoeStatus, 32'h0001_0000, 32'h1FFF_0001);
     reg_write(RegSoeCtrl, 32'h2);
     reg_check("SOE_STATUS discarded", RegSoeStatus, 32'h0, 32'h1FFF_0001);
     run_cycles(1);
+  endtask
+
+  // reset tests of the port
+
+  // an APB read whose setup phase is the current clock edge
+  task automatic apb_first_clock(string when);
+    logic [31:0] data;
+    bit error;
+    u_apb.start_now = 1'b1;
+    u_apb.read(RegId, data, error);
+    if (error || data != IdValue) begin
+      tb_fail($sformatf("ID read in the first clock after %s: %08h, pslverr %0b", when, data,
+                        error));
+    end
+  endtask
+
+  // a whole DIAG scan with no session must show zeros on TDO
+  task automatic diag_scan_invalid(string when);
+    logic [127:0] data_out;
+    port_ir(IR_DIAG);
+    u_port.shift_dr(64, 128'(diag_frame(1'b0, RegId, '0)), data_out);
+    if (data_out[63:0] != 0) begin
+      tb_fail($sformatf("TDO %016h on a DIAG scan %s", data_out[63:0], when));
+    end
+  endtask
+
+  // TRST high and TCK stopped from power-up, TCK starts some microseconds after reset
+  task automatic test_port_power_up();
+    logic [127:0] data_out;
+    logic [31:0] data;
+    logic tdo;
+    logic oe;
+    int unsigned delay;
+    if (u_port.tck_edges != 0 || trst_n !== 1'b1) tb_fail("TAP clocked or reset before the test");
+    delay = $urandom_range(20, 3);
+    wait_clocks(delay * ClkPerUs);
+    reg_read(RegPortStatus, data);
+    $display("port: TCK starts %0d us after reset, PORT_STATUS %08h", delay, data);
+
+    // five TMS ones from an unknown TAP state, then IDCODE selected by Test-Logic-Reset
+    for (int i = 0; i < 5; i++) u_port.tck_cycle(1'b1, 1'b0, tdo, oe);
+    u_port.tck_move(1'b0);
+    u_port.shift_dr(32, '0, data_out);
+    expect_equal("IDCODE after Test-Logic-Reset", data_out[31:0], TapIdcode);
+
+    // GETIV and enciphered accesses
+    port_open();
+    port_check("ID", RegId, IdValue);
+    data = $urandom() & 32'h0000_3FFF;
+    port_write(RegIrqEnable, data);
+    reg_check("IRQ_ENABLE after a port write", RegIrqEnable, data, 32'h3FFF);
+    reg_write(RegIrqEnable, 32'h0);
+    port_check("PORT_STATUS", RegPortStatus, 32'hF, 32'h1F);
+    if (u_port.oe_errors != 0 || u_port.reset_errors != 0) tb_fail("port errors at power-up");
+    run_cycles(1);
+  endtask
+
+  // system reset with an enciphered write half shifted and frames in flight on every link
+  task automatic test_port_reset_session();
+    logic [127:0] z_in;
+    logic [127:0] z_out;
+    logic [127:0] data_out;
+    logic [127:0] shifted;
+    logic [127:0] cipher;
+    logic [63:0] plain;
+    logic [31:0] data;
+    logic [79:0] old_iv;
+    longint unsigned target;
+    int unsigned cycle;
+    port_open();
+    port_check("ID", RegId, IdValue);
+    run_cycles(2);
+    cycle = u_model.eval_cycle + 1;
+    for (int c = 0; c < NumChan; c++) send_offset[c] = 1000;
+    send_offset_random = 1'b0;
+    for (int c = 0; c < NumChan; c++) tx_gap_pct[c] = 0;
+    target = tick_clock(cycle) + cfg_win_open + 1000 + 120;
+
+    // 40 bits shifted before the reset, the other 24 go on through it and after it
+    wait_until(target - 45 * 8);
+    plain = diag_frame(1'b1, RegPulseMask, 32'h0000_00F0);
+    u_triv.pairs(64, z_in, z_out);
+    cipher = 128'(plain) ^ z_in;
+    u_port.shift_dr_begin(40, cipher, shifted);
+    wait_until(target);
+    old_iv = port_iv;
+    fork
+      begin
+        wait_clocks(24);
+        if (ch_rx_tvalid != 4'hF) tb_fail("frames not in flight at the reset");
+        hub_reset(20);
+        apb_first_clock("the system reset");
+      end
+      u_port.shift_dr_end(24, cipher >> 40, data_out);
+    join
+    if (data_out[23:10] != 0) tb_fail("TDO shows data after the system reset");
+    reg_check("PULSE_MASK after the dropped write", RegPulseMask, 32'h0);
+
+    // the TAP answers, DIAG is invalid until GETIV shows a new IV
+    port_idcode();
+    diag_scan_invalid("before GETIV after the system reset");
+    send_offset_random = 1'b1;
+    for (int c = 0; c < NumChan; c++) tx_gap_pct[c] = 10;
+    port_open();
+    if (port_iv == old_iv) tb_fail("system reset kept the IV");
+    port_check("ID", RegId, IdValue);
+    port_write(RegPulseMask, 32'h0000_0F0F);
+    reg_check("PULSE_MASK written after the reset", RegPulseMask, 32'h0000_0F0F);
+    port_check("PULSE_MASK", RegPulseMask, 32'h0000_0F0F);
+    reg_write(RegPulseMask, 32'h0);
+    startup(ProbationCycles);
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "after reset with the port open");
+    acknowledge(0);
+    run_cycles(1);
+    reg_read(RegPortTrng, data);
+    $display("port: %0d IVs, %0d keystream errors", u_triv.iv_history.size(), u_triv.reuse_errors);
+  endtask
+
+  // TRST asserted at each clock offset from the last shift edge of a port write; the write must
+  // land whole or not at all, and not at all when TRST comes before Update-DR
+  task automatic test_port_trst_sweep();
+    localparam int unsigned Offsets = 48;
+    localparam int unsigned BeforeUpdate = 8;
+    logic [127:0] z_in;
+    logic [127:0] z_out;
+    logic [127:0] data_out;
+    logic [127:0] cipher;
+    logic [31:0] old_value;
+    logic [31:0] value;
+    logic [31:0] data;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    longint unsigned exit_edge;
+    int unsigned landed;
+    int unsigned first_landed;
+    landed = 0;
+    first_landed = Offsets;
+    for (int offset = 0; offset < Offsets; offset++) begin
+      old_value = $urandom();
+      value = ~old_value;
+      reg_write(RegPulseMask, old_value);
+      port_open();
+      reg_read(RegPortCount, count_before);
+      cipher = 128'(diag_frame(1'b1, RegPulseMask, value));
+      u_port.tap_idle(port_idle);
+      u_triv.pairs(64, z_in, z_out);
+      cipher ^= z_in;
+      u_port.shift_dr_begin(63, cipher, data_out);
+      exit_edge = u_port.tck_edges + 1;
+      fork
+        u_port.shift_dr_end(1, cipher >> 63, data_out);
+        begin
+          wait (u_port.tck_edges == exit_edge);
+          repeat (offset) @(posedge clk);
+          u_port.trst_assert();
+        end
+      join
+      repeat (4) @(posedge clk);
+      u_port.trst_release();
+      u_port.tck_move(1'b1);
+      u_port.tck_move(1'b1);
+      u_port.tck_move(1'b0);
+      wait_clocks(100);
+      reg_read(RegPulseMask, data);
+      reg_read(RegPortCount, count_after);
+      if (data == value) begin
+        landed++;
+        if (first_landed == Offsets) first_landed = offset;
+        if (offset <= BeforeUpdate) begin
+          tb_fail($sformatf("TRST %0d clocks after the last shift edge: the write landed", offset));
+        end
+        expect_equal("PORT_COUNT after a landed write", 32'(count_after[15:0]),
+                     32'(count_before[15:0]) + 1);
+      end else if (data == old_value) begin
+        expect_equal("PORT_COUNT after a dropped write", 32'(count_after[15:0]),
+                     32'(count_before[15:0]));
+      end else begin
+        tb_fail($sformatf("TRST %0d clocks after the last shift edge: PULSE_MASK %08h, %s",
+                          offset, data, $sformatf("neither %08h nor %08h", old_value, value)));
+      end
+    end
+    $display("port: %0d of %0d writes landed, the first at offset %0d", landed, Offsets,
+             first_landed);
+    if (landed == 0) tb_fail("no write landed at any offset");
+    reg_write(RegPulseMask, 32'h0);
+    run_cycles(1);
+  endtask
+
+  // IDCODE and IR scans across system reset pulses at points along the scans
+  task automatic test_port_idcode_reset();
+    logic [127:0] data_out;
+    logic [TapIrWidth-1:0] captured;
+    int unsigned delay;
+    run_cycles(1);
+    for (int i = 0; i < 10; i++) begin
+      delay = 38 * i + $urandom_range(7, 0);
+      fork
+        begin
+          u_port.shift_ir(IR_IDCODE, captured);
+          u_port.shift_dr(32, '0, data_out);
+        end
+        begin
+          wait_clocks(delay);
+          hub_reset(4 + i);
+          apb_first_clock("a reset pulse");
+        end
+      join
+      expect_equal("Capture-IR across a reset pulse", 32'(captured), 32'h1);
+      expect_equal("IDCODE across a reset pulse", data_out[31:0], TapIdcode);
+      wait_clocks($urandom_range(200, 0));
+    end
+    port_ir(IR_BYPASS);
+    u_port.shift_dr(9, 128'h0B3, data_out);
+    expect_equal("BYPASS after the resets", 32'(data_out[8:0]), 32'h166);
+    port_idcode();
+    diag_scan_invalid("before GETIV after the resets");
+    port_open();
+    port_check("ID", RegId, IdValue);
+    run_cycles(3);
+  endtask
+
+  // TAP resets alone in mid-traffic while the outputs are enabled
+  task automatic test_port_tap_reset_run();
+    logic [127:0] z_in;
+    logic [127:0] z_out;
+    logic [127:0] data_out;
+    logic [127:0] cipher;
+    logic [31:0] data;
+    int unsigned hold;
+    bring_up();
+    port_open();
+    port_check("ID", RegId, IdValue);
+    enable_drops = 0;
+    watch_enable = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      wait_clocks($urandom_range(30000, 0));
+
+      // the TAP reset lands mid-DIAG scan, mid-IDCODE scan or in Run-Test/Idle
+      case (i % 3)
+        0: begin
+          cipher = 128'(diag_frame(1'b1, RegIrqEnable, 32'h0000_0F00));
+          u_triv.pairs(64, z_in, z_out);
+          cipher ^= z_in;
+          u_port.tap_idle(port_idle);
+          u_port.shift_dr_begin($urandom_range(60, 4), cipher, data_out);
+        end
+        1: begin
+          port_ir(IR_IDCODE);
+          u_port.shift_dr_begin($urandom_range(30, 2), '0, data_out);
+        end
+        default: u_port.tap_idle(4);
+      endcase
+      hold = $urandom_range(12, 1);
+      u_port.trst_pulse(hold);
+      @(posedge clk);
+      fork
+        apb_first_clock("a TAP reset");
+        begin
+          u_port.tck_move(1'b1);
+          u_port.tck_move(1'b1);
+          u_port.tck_move(1'b0);
+          u_port.shift_dr(32, '0, data_out);
+          expect_equal("IDCODE in the first cycle after a TAP reset", data_out[31:0], TapIdcode);
+        end
+      join
+      diag_scan_invalid("before GETIV after a TAP reset");
+      reg_check("IRQ_ENABLE after the dropped write", RegIrqEnable, 32'h0, 32'h3FFF);
+      run_cycles(1);
+      reg_read(RegStatus, data);
+      if (data[0]) tb_fail($sformatf("STATUS %08h, tripped after a TAP reset", data));
+      port_open();
+      port_check("CHAN_STATE", RegChanState, 32'h1111);
+    end
+    run_cycles(2);
+    watch_enable = 1'b0;
+    if (enable_drops != 0) begin
+      tb_fail($sformatf("outputs disabled for %0d clocks by TAP resets", enable_drops));
+    end
+    reg_check("TRIP_CAUSE after the TAP resets", RegTripCause, 32'h0);
   endtask
 
   // scheduled jobs through the tracker: counts, overdue, coverage and the record
@@ -716,4 +1008,9 @@
   `ERY_TB_TEST("port_reset", begin u_port.tck_move(1'b0); test_port_reset(); end)
   `ERY_TB_TEST("soe_events", begin u_port.tck_move(1'b0); test_soe_events(); end)
   `ERY_TB_TEST("soe_wrap", begin u_port.tck_move(1'b0); test_soe_wrap(); end)
+  `ERY_TB_TEST("port_power_up", test_port_power_up())
+  `ERY_TB_TEST("port_reset_session", begin u_port.tck_move(1'b0); test_port_reset_session(); end)
+  `ERY_TB_TEST("port_trst_sweep", begin u_port.tck_move(1'b0); test_port_trst_sweep(); end)
+  `ERY_TB_TEST("port_idcode_reset", begin u_port.tck_move(1'b0); test_port_idcode_reset(); end)
+  `ERY_TB_TEST("port_tap_reset_run", begin u_port.tck_move(1'b0); test_port_tap_reset_run(); end)
   `ERY_TB_TEST("proof_tracker", begin u_port.tck_move(1'b0); test_proof_tracker(); end)
