@@ -259,6 +259,19 @@ Cover points
      - ``reset_apb``
    * - readback mismatch and pulse test result
      - ``readback``
+   * - power-up from random state with ``trst_ni`` high and TCK stopped
+     - ``port_power_up`` with seeds 1 to 3
+   * - system reset with an enciphered session open and frames in flight
+     - ``port_reset``, ``port_reset_session``
+   * - APB and DIAG access in the first cycle after each reset
+     - ``port_reset_session``, ``port_idcode_reset``,
+       ``port_tap_reset_run``
+   * - ``trst_ni`` at every clock offset around a port write
+     - ``port_trst_sweep``
+   * - TAP reset alone in mid-traffic
+     - ``port_reset``, ``port_tap_reset_run``
+   * - event ring wrapping during a trip burst
+     - ``soe_wrap``
 
 Tests
 -----
@@ -384,7 +397,16 @@ eSTREAM). It checks itself against three published eSTREAM test vectors
 kept in ``dv/tests/fixtures``, enciphers TDI and deciphers TDO, and fails
 a test when a keystream position would be used twice or an IV repeats.
 ``ery_tb_records_model.sv`` predicts the event records with their time
-windows and the tracker's plan and record.
+windows and the tracker's plan and record. For ``soe_wrap`` it also keeps
+every event offered to the ring since the last discard, the output
+changes taken from the output frames included, and applies the freeze
+rule to them: only a recorded ``EV_TRIP`` arms the freeze, and the ring
+freezes after ``POSTTRIP_RECORDS`` further records. The window it
+predicts, and the overwritten and lost counts, are compared with the
+read-out. Output changes of one frame may be recorded in any group
+order. The port model also checks that ``tdo_o`` and ``tdo_oe_o`` are
+low while ``trst_ni`` is low and that ``trng_ready_o`` is low during a
+system reset.
 
 Every output of every non-trip cycle is also compared with the vote of
 the demands each channel model held before its own faults, independent
@@ -438,11 +460,38 @@ apart, and any other difference fails the test.
    * - ``port_reset``
      - system reset and TAP reset in mid-shift with frames in flight,
        an access in the first cycle after each
+   * - ``port_power_up``
+     - ``trst_ni`` high and TCK stopped from power-up, TCK started 3 to
+       20 us after reset, IDCODE from Test-Logic-Reset, GETIV and
+       enciphered accesses
+   * - ``port_reset_session``
+     - system reset with an enciphered write half shifted and frames in
+       flight on all four links, the shift going on through the reset;
+       the write is dropped, DIAG shows zeros before GETIV, then a new
+       IV and enciphered accesses. An APB access and the end of the
+       DIAG scan fall in the first clock and TCK cycle after the reset
+   * - ``port_trst_sweep``
+     - ``trst_ni`` asserted at 48 clock offsets from the last shift
+       edge of an enciphered ``PULSE_MASK`` write: the register and
+       ``PORT_COUNT`` show the write whole or not at all, and not at
+       all when ``trst_ni`` falls before Update-DR
+   * - ``port_idcode_reset``
+     - ten system reset pulses at points along an IR and an IDCODE scan;
+       Capture-IR, IDCODE and BYPASS are intact, with an APB access in
+       the first clock after each pulse (DR-21)
+   * - ``port_tap_reset_run``
+     - six TAP resets alone with the outputs enabled, in a DIAG scan, an
+       IDCODE scan or Run-Test/Idle; the outputs stay enabled and follow
+       the vote, IDCODE and an APB access in the first cycle after each
    * - ``soe_events``
-     - event types, order, content and time windows
+     - event types, order, content and time windows; the trip latched by
+       reset is not recorded
    * - ``soe_wrap``
-     - the ring wraps during a trip burst; frozen window, overwritten and
-       dropped counts
+     - the ring is neither armed nor frozen after reset, is filled to
+       four records short of its end and wraps inside the burst of
+       output changes of a trip from running; the frozen window, the
+       overwritten and lost counts and ``SOE_STATUS`` against the
+       records model
    * - ``proof_tracker``
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C
@@ -489,7 +538,9 @@ measured, the checks not yet run and the weaknesses found so far.
        reset synchronizer reads out of reset before any reset has
        reached it. These runs passed before the port was wired, so this
        is a regression of this landing, and the output latency has no
-       figure until it is fixed
+       figure until it is fixed. ``port_power_up`` with seed 3, where
+       ``trst_ni`` is never asserted, stops on the same assertion at the
+       first TCK edge 8 us after reset
    * - new top-level tests
      - the tests of resync, diagnostics, the diagnostic port, the
        recorder and the tracker ran at the top level for the first time
@@ -549,6 +600,11 @@ measured, the checks not yet run and the weaknesses found so far.
      - a flush while the TAP is in reset can leave one TCK flop
        metastable; keystream underrun is reachable only with a stalled
        ``clk_i``
+   * - ``trst_ni`` around a port write
+     - ``port_trst_sweep`` checks that the write lands whole or not at
+       all, and not at all when ``trst_ni`` falls before Update-DR. In
+       its first run (seed 1) the write landed from 9 clocks after the
+       Update-DR edge on. Which offsets must land is not checked yet
    * - trip frame under a stalled output link
      - a beat already offered must be held until it transfers, so the
        trip frame cannot be offered while the module holds ``tready``
