@@ -472,9 +472,11 @@ apart, and any other difference fails the test.
        DIAG scan fall in the first clock and TCK cycle after the reset
    * - ``port_trst_sweep``
      - ``trst_ni`` asserted at 48 clock offsets from the last shift
-       edge of an enciphered ``PULSE_MASK`` write: the register and
-       ``PORT_COUNT`` show the write whole or not at all, and not at
-       all when ``trst_ni`` falls before Update-DR
+       edge of an enciphered ``PULSE_MASK`` write. The register and
+       ``PORT_COUNT`` must show the write whole or not at all, dropped
+       when ``trst_ni`` falls before the update edge and made when it
+       falls 3 or more clocks after it. The next capture must show the
+       latest access made
    * - ``port_idcode_reset``
      - ten system reset pulses at points along an IR and an IDCODE scan;
        Capture-IR, IDCODE and BYPASS are intact, with an APB access in
@@ -600,11 +602,6 @@ measured, the checks not yet run and the weaknesses found so far.
      - a flush while the TAP is in reset can leave one TCK flop
        metastable; keystream underrun is reachable only with a stalled
        ``clk_i``
-   * - ``trst_ni`` around a port write
-     - ``port_trst_sweep`` checks that the write lands whole or not at
-       all, and not at all when ``trst_ni`` falls before Update-DR. In
-       its first run (seed 1) the write landed from 9 clocks after the
-       Update-DR edge on. Which offsets must land is not checked yet
    * - trip frame under a stalled output link
      - a beat already offered must be held until it transfers, so the
        trip frame cannot be offered while the module holds ``tready``

@@ -699,25 +699,33 @@
     $display("port: %0d IVs, %0d keystream errors", u_triv.iv_history.size(), u_triv.reuse_errors);
   endtask
 
-  // TRST asserted at each clock offset from the last shift edge of a port write; the write must
-  // land whole or not at all, and not at all when TRST comes before Update-DR
+  // TRST asserted at each clock offset from the last shift edge of a port write: dropped before
+  // the update edge, made from 3 clocks after it, whole or not at all in between
   task automatic test_port_trst_sweep();
     localparam int unsigned Offsets = 48;
-    localparam int unsigned BeforeUpdate = 8;
+    localparam realtime ClockPeriod = 15.625ns;
     logic [127:0] z_in;
     logic [127:0] z_out;
     logic [127:0] data_out;
     logic [127:0] cipher;
+    logic [63:0] captured;
+    logic [63:0] raw;
+    logic [16:0] latest;
     logic [31:0] old_value;
     logic [31:0] value;
     logic [31:0] data;
     logic [31:0] count_before;
     logic [31:0] count_after;
     longint unsigned exit_edge;
-    int unsigned landed;
-    int unsigned first_landed;
-    landed = 0;
-    first_landed = Offsets;
+    realtime trst_time;
+    realtime update_time;
+    bit landed;
+    bit any_made;
+    int unsigned made;
+    int unsigned first_made;
+    made = 0;
+    any_made = 1'b0;
+    first_made = Offsets;
     for (int offset = 0; offset < Offsets; offset++) begin
       old_value = $urandom();
       value = ~old_value;
@@ -735,7 +743,12 @@
         begin
           wait (u_port.tck_edges == exit_edge);
           repeat (offset) @(posedge clk);
+          trst_time = $realtime;
           u_port.trst_assert();
+        end
+        begin
+          wait (u_port.tck_edges == exit_edge + 2);
+          update_time = $realtime;
         end
       join
       repeat (4) @(posedge clk);
@@ -746,13 +759,12 @@
       wait_clocks(100);
       reg_read(RegPulseMask, data);
       reg_read(RegPortCount, count_after);
-      if (data == value) begin
-        landed++;
-        if (first_landed == Offsets) first_landed = offset;
-        if (offset <= BeforeUpdate) begin
-          tb_fail($sformatf("TRST %0d clocks after the last shift edge: the write landed", offset));
-        end
-        expect_equal("PORT_COUNT after a landed write", 32'(count_after[15:0]),
+      landed = (data == value);
+      if (landed) begin
+        made++;
+        any_made = 1'b1;
+        if (first_made == Offsets) first_made = offset;
+        expect_equal("PORT_COUNT after a write made", 32'(count_after[15:0]),
                      32'(count_before[15:0]) + 1);
       end else if (data == old_value) begin
         expect_equal("PORT_COUNT after a dropped write", 32'(count_after[15:0]),
@@ -761,10 +773,26 @@
         tb_fail($sformatf("TRST %0d clocks after the last shift edge: PULSE_MASK %08h, %s",
                           offset, data, $sformatf("neither %08h nor %08h", old_value, value)));
       end
+      if (landed && trst_time < update_time) begin
+        tb_fail($sformatf("TRST %0.3f ns before the update edge: the write was made",
+                          (update_time - trst_time) / 1ns));
+      end
+      if (!landed && trst_time >= update_time + 3 * ClockPeriod) begin
+        tb_fail($sformatf("TRST %0.3f ns after the update edge: the write was dropped",
+                          (trst_time - update_time) / 1ns));
+      end
+
+      // the capture after a TAP reset shows the latest access made
+      port_open();
+      diag_scan('0, captured, raw);
+      latest = any_made ? {1'b1, RegPulseMask} : 17'h0;
+      if (captured[63:56] != DiagMarkOut || captured[55:51] != 0 ||
+          captured[50:49] != DS_DONE || captured[48:32] != latest) begin
+        tb_fail($sformatf("capture %016h after the TAP reset at offset %0d", captured, offset));
+      end
     end
-    $display("port: %0d of %0d writes landed, the first at offset %0d", landed, Offsets,
-             first_landed);
-    if (landed == 0) tb_fail("no write landed at any offset");
+    $display("port: %0d of %0d writes made, the first at offset %0d", made, Offsets, first_made);
+    if (made == 0) tb_fail("no write made at any offset");
     reg_write(RegPulseMask, 32'h0);
     run_cycles(1);
   endtask
