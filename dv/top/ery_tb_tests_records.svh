@@ -513,8 +513,10 @@
     bit frozen;
 
     // the trip latched by reset neither arms nor freezes the ring; if it does, refusals run
-    // the ring into its freeze, which is then undone, so that the rest of the test can run
-    wait_clocks(500);
+    // the ring into its freeze, which is then undone, so that the rest of the test can run.
+    // The status is read after the ring's RAM has been cleared and the events held in the FIFO
+    // meanwhile have been written.
+    wait_clocks(6000);
     reg_read(RegSoeStatus, status);
     expect_equal("SOE_STATUS after reset", status, 32'h0, 32'h0000_0003);
     guard = 0;
@@ -726,11 +728,11 @@
     made = 0;
     any_made = 1'b0;
     first_made = Offsets;
+    port_open();
     for (int offset = 0; offset < Offsets; offset++) begin
       old_value = $urandom();
       value = ~old_value;
       reg_write(RegPulseMask, old_value);
-      port_open();
       reg_read(RegPortCount, count_before);
       cipher = 128'(diag_frame(1'b1, RegPulseMask, value));
       u_port.tap_idle(port_idle);
@@ -782,7 +784,8 @@
                           (trst_time - update_time) / 1ns));
       end
 
-      // the capture after a TAP reset shows the latest access made
+      // the capture after a TAP reset shows the latest access made, under the session that the
+      // next offset uses
       port_open();
       diag_scan('0, captured, raw);
       latest = any_made ? {1'b1, RegPulseMask} : 17'h0;
