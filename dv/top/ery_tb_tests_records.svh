@@ -540,6 +540,7 @@
     reg_read(RegSoeDropped, dropped);
     reg_write(RegIrqStatus, 32'h0000_3000);
     for (int i = 0; i < SoeDepth - Spare; i++) refused_confirm();
+    wait_clocks(16);
     reg_read(RegSoeStatus, status);
     expect_equal("SOE_STATUS before the trip", status, {3'b0, 13'(SoeDepth - Spare), 16'h0},
                  32'h1FFF_0003);
@@ -579,6 +580,7 @@
     reg_write(RegSoeCtrl, 32'h1);
     reg_check("SOE_STATUS unfrozen", RegSoeStatus, 32'h0, 32'h1FFF_0001);
     refused_confirm();
+    wait_clocks(16);
     reg_check("SOE_STATUS one record", RegSoeStatus, 32'h0001_0000, 32'h1FFF_0001);
     reg_write(RegSoeCtrl, 32'h2);
     reg_check("SOE_STATUS discarded", RegSoeStatus, 32'h0, 32'h1FFF_0001);
