@@ -60,6 +60,7 @@ module ery_tb_chan_bfm
   int unsigned rejoin_cycle;
   int unsigned rejoin_next;
   word_q_t rejoin_words;
+  bit rejoin_spoiled;
 
   // frames waiting for their send time; cycle frames and command answers keep their own order
   typedef struct {
@@ -367,6 +368,7 @@ module ery_tb_chan_bfm
     rejoin_cycle = frame[HeaderWords];
     rejoin_next = 0;
     rejoin_words.delete();
+    rejoin_spoiled = 1'b0;
   endfunction
 
   function automatic void take_forward(input word_q_t frame);
@@ -390,7 +392,7 @@ module ery_tb_chan_bfm
   // the loaded state is used from the commit on, stepped by the syncs received since
   function automatic void take_commit(input word_q_t frame);
     logic [63:0] crc;
-    if (!rejoin_active || !rejoin_last) begin
+    if (!rejoin_active || !rejoin_last || rejoin_spoiled) begin
       rejoin_error("FT_COMMIT without a whole snapshot");
       return;
     end
@@ -477,15 +479,38 @@ module ery_tb_chan_bfm
     queue_cycle_frame(cycle);
   endfunction
 
+  // A forwarded chunk whose CRC word is inverted carries a word that was uncorrectable in the
+  // hub's buffer. It must keep its declared length, and it is discarded, so the snapshot can no
+  // longer be committed.
+  function automatic void take_spoiled_forward(input word_q_t frame);
+    if (!rejoin_active || rejoin_last) rejoin_error("spoiled FT_STATE_FWD outside a transfer");
+    if (frame[2][15:0] + 4 != frame.size()) begin
+      rejoin_error($sformatf("spoiled chunk of %0d words with length field %0d", frame.size(),
+                             frame[2][15:0]));
+    end
+    if (frame[0][23:16] != Chan || frame[0][15:0] != 16'(sync_seq)) begin
+      rejoin_error("spoiled chunk with a wrong ID or sequence number");
+    end
+    sync_seq = frame[0][15:0] + 1;
+    rejoin_bad_chunks[Chan]++;
+    rejoin_spoiled = 1'b1;
+  endfunction
+
   // every hub frame: crc, id, sequence and length, then by type
   function automatic void take_hub_frame(input word_q_t frame);
     hub_cmd_t record;
     frame_type_e ftype;
+    logic [31:0] crc;
     if (frame.size() < HeaderWords + 1) begin
       tb_fail($sformatf("chan %0d: hub frame of %0d words", Chan, frame.size()));
       return;
     end
-    if (crc32c_words(frame, frame.size() - 1) != frame[frame.size() - 1]) begin
+    crc = crc32c_words(frame, frame.size() - 1);
+    if (frame[0][31:24] == FT_STATE_FWD && frame[frame.size() - 1] == ~crc) begin
+      take_spoiled_forward(frame);
+      return;
+    end
+    if (crc != frame[frame.size() - 1]) begin
       tb_fail($sformatf("chan %0d: hub frame with bad crc", Chan));
       return;
     end

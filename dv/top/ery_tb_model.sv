@@ -38,6 +38,7 @@ module ery_tb_model
   logic [31:0] analog_crc_reg;
   logic [31:0] job_crc_reg;
   int unsigned job_commits;
+  int unsigned job_commit_cycle;
 
   // pulse tests carried by per-cycle output frames
   int unsigned pulse_frames;
@@ -170,6 +171,7 @@ module ery_tb_model
   bit trip_frame_seen;
   int unsigned latency_max;
   int unsigned latency_count;
+  int unsigned latency_worst_cycle;
   int unsigned campaign_isolations;
   int unsigned check_errors;
   int unsigned seen_epoch;
@@ -217,10 +219,15 @@ module ery_tb_model
   bit last_found;
   int unsigned resync_started;
   int unsigned resync_committed;
-  int unsigned resync_aborts[NumResyncAborts+1];
+  int unsigned resync_aborts[ResyncAbortCodes+1];
   int unsigned resync_latest;
   bit resync_any;
   resync_result_rec_t resync_results[$];
+
+  // an uncorrectable word placed in the chunk buffer by the testbench
+  bit buffer_ecc_armed;
+  longint unsigned buffer_ecc_at;
+  int unsigned buffer_ecc_chunks;
 
   function automatic void reset_resync();
     engine = ENG_IDLE;
@@ -237,6 +244,13 @@ module ery_tb_model
     resync_chan = 0;
     resync_donor = 0;
     resync_cycle = 0;
+    buffer_ecc_armed = 1'b0;
+    buffer_ecc_chunks = 0;
+  endfunction
+
+  function automatic void arm_buffer_ecc(longint unsigned when);
+    buffer_ecc_armed = 1'b1;
+    buffer_ecc_at = when;
   endfunction
 
   function automatic void resync_fail(int unsigned code);
@@ -284,12 +298,13 @@ module ery_tb_model
     resync_started++;
   endfunction
 
-  function automatic void resync_tick(int unsigned cycle);
+  // A last beat on the tick clock still counts as transferring, so the timeout is checked before
+  // the links of that clock and the start after them.
+  function automatic void resync_timeout(int unsigned cycle);
     if (engine == ENG_RUN && cycle == resync_cycle + cfg(CoreResyncTimeout)) begin
       resync_fail(RS_TIMEOUT);
       resync_update();
     end
-    resync_start(cycle);
   endfunction
 
   // a frame of the donor's link as the engine sees it
@@ -325,9 +340,36 @@ module ery_tb_model
   endfunction
 
   // a whole frame that left the hub on a channel link
+  // A forwarded chunk with its CRC word inverted carries a buffer word that read uncorrectable.
+  // The read lies between the injection and the last beat, so the trip is timed from the
+  // injection with the slack of an inexact cause.
+  function automatic void buffer_ecc_chunk(input word_q_t frame, logic [31:0] crc,
+                                           int unsigned index);
+    if (!buffer_ecc_armed || frame[frame.size()-1] != ~crc) begin
+      model_error($sformatf("chunk %0d forwarded with CRC word %08h, expected %08h", index,
+                            frame[frame.size()-1], crc));
+      return;
+    end
+    if (frame[2][15:0] != chunk_payloads[index].size() ||
+        frame.size() != chunk_payloads[index].size() + HeaderWords + 1) begin
+      model_error($sformatf("chunk %0d with a buffer error forwarded as %0d words, length %0d",
+                            index, frame.size(), frame[2][15:0]));
+    end
+    buffer_ecc_armed = 1'b0;
+    buffer_ecc_chunks++;
+    chunks_forwarded++;
+    latch_cause(TC_ECC, buffer_ecc_at, 1'b0);
+    if (engine == ENG_RUN || (engine == ENG_HOLD && !resync_failed)) begin
+      resync_fail(RsBufferEcc);
+      engine = ENG_HOLD;
+      hold_at = buffer_ecc_at;
+    end
+  endfunction
+
   function automatic void hub_frame_done(int unsigned chan, input word_q_t frame);
     frame_type_e ftype = frame_type_e'(frame[0][31:24]);
     int unsigned index = frame[2][23:16];
+    logic [31:0] crc;
     case (ftype)
       FT_SNAP_REQ: begin
         if (engine == ENG_IDLE || chan != resync_donor || frame[HeaderWords] != resync_cycle) begin
@@ -345,9 +387,12 @@ module ery_tb_model
       end
       FT_CREDIT: if (chan == resync_donor && engine inside {ENG_RUN, ENG_HOLD}) credits_out++;
       FT_STATE_FWD: begin
+        crc = crc32c_words(frame, frame.size() - 1);
         if (chan != resync_chan || index != chunks_forwarded || index >= chunk_payloads.size()) begin
           model_error($sformatf("chunk %0d forwarded to channel %0d, %0d buffered", index, chan,
                                 chunk_payloads.size()));
+        end else if (frame[frame.size()-1] != crc) begin
+          buffer_ecc_chunk(frame, crc, index);
         end else begin
           for (int i = 0; i < frame[2][15:0]; i++) begin
             if (frame[HeaderWords+i] != chunk_payloads[index][i]) begin
@@ -725,6 +770,7 @@ module ery_tb_model
       commit_state[2] = 0;
       commit_result[2] = 1;
       job_commits++;
+      job_commit_cycle = eval_cycle;
     end
   endfunction
 
@@ -1010,6 +1056,7 @@ module ery_tb_model
     bit all_ended = (expected != 0);
     bit exact = 1'b1;
     bit crc_last = 1'b0;
+    bit any_fault;
     fault_t fault;
     for (int c = 0; c < NumChan; c++) begin
       if (win_cycle[c] != cycle) win_ended[c] = 1'b0;
@@ -1026,18 +1073,22 @@ module ery_tb_model
     eval_start = all_ended ? latest + 1 : close_clock + 1;
     eval_start_exact = exact && all_ended && !crc_last;
 
+    // Every fault before the verdict clock fails the cycle, also one of a STATE or LOOPBACK
+    // frame and the end of an earlier late frame, whose bit alone is left open.
     for (int c = 0; c < NumChan; c++) begin
       exp_rx[c] = '0;
       exp_rx_mask[c] = 12'hBFF;
+      any_fault = 1'b0;
       while (faults[c].size() != 0 && faults[c][0].stamp <= eval_start) begin
         fault = faults[c].pop_front();
+        if (fault.stamp < eval_start) any_fault = 1'b1;
         if (fault.stamp == eval_start || fault.bits == 12'h004) begin
           exp_rx_mask[c] &= ~fault.bits;
         end else begin
           exp_rx[c] |= fault.bits;
         end
       end
-      frame_ok[c] = (win_cycle[c] == cycle) && win_ended[c] && win_ok[c] && !exp_rx[c][0];
+      frame_ok[c] = (win_cycle[c] == cycle) && win_ended[c] && win_ok[c] && !any_fault;
       exp_rx[c][11] = frame_ok[c];
       exp_rx[c][1] = !((win_cycle[c] == cycle) && win_ended[c]);
       if (win_cycle[c] == cycle && win_crc_bad[c]) exp_rx_mask[c][1] = 1'b0;
@@ -1392,13 +1443,25 @@ module ery_tb_model
     end
     if (cycle_exact[cycle] && first_valid >= cycle_eval_start[cycle]) begin
       latency = int'(first_valid - cycle_eval_start[cycle]);
-      latency_count++;
-      if (latency > latency_max) latency_max = latency;
       if (latency > OutputLatencyMax) begin
         model_error($sformatf("cycle %0d output frame %0d clocks after evaluation start", cycle,
                               latency));
       end
+
+      // the target counts from the last beat of the last frame, or the close clock
+      latency_count++;
+      if (latency + 1 > latency_max) begin
+        latency_max = latency + 1;
+        latency_worst_cycle = cycle;
+      end
     end
+  endfunction
+
+  function automatic void report_latency(string name);
+    $display("output latency over %0d cycles, worst %0d clocks at cycle %0d", latency_count,
+             latency_max, latency_worst_cycle);
+    $display("TARGET %s %0d %0d %s", name, latency_max, OutputLatencyMax,
+             (latency_count != 0 && latency_max <= OutputLatencyMax) ? "PASS" : "FAIL");
   endfunction
 
   function automatic void drain_outputs();
@@ -1488,7 +1551,7 @@ module ery_tb_model
     for (int c = 0; c < NumChan; c++) word1[4*c+:3] = state[c];
     sync_word0[cycle] = word0;
     sync_word1[cycle] = word1;
-    resync_tick(cycle);
+    resync_start(cycle);
   endfunction
 
   function automatic void start_trip_measure();
@@ -1511,6 +1574,8 @@ module ery_tb_model
         model_error("enable pair active during reset");
       end
     end else begin
+      if (clk_count == tick_clock(next_tick)) resync_timeout(next_tick);
+
       for (int c = 0; c < NumChan; c++) begin
         if (ch_rx_tvalid_i[c] && ch_rx_tready_i[c]) begin
           if (rx_frame[c].size() == 0) rx_first[c] = clk_count;

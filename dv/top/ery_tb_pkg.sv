@@ -70,6 +70,10 @@ package ery_tb_pkg;
   localparam int unsigned CoreAckWindow = 11;
   localparam int unsigned CoreResyncTimeout = 12;
 
+  // result code of an uncorrectable chunk buffer word, and the codes counted in RESYNC_ABORTS
+  localparam int unsigned RsBufferEcc = 10;
+  localparam int unsigned ResyncAbortCodes = 10;
+
   localparam int unsigned SyncFrameWords = HeaderWords + SyncPayloadWords + 1;
   localparam int unsigned OutFrameWords = HeaderWords + OutPayloadWords + 1;
 
@@ -223,6 +227,7 @@ package ery_tb_pkg;
   int unsigned rejoin_commits[NumChan];
   int unsigned rejoin_aborts[NumChan];
   int unsigned rejoin_chunks[NumChan];
+  int unsigned rejoin_bad_chunks[NumChan];
   int unsigned donor_requests[NumChan];
   int unsigned donor_credits[NumChan];
   int unsigned donor_chunks_sent[NumChan];
