@@ -168,9 +168,12 @@ Every measured target is printed as a line
      - Measurement
    * - ``output_latency``
      - ``perf``
-     - largest number of clocks from the start of evaluation to the first
-       ``om_tx_tvalid_o`` of the output frame, with all four links at
-       full rate, 50% ``tready`` on the SYNC links and the output link
+     - largest number of clocks, over every measured cycle of the run,
+       from the last beat of the last expected cycle frame (or the
+       window-close clock when one is missing) to the first
+       ``om_tx_tvalid_o`` of the voted output frame, at the reset
+       ``PERIOD`` of 1 ms, with all four links at full rate and 50%
+       ``tready`` on the SYNC links and the output link
    * - ``trip_to_deenergized``
      - ``trip_software``, ``trip_hold``
      - clocks from the ``SW_TRIP`` write to ``out_enable_o`` low
@@ -179,7 +182,7 @@ Every measured target is printed as a line
      - clocks from the ``SW_TRIP`` write to the first beat of the trip
        frame
    * - ``fault_isolation_misses``
-     - ``campaign``, ``campaign_long``
+     - ``campaign``, ``campaign_long`` (each seed)
      - injected CRC, sequence, late and hash faults whose channel still
        votes at the decision of that cycle, and persistent demand or
        input disagreements not isolated within eight cycles
@@ -190,9 +193,9 @@ Every measured target is printed as a line
      - ``campaign``, ``campaign_long``
      - voted outputs of non-trip cycles that differ from the vote of the
        channels' fault-free demands, outside the single-channel cases
-   * - output latency with jobs
+   * - ``output_latency_full_jobs``
      - ``perf_jobs``
-     - as ``output_latency``, with a full 128-job table running
+     - as ``output_latency``, with a full 128-job table due every cycle
    * - 64 KiB resync time
      - unit test ``resync``, ``resync_full``
      - clocks from the start tick to the last forwarded beat with 50%
@@ -203,13 +206,23 @@ Every measured target is printed as a line
        of the voter and of the health manager, by kyupy fault simulation
        of the pattern table as the hardware applies it
 
-The start of evaluation is taken from the model as the clock after the
-last expected frame ended. Cycles where that clock depends on a reading
-the specification leaves open (a frame with a bad CRC ending last) are
-left out of the latency figure.
+Every output frame is also checked against the limit of the interface
+specification, 1,024 clocks from the start of evaluation, which is one
+clock later than the target's reference. Cycles where that start depends
+on a reading the specification leaves open (a frame with a bad CRC
+ending last) are left out of the latency figure. Each run prints the
+number of cycles measured and the cycle of the worst case.
 
-The short campaign runs 60 cycles in CI. ``campaign_long`` runs 2,000
-cycles and is listed in ``dv/top/long_tests.list``, outside CI.
+The short campaign runs 60 cycles in CI. The long campaign
+(``make test-long``, outside CI) runs ``campaign_long`` with the eight
+seeds of ``dv/top/long_tests.list``, 250 safety cycles each at the 1 ms
+cycle, 2,000 in all. It sets ``AUTO_RESYNC`` for every channel, so an
+isolated channel rejoins through a resync and 16 probation cycles, and
+it injects faults only while at least three channels vote. Every ten
+cycles a seed prints its running figures (cycles, faults of each kind,
+isolation misses, outputs changed, resyncs), so a stopped run still
+gives them. Run the seeds in parallel, for example ``make -j8
+test-long``.
 
 Cover points
 ------------
@@ -376,6 +389,20 @@ the echo. The reference model follows resync results and channel
 states through RESYNC and PROBATION, and the diagnostics as far as they
 show in the registers.
 
+A resync result is taken at the decision the interface specification
+gives (section Resync, Decision). A donor fault, a lost pair, an isolate
+and differing pair hashes end the transfer at the decision at which
+they arise. A finished transfer, and every other abort, waits for the
+first decision whose evaluation starts after it, and the decision that
+reports the pair hashes only moves a finished transfer to its result.
+The timeout is checked on the tick clock before the beats of that
+clock, so a last beat on the tick is still transferring. A forwarded
+chunk with an inverted CRC word is expected only after the test has
+placed an uncorrectable word in the chunk buffer, and then latches
+``TC_ECC`` and ends the resync with code 10. A fault of a STATE or
+LOOPBACK frame, like any fault before the verdict clock, fails the
+channel's next verdict.
+
 The port model drives TCK at a chosen ratio to ``clk_i`` (8 and slower)
 and models the entropy source with its health flag and an option to
 repeat a value, and the key store. ``ery_tb_trivium.sv`` is a Trivium
@@ -408,6 +435,11 @@ apart, and any other difference fails the test.
      - the counterexample cases of the protocol models document
    * - ``resync_codes``
      - each abort reason with its code, counter and record
+   * - ``resync_buffer_ecc``
+     - two bits flipped in a buffered word of chunk 1 while the chunk is
+       forwarded: ``TC_ECC``, code 10, and the rejoining channel gets the
+       chunk with its declared length and an inverted CRC, discards it and
+       gets ``FT_ABORT``; a later resync commits (DR-22)
    * - ``diag_pulse``
      - a pulse job every cycle for 50 cycles, no overrun, no watchdog
        fault, passes counted
@@ -422,7 +454,16 @@ apart, and any other difference fails the test.
    * - ``diag_selftest``
      - self-test jobs on both voter and health copies, no trip
    * - ``diag_overrun``
-     - a budget too small, overrun counted and signalled
+     - a march budget too small for its slice; the counters are read
+       inside two windows three cycles apart, and exactly one overrun and
+       one run are counted for every boundary after the one that swapped
+       the table in
+   * - ``dr17_selftest_tick``
+     - a self-test job placed by a late window close, late cycle frames
+       and an overrunning march job so that ``DIAG_STATUS`` shows it
+       running across a tick; a resync starts at that tick and an
+       acknowledge is confirmed inside the job, and SYNC frames, donor,
+       result and trip state follow the model (DR-17)
    * - ``perf_jobs``
      - output latency with a full 128-job table
    * - ``port_basic``

@@ -3,6 +3,9 @@
   int unsigned cycle_limit;
   int unsigned campaign_cycles;
 
+  // one seed of the long campaign, run as parallel seeds
+  localparam int unsigned LongCampaignCycles = 250;
+
   // reset and clocks
 
   task automatic hub_reset(int unsigned clocks);
@@ -970,7 +973,7 @@
     end
     om_ready_pct = 50;
     bring_up();
-    run_cycles(3);
+    run_cycles(8);
     report_latency();
   endtask
 
@@ -978,9 +981,7 @@
     logic [31:0] data;
     reg_read(RegLatency, data);
     $display("latency register %0d latest, %0d largest", data[15:0], data[31:16]);
-    $display("TARGET output_latency %0d %0d %s", u_model.latency_max, OutputLatencyMax,
-             (u_model.latency_count != 0 && u_model.latency_max <= OutputLatencyMax) ? "PASS" :
-             "FAIL");
+    u_model.report_latency("output_latency");
   endtask
 
   // readback mismatch and a pulse test
@@ -1005,22 +1006,57 @@
     run_cycles(1);
   endtask
 
-  // random faults; every faulty channel leaves the vote when found
-  task automatic test_campaign(int unsigned cycles);
+  // campaign figures, printed as the campaign runs so that a stopped run still gives them
+  int unsigned campaign_first_cycle;
+  int unsigned campaign_faults[6];
+  int unsigned campaign_misses;
+  int unsigned campaign_restarts;
+  int unsigned campaign_check_errors;
+
+  task automatic campaign_report(string label);
+    int unsigned total = 0;
+    foreach (campaign_faults[k]) total += campaign_faults[k];
+    $display("%s: %0d cycles, %0d faults (crc %0d, seq %0d, late %0d, hash %0d, demand %0d, input %0d), %0d isolation misses, %0d outputs changed, %0d voted output mismatches, %0d resyncs started, %0d committed, %0d restarts",
+             label, u_model.eval_cycle - campaign_first_cycle, total, campaign_faults[0],
+             campaign_faults[1], campaign_faults[2], campaign_faults[3], campaign_faults[4],
+             campaign_faults[5], campaign_misses, u_model.independent_mismatches,
+             u_model.check_errors - campaign_check_errors, u_model.resync_started,
+             u_model.resync_committed, campaign_restarts);
+  endtask
+
+  function automatic bit channels_rejoining();
+    for (int c = 0; c < NumChan; c++) begin
+      if (u_model.state[c] inside {CH_ISOLATED, CH_RESYNC, CH_PROBATION}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Random faults, and every faulty channel leaves the vote when found. With rejoin set, isolated
+  // channels come back through AUTO_RESYNC and probation, and faults are injected only while at
+  // least three channels vote.
+  task automatic test_campaign(int unsigned cycles, bit rejoin = 1'b0);
     int unsigned cycle;
     int unsigned chan;
     int unsigned kind;
-    int unsigned faults_injected;
-    int unsigned late_isolations;
-    int unsigned restarts;
     int unsigned wait_count;
-    int unsigned output_errors;
+    int unsigned next_report;
     inject_e one_shot[4];
     one_shot = '{INJ_CRC, INJ_SEQ, INJ_LATE, INJ_HASH};
     bring_up();
-    output_errors = u_model.check_errors;
+    if (rejoin) set_core(CoreAutoResync, 32'hF);
+    campaign_first_cycle = u_model.eval_cycle;
+    campaign_check_errors = u_model.check_errors;
+    next_report = 10;
     for (int step = 0; step < cycles; step++) begin
+      if (rejoin && step >= next_report) begin
+        campaign_report("campaign progress");
+        next_report = step + 10;
+      end
       if (voting_count() < 3) begin
+        if (rejoin && voting_count() >= 2 && channels_rejoining()) begin
+          next_cycle(cycle);
+          continue;
+        end
         software_trip();
         chan_cmd(4'hF, CMD_RESTART);
         for (int c = 0; c < NumChan; c++) begin
@@ -1030,7 +1066,7 @@
         next_cycle(cycle);
         startup(ProbationCycles);
         acknowledge(0);
-        restarts++;
+        campaign_restarts++;
         step += ProbationCycles + 1;
         continue;
       end
@@ -1038,12 +1074,12 @@
       while (!u_model.exp_voting[chan]) chan = (chan + 1) % NumChan;
       kind = $urandom_range(5, 0);
       if ($urandom_range(99, 0) < 40) begin
-        faults_injected++;
+        campaign_faults[kind]++;
         if (kind < 4) begin
           inject(chan, one_shot[kind], u_model.eval_cycle + 1);
           next_cycle(cycle);
           if (u_model.state[chan] != CH_ISOLATED) begin
-            late_isolations++;
+            campaign_misses++;
             tb_fail($sformatf("cycle %0d: %s on channel %0d not isolated", cycle,
                               inject_name(one_shot[kind]), chan));
           end
@@ -1065,20 +1101,18 @@
         demand_flip_mask[chan] = '0;
         input_flip_mask[chan] = '0;
         if (u_model.state[chan] != CH_ISOLATED) begin
-          late_isolations++;
+          campaign_misses++;
           tb_fail($sformatf("persistent disagreement on channel %0d not isolated", chan));
         end
       end else begin
         next_cycle(cycle);
       end
     end
-    output_errors = u_model.check_errors - output_errors;
-    $display("campaign: %0d faults, %0d restarts, %0d cycles checked", faults_injected, restarts,
-             u_model.cycles_checked);
-    $display("TARGET fault_isolation_misses %0d 0 %s", late_isolations,
-             late_isolations == 0 ? "PASS" : "FAIL");
-    $display("TARGET voted_output_mismatches %0d 0 %s", output_errors,
-             output_errors == 0 ? "PASS" : "FAIL");
+    campaign_report("campaign");
+    $display("TARGET fault_isolation_misses %0d 0 %s", campaign_misses,
+             campaign_misses == 0 ? "PASS" : "FAIL");
+    $display("TARGET voted_output_mismatches %0d 0 %s", u_model.check_errors - campaign_check_errors,
+             u_model.check_errors == campaign_check_errors ? "PASS" : "FAIL");
     $display("TARGET independent_output_mismatches %0d 0 %s", u_model.independent_mismatches,
              u_model.independent_mismatches == 0 ? "PASS" : "FAIL");
     $display("independent check: %s", u_model.independent_summary());
@@ -1170,4 +1204,4 @@
   `ERY_TB_TEST("perf", test_perf())
   `ERY_TB_TEST("readback", test_readback())
   `ERY_TB_TEST("campaign", begin cycle_limit = campaign_cycles + 80; test_campaign(campaign_cycles); end)
-  `ERY_TB_TEST("campaign_long", begin cycle_limit = 2200; test_campaign(2000); end)
+  `ERY_TB_TEST("campaign_long", begin cycle_limit = LongCampaignCycles + 120; test_campaign(LongCampaignCycles, 1'b1); end)

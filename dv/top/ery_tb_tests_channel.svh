@@ -60,7 +60,7 @@
     for (int r = 0; r < 3; r++) begin
       expected = '0;
       for (int b = 0; b < 4; b++) begin
-        if (4 * r + b + 1 <= NumResyncAborts) expected[8*b+:8] = 8'(u_model.resync_aborts[4*r+b+1]);
+        if (4 * r + b + 1 <= ResyncAbortCodes) expected[8*b+:8] = 8'(u_model.resync_aborts[4*r+b+1]);
       end
       reg_check($sformatf("RESYNC_ABORTS%0d", r), RegResyncAborts + 16'(4 * r), expected);
     end
@@ -126,6 +126,23 @@
     end
     expect_state(chan, code == 0 ? CH_PROBATION : CH_ISOLATED, "resync result");
     check_markers(chan, code, starts, commits, aborts);
+  endtask
+
+  // a beat of a forwarded chunk on the rejoining link, counted from the header
+  task automatic wait_forward_beat(int unsigned chan, int unsigned index, int unsigned beat);
+    int unsigned position = 0;
+    bit chosen = 1'b0;
+    longint unsigned deadline;
+    deadline = clk_count + 2 * cfg_period;
+    while (clk_count < deadline) begin
+      @(posedge clk);
+      if (!(ch_tx_tvalid[chan] && ch_tx_tready[chan])) continue;
+      if (position == 0) chosen = ch_tx_tdata[chan][31:24] == FT_STATE_FWD;
+      if (position == 2) chosen = chosen && ch_tx_tdata[chan][23:16] == 8'(index);
+      if (chosen && position == beat) return;
+      position = ch_tx_tlast[chan] ? 0 : position + 1;
+    end
+    tb_fail($sformatf("no beat %0d of forwarded chunk %0d to channel %0d", beat, index, chan));
   endtask
 
   // probation after a commit until the channel votes; the cycles taken
@@ -490,6 +507,70 @@
     run_cycles(1);
   endtask
 
+  // an uncorrectable buffer word in the middle of a forwarded chunk (DR-22)
+  task automatic test_resync_buffer_ecc();
+    localparam int unsigned CorruptWord = 200;
+    int unsigned chan;
+    int unsigned cycle;
+    int unsigned starts;
+    int unsigned commits;
+    int unsigned aborts;
+    int unsigned bad_chunks;
+    int address;
+    int code;
+    logic [31:0] word;
+
+    // The cycle frames end late in the window, so the whole transfer and the error lie before
+    // the decision of the snapshot cycle.
+    state_words = 4 * StateChunkMaxWords;
+    chunk_words = StateChunkMaxWords;
+    send_offset_random = 1'b0;
+    for (int c = 0; c < NumChan; c++) send_offset[c] = 20_000 + 300 * c;
+    chan = rotate(3);
+    sync_ready_pct[chan] = 50;
+    bring_up();
+    isolate_channel(chan);
+    starts = rejoin_starts[chan];
+    commits = rejoin_commits[chan];
+    aborts = rejoin_aborts[chan];
+    bad_chunks = rejoin_bad_chunks[chan];
+    chan_cmd(4'(1 << chan), CMD_RESYNC);
+    next_cycle(cycle);
+    expect_state(chan, CH_RESYNC, "resync command");
+
+    wait_forward_beat(chan, 1, 64);
+    if (u_model.chunk_payloads.size() < 2) begin
+      tb_fail("chunk 1 forwarded before the model buffered it");
+      return;
+    end
+    word = u_model.chunk_payloads[1][CorruptWord];
+    address = corrupt_buffer_word(word, 32'h0000_0101);
+    if (address < 0) begin
+      tb_fail($sformatf("word %08h of chunk 1 found %s in the buffer", word,
+                        address == -1 ? "nowhere" : "more than once"));
+      return;
+    end
+    u_model.arm_buffer_ecc(clk_count);
+    $display("buffer address %0d corrupted at %0d, chunk 1 word %0d", address, clk_count,
+             CorruptWord);
+
+    wait_resync_result(chan, 3, code);
+    if (code != RsBufferEcc) tb_fail($sformatf("model code %0d, expected buffer ECC", code));
+    expect_state(chan, CH_ISOLATED, "buffer ECC abort");
+    check_markers(chan, code, starts, commits, aborts);
+    if (rejoin_bad_chunks[chan] != bad_chunks + 1) begin
+      tb_fail($sformatf("rejoiner got %0d chunks with an inverted CRC, expected 1",
+                        rejoin_bad_chunks[chan] - bad_chunks));
+    end
+    if (!u_model.trip_latched[TC_ECC]) tb_fail("buffer ECC error did not trip");
+    if (out_enable) tb_fail("outputs enabled after the buffer ECC error");
+
+    run_cycles(1);
+    acknowledge(0);
+    run_cycles(1);
+    rejoin(chan);
+  endtask
+
   // diagnostics helpers
 
   function automatic logic [31:0] job_word0(job_type_e jtype, int unsigned target, int unsigned param);
@@ -691,24 +772,170 @@
     expect_no_trip("self-test jobs");
   endtask
 
+  // A job stops only in idle time, so the counters are read inside a window. The job is due at
+  // every boundary after the one that swapped the table in.
+  task automatic read_diag_in_window(int unsigned cycle, output diag_counts_t counts);
+    wait_until(tick_clock(cycle) + cfg_win_open + 100);
+    if (clk_count > tick_clock(cycle) + cfg_win_open + 4000) begin
+      tb_fail($sformatf("window %0d passed before the counters were read", cycle));
+    end
+    read_diag(counts);
+  endtask
+
   // a budget too small for the slice
   task automatic test_diag_overrun();
     diag_counts_t earlier;
     diag_counts_t later;
     logic [31:0] irq;
+    int unsigned first;
+    int unsigned last;
+    int unsigned due;
     bring_up();
     reg_write(RegIrqStatus, 32'hFFFF_FFFF);
     write_job(5, job_word0(JOB_MARCH, 4, 16), job_word1(1, 30, 1));
     load_jobs();
-    read_diag(earlier);
-    run_cycles(3);
-    read_diag(later);
-    expect_count("DIAG_OVERRUN", earlier.overrun, later.overrun, 3, 4);
+    first = u_model.eval_cycle + 1;
+    last = first + 3;
+    read_diag_in_window(first, earlier);
+    run_cycles(last - 1 - u_model.eval_cycle);
+    read_diag_in_window(last, later);
+    due = 0;
+    for (int b = first; b < last; b++) if (b > u_model.job_commit_cycle) due++;
+    $display("march job due at %0d boundaries from cycle %0d, table swapped at %0d", due, first,
+             u_model.job_commit_cycle);
+    expect_count("DIAG_OVERRUN", earlier.overrun, later.overrun, due, due);
+    expect_count("DIAG_RUNS", earlier.runs, later.runs, due, due);
+    expect_count("DIAG_PASS", earlier.pass, later.pass, 0, 0);
+    expect_count("DIAG_NOT_RUN", earlier.not_run, later.not_run, 0, 0);
     reg_read(RegDiagOverruns, irq);
     expect_equal("DIAG_OVERRUN latest job", irq, 32'h0005_0000, 32'h007F_0000);
     reg_read(RegIrqStatus, irq);
     if (!irq[IrqOverrun]) tb_fail("no overrun interrupt");
     expect_no_trip("overrun");
+  endtask
+
+  // DIAG_STATUS polled from a clock until another; the first clock job 1 was seen running and
+  // the first clock after that it was seen stopped, 0 when not seen. With act set, the
+  // acknowledge is armed just before the tick and confirmed at the first poll after it.
+  task automatic poll_selftest(longint unsigned first, longint unsigned last, longint unsigned tick,
+                               bit act, output longint unsigned started,
+                               output longint unsigned stopped, output int refusal);
+    logic [31:0] status;
+    bit armed = 1'b0;
+    bit confirmed = 1'b0;
+    started = 0;
+    stopped = 0;
+    refusal = -1;
+    wait_until(first);
+    while (clk_count < last) begin
+      if (act && !armed && clk_count + 40 >= tick) begin
+        reg_write(RegAckArm, AckArmKey);
+        u_model.do_ack_arm(u_apb.last_done);
+        armed = 1'b1;
+      end
+      if (act && armed && !confirmed && clk_count > tick) begin
+        reg_write(RegAckConfirm, AckConfirmKey);
+        refusal = u_model.do_ack_confirm(u_apb.last_done);
+        confirmed = 1'b1;
+        $display("acknowledge confirmed at %0d, tick %0d, refusal %0d", u_apb.last_done, tick,
+                 refusal);
+      end
+      reg_read(RegDiagStatus, status);
+      if (status[0] && status[7:1] == 1 && started == 0) started = u_apb.last_done;
+      if (!status[0] && started != 0 && stopped == 0) stopped = u_apb.last_done;
+    end
+  endtask
+
+  // A self-test job whose budget spans the tick, with a resync queued for that tick and an
+  // acknowledge confirmed while the copies are under test (DR-17). A late window close, late
+  // cycle frames and a march job that always overruns its budget put the self-test job close to
+  // the tick, and the frame send time is trimmed until the job is seen running across it.
+  task automatic test_dr17_selftest_tick();
+    localparam int unsigned Budget = 1900;
+    localparam int unsigned FillerBudget = 3000;
+    localparam int unsigned WinClose = 62_000;
+    int unsigned chan;
+    int unsigned cycle;
+    int unsigned frame_end;
+    int unsigned tries;
+    int refusal;
+    int code;
+    longint unsigned tick;
+    longint unsigned started;
+    longint unsigned stopped;
+    longint signed shift;
+    bit spanned;
+    logic [31:0] status;
+
+    chan = rotate(2);
+    send_offset_random = 1'b0;
+    for (int c = 0; c < NumChan; c++) tx_gap_pct[c] = 0;
+    bring_up();
+    set_core(CoreWinClose, WinClose);
+    run_cycles(2);
+    write_job(0, job_word0(JOB_MARCH, 5, 4095), job_word1(1, FillerBudget, 1));
+    write_job(1, job_word0(JOB_SELFTEST, 3, 0), job_word1(1, Budget, 1));
+    load_jobs();
+    isolate_channel(chan);
+
+    // Trim the end of the cycle frames until the job runs across the next tick. A new send time
+    // applies from the next SYNC frame, so the cycle measured is the first one not yet started.
+    frame_end = WinClose - FillerBudget - 2500;
+    spanned = 1'b0;
+    tries = 0;
+    while (!spanned && tries < 6) begin
+      for (int c = 0; c < NumChan; c++) begin
+        send_offset[c] = frame_end - cfg_win_open - CycleFrameWords - 40 * c;
+      end
+      cycle = u_model.eval_cycle + 1;
+      if (clk_count + 100 > tick_clock(cycle)) cycle++;
+      tick = tick_clock(cycle + 1);
+      poll_selftest(tick_clock(cycle) + frame_end - 400, tick + cfg_win_open, tick, 1'b0, started,
+                    stopped, refusal);
+      check_status();
+      $display("frame end %0d: self-test from %0d to %0d, tick %0d", frame_end, started, stopped,
+               tick);
+      tries++;
+      if (started == 0 || stopped == 0) begin
+        frame_end -= 1000;
+        continue;
+      end
+      spanned = started < tick && stopped > tick + 8;
+      shift = longint'(tick) - longint'((started + stopped) / 2);
+      if (!spanned) frame_end = int'(longint'(frame_end) + shift);
+      if (frame_end > WinClose - 300) frame_end = WinClose - 300;
+      if (frame_end < cfg_win_open + 2000) frame_end = cfg_win_open + 2000;
+    end
+    if (!spanned) begin
+      tb_fail("the self-test job was never seen running across a tick");
+      return;
+    end
+
+    // trip, queue the resync for the next tick, then the acknowledge inside the job
+    software_trip();
+    wait_clocks(200);
+    chan_cmd(4'(1 << chan), CMD_RESYNC);
+    cycle = u_model.eval_cycle + 1;
+    tick = tick_clock(cycle + 1);
+    if (clk_count + 2000 > tick_clock(cycle) + frame_end) tb_fail("resync command after the decision");
+    poll_selftest(tick_clock(cycle) + frame_end - 400, tick + cfg_win_open, tick, 1'b1, started,
+                  stopped, refusal);
+    check_status();
+    expect_state(chan, CH_RESYNC, "resync command");
+    $display("self-test from %0d to %0d, tick %0d", started, stopped, tick);
+    if (!(started < tick && stopped > tick)) tb_fail("the self-test job did not run across the tick");
+    if (refusal != 0) tb_fail($sformatf("acknowledge refused (%0d) by the model", refusal));
+    reg_read(RegStatus, status);
+    expect_equal("STATUS after the confirm", status, {20'b0, u_model.ack_status, 7'b0,
+                 u_model.tripped()}, 32'h0000_0E01);
+    if (hub_cmd_count(chan, FT_START, tick) != 1) tb_fail("no FT_START at the tick of the self-test");
+    if (u_model.resync_cycle != cycle + 1) begin
+      tb_fail($sformatf("resync of cycle %0d, expected %0d", u_model.resync_cycle, cycle + 1));
+    end
+    wait_resync_result(chan, 4, code);
+    if (code != 0) tb_fail($sformatf("resync across the self-test ended with code %0d", code));
+    run_cycles(2);
+    expect_no_trip("after the acknowledge");
   endtask
 
   // output latency with a full job table and full-rate links
@@ -728,10 +955,8 @@
       endcase
     end
     load_jobs();
-    run_cycles(4);
-    $display("TARGET output_latency_full_jobs %0d %0d %s", u_model.latency_max, OutputLatencyMax,
-             (u_model.latency_count != 0 && u_model.latency_max <= OutputLatencyMax) ? "PASS" :
-             "FAIL");
+    run_cycles(8);
+    u_model.report_latency("output_latency_full_jobs");
   endtask
 
   `ERY_TB_TEST("resync_full", begin cycle_limit = 80; test_resync_full(); end)
@@ -744,4 +969,6 @@
   `ERY_TB_TEST("diag_march", test_diag_march())
   `ERY_TB_TEST("diag_selftest", test_diag_selftest())
   `ERY_TB_TEST("diag_overrun", test_diag_overrun())
+  `ERY_TB_TEST("dr17_selftest_tick", test_dr17_selftest_tick())
+  `ERY_TB_TEST("resync_buffer_ecc", test_resync_buffer_ecc())
   `ERY_TB_TEST("perf_jobs", test_perf_jobs())

@@ -210,6 +210,22 @@ module tb_top;
     end
   end
 
+  // error injection into the main macro of the resync chunk buffer; returns the address hit,
+  // -1 when no word holds the data and -2 when several do
+  function automatic int corrupt_buffer_word(logic [31:0] data, logic [31:0] flips);
+    int found = -1;
+    for (int a = 0; a < 2 * StateChunkMaxWords; a++) begin
+      if (u_dut.u_resync.u_buffer.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0].u_tile.g_512x32.u_macro.u_model.memory[a] == data) begin
+        if (found >= 0) return -2;
+        found = a;
+      end
+    end
+    if (found >= 0) begin
+      u_dut.u_resync.u_buffer.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0].u_tile.g_512x32.u_macro.u_model.memory[found] ^= flips;
+    end
+    return found;
+  endfunction
+
   `include "ery_tb_tests.svh"
   `include "ery_tb_tests_channel.svh"
   `include "ery_tb_tests_records.svh"
