@@ -1016,12 +1016,15 @@
   task automatic campaign_report(string label);
     int unsigned total = 0;
     foreach (campaign_faults[k]) total += campaign_faults[k];
-    $display("%s: %0d cycles, %0d faults (crc %0d, seq %0d, late %0d, hash %0d, demand %0d, input %0d), %0d isolation misses, %0d outputs changed, %0d voted output mismatches, %0d resyncs started, %0d committed, %0d restarts",
+    $display({"%s: %0d cycles, %0d faults (crc %0d, seq %0d, late %0d, hash %0d, demand %0d, ",
+              "input %0d), %0d isolation misses, %0d outputs changed, %0d voted output ",
+              "mismatches, %0d resyncs started, %0d committed, %0d restarts"},
              label, u_model.eval_cycle - campaign_first_cycle, total, campaign_faults[0],
              campaign_faults[1], campaign_faults[2], campaign_faults[3], campaign_faults[4],
              campaign_faults[5], campaign_misses, u_model.independent_mismatches,
              u_model.check_errors - campaign_check_errors, u_model.resync_started,
              u_model.resync_committed, campaign_restarts);
+    $fflush();
   endtask
 
   function automatic bit channels_rejoining();
@@ -1111,7 +1114,8 @@
     campaign_report("campaign");
     $display("TARGET fault_isolation_misses %0d 0 %s", campaign_misses,
              campaign_misses == 0 ? "PASS" : "FAIL");
-    $display("TARGET voted_output_mismatches %0d 0 %s", u_model.check_errors - campaign_check_errors,
+    $display("TARGET voted_output_mismatches %0d 0 %s",
+             u_model.check_errors - campaign_check_errors,
              u_model.check_errors == campaign_check_errors ? "PASS" : "FAIL");
     $display("TARGET independent_output_mismatches %0d 0 %s", u_model.independent_mismatches,
              u_model.independent_mismatches == 0 ? "PASS" : "FAIL");
@@ -1204,4 +1208,7 @@
   `ERY_TB_TEST("perf", test_perf())
   `ERY_TB_TEST("readback", test_readback())
   `ERY_TB_TEST("campaign", begin cycle_limit = campaign_cycles + 80; test_campaign(campaign_cycles); end)
-  `ERY_TB_TEST("campaign_long", begin cycle_limit = LongCampaignCycles + 120; test_campaign(LongCampaignCycles, 1'b1); end)
+  `ERY_TB_TEST("campaign_long", begin
+    cycle_limit = LongCampaignCycles + 120;
+    test_campaign(LongCampaignCycles, 1'b1);
+  end)
