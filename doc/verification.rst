@@ -525,12 +525,31 @@ measured, the checks not yet run and the weaknesses found so far.
    * - start-up with seed 3
      - every top-level run with seed 3 (``rx_faults_a`` to ``c``,
        ``cmp_faults``, ``xcheck_faults``, ``two_faults``, ``perf``,
-       ``perf_jobs``) stops on ``ReadFill_A`` of the keystream FIFO at
+       ``perf_jobs``, ``resync_donor_fail``, ``resync_cex``,
+       ``resync_codes``) stops on ``ReadFill_A`` of the keystream FIFO at
        the first TCK edge: with that random start state the TCK side's
        reset synchronizer reads out of reset before any reset has
        reached it. These runs passed before the port was wired, so this
-       is a regression of this landing, and the output latency has no
-       figure until it is fixed
+       is a regression of this landing. ``campaign_long`` with seed 6
+       stops at the same clock on ``ReqOnlyWhenIdle_A`` of the TAP, so the
+       long campaign uses seeds 1, 2, 4, 5, 7, 8, 9 and 10
+   * - output latency
+     - measured with seed 1 until the seed-3 runs start: ``perf`` 442
+       clocks over 26 cycles and ``perf_jobs`` 442 clocks over 27 cycles,
+       both against 1,024 (``make test-one T=perf SEED=1``, ``T=perf_jobs
+       SEED=1``). The ``LATENCY`` register reads one clock less than the
+       model's count from evaluation start, a difference of counting
+       convention that the check does not use
+   * - resync results
+     - the block takes a commit at the decision of the snapshot cycle
+       when the transfer ended before that evaluation, one decision early,
+       and it forwards a buffer word that reads uncorrectable under a good
+       CRC without tripping. ``resync_donor_fail``, ``resync_cex``,
+       ``resync_codes``, ``resync_buffer_ecc`` and ``dr17_selftest_tick``
+       fail until the resync engine follows the interface specification
+   * - job dispatch after a commit
+     - in ``diag_overrun`` the block ran a march job with interval 1 at two
+       of the three boundaries that followed the commit of the job table
    * - new top-level tests
      - the tests of resync, diagnostics, the diagnostic port, the
        recorder and the tracker ran at the top level for the first time
