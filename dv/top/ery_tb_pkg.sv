@@ -131,6 +131,9 @@ package ery_tb_pkg;
   function automatic void tb_fail(string text);
     error_count++;
     $display("ERROR %0d: %s", clk_count, text);
+
+    // a run stopped by its wall-clock limit still shows its failures
+    $fflush();
   endfunction
 
   // window timing in use, written by the model

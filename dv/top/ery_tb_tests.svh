@@ -1027,6 +1027,13 @@
     $fflush();
   endtask
 
+  // the channel state as the block reports it
+  task automatic block_state(int unsigned chan, output chan_state_e state);
+    logic [31:0] data;
+    reg_read(RegChanState, data);
+    state = chan_state_e'(data[4*chan+:3]);
+  endtask
+
   function automatic bit channels_rejoining();
     for (int c = 0; c < NumChan; c++) begin
       if (u_model.state[c] inside {CH_ISOLATED, CH_RESYNC, CH_PROBATION}) return 1'b1;
@@ -1043,6 +1050,7 @@
     int unsigned kind;
     int unsigned wait_count;
     int unsigned next_report;
+    chan_state_e seen;
     inject_e one_shot[4];
     one_shot = '{INJ_CRC, INJ_SEQ, INJ_LATE, INJ_HASH};
     bring_up();
@@ -1081,10 +1089,14 @@
         if (kind < 4) begin
           inject(chan, one_shot[kind], u_model.eval_cycle + 1);
           next_cycle(cycle);
-          if (u_model.state[chan] != CH_ISOLATED) begin
+          block_state(chan, seen);
+          if (seen != CH_ISOLATED) begin
             campaign_misses++;
-            tb_fail($sformatf("cycle %0d: %s on channel %0d not isolated", cycle,
-                              inject_name(one_shot[kind]), chan));
+            tb_fail($sformatf("cycle %0d: %s on channel %0d not isolated, block shows %s", cycle,
+                              inject_name(one_shot[kind]), chan, seen.name()));
+          end
+          if (u_model.state[chan] != CH_ISOLATED) begin
+            tb_fail($sformatf("cycle %0d: model did not isolate channel %0d", cycle, chan));
           end
           continue;
         end
@@ -1098,14 +1110,16 @@
         wait_count = 0;
         do begin
           next_cycle(cycle);
+          block_state(chan, seen);
           wait_count++;
           step++;
-        end while (u_model.state[chan] != CH_ISOLATED && wait_count < 8);
+        end while (seen != CH_ISOLATED && wait_count < 8);
         demand_flip_mask[chan] = '0;
         input_flip_mask[chan] = '0;
-        if (u_model.state[chan] != CH_ISOLATED) begin
+        if (seen != CH_ISOLATED) begin
           campaign_misses++;
-          tb_fail($sformatf("persistent disagreement on channel %0d not isolated", chan));
+          tb_fail($sformatf("persistent disagreement on channel %0d not isolated, block shows %s",
+                            chan, seen.name()));
         end
       end else begin
         next_cycle(cycle);

@@ -786,6 +786,7 @@
   task automatic test_diag_overrun();
     diag_counts_t earlier;
     diag_counts_t later;
+    diag_counts_t step;
     logic [31:0] irq;
     int unsigned first;
     int unsigned last;
@@ -797,8 +798,14 @@
     first = u_model.eval_cycle + 1;
     last = first + 3;
     read_diag_in_window(first, earlier);
-    run_cycles(last - 1 - u_model.eval_cycle);
-    read_diag_in_window(last, later);
+    later = earlier;
+    for (int w = first + 1; w <= last; w++) begin
+      step = later;
+      run_cycles(w - 1 - u_model.eval_cycle);
+      read_diag_in_window(w, later);
+      $display("boundary %0d: %0d runs, %0d overruns", w - 1, later.runs - step.runs,
+               later.overrun - step.overrun);
+    end
     due = 0;
     for (int b = first; b < last; b++) if (b > u_model.job_commit_cycle) due++;
     $display("march job due at %0d boundaries from cycle %0d, table swapped at %0d", due, first,
