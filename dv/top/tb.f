@@ -10,4 +10,5 @@ dv/top/ery_tb_port_bfm.sv
 dv/top/ery_tb_model.sv
 dv/top/ery_tb_trivium.sv
 dv/top/ery_tb_records_model.sv
+dv/top/ery_tb_cover.sv
 dv/top/tb_top.sv

@@ -196,6 +196,9 @@ module tb_top;
     .om_tx_tlast_i (om_tx_tlast)
   );
 
+  // cover points of the test plan
+  ery_tb_cover u_cover ();
+
   // reset values while the domain is in reset
   int unsigned reset_clocks;
 
