@@ -4,19 +4,31 @@ TOP_FILES ?= rtl/ery_top.f
 SEED ?= 1
 TEST_TIMEOUT ?= 1800
 JOBS ?= $(shell nproc)
+COVERAGE ?= 1
 
 BUILD := build
-RESULT_DIR := $(BUILD)/results/$(SIM)
+RESULT_DIR ?= $(BUILD)/results/$(SIM)
+SUITE := $(BUILD)/results/$(SIM).suite
 
 SRAM_MODELS := $(shell cat rtl/ery_sram_models.f)
 SRAM_MACROS := $(basename $(notdir $(filter rtl/lib/sram/RM_IHPSG13_%,$(SRAM_MODELS))))
-SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' \))
+SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' -o -name '*.vlt' \))
 
 UNIT_BENCHES := $(patsubst dv/unit/%/tb.f,%,$(sort $(wildcard dv/unit/*/tb.f)))
-TOP_TESTS := $(shell awk 'NF && $$1 !~ /^#/ {print $$1 ":" $$2}' $(sort $(wildcard dv/top/tests*.list)))
-LONG_TESTS := $(shell test -f dv/top/long_tests.list && awk 'NF && $$1 !~ /^#/ {print $$1 ":" $$2}' dv/top/long_tests.list)
+TEST_LISTS := $(sort $(wildcard dv/top/tests*.list))
+LONG_LIST := dv/top/long_tests.list
+RUN_TIMES := dv/top/run_times.txt
 
-.PHONY: all lint test test-one test-long elab model mutants mutants-ci mutants-prove clean
+# top-level runs, longest first by the recorded run times, so that the parallel tail is short;
+# a run without a recorded time is taken as long
+run_order = awk 'FILENAME == "$(RUN_TIMES)" { if ($$1 !~ /^\#/) time[$$2 ":" $$3] = $$4; next } \
+  NF && $$1 !~ /^\#/ { run = $$1 ":" $$2; print (run in time ? time[run] : 99999), run }' \
+  $(wildcard $(RUN_TIMES)) $(1) | sort -s -k1,1nr | cut -d' ' -f2
+TOP_TESTS := $(shell $(call run_order,$(TEST_LISTS)))
+LONG_TESTS := $(shell test -f $(LONG_LIST) && $(call run_order,$(LONG_LIST)))
+
+.PHONY: all lint test test-one test-long run-times coverage elab model mutants mutants-ci \
+  mutants-prove clean
 .DEFAULT_GOAL := all
 .SECONDARY:
 
@@ -32,10 +44,12 @@ lint:
 	  $(addprefix -v ,$(SRAM_MODELS))
 
 # simulator commands: $(1) file list, $(2) top, $(3) build folder, $(4) test, $(5) seed
-SIM_BUILD_verilator = verilator --binary --assert --timing -j $(JOBS) \
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/coverage.vlt)
+SIM_BUILD_verilator = verilator --binary --assert --timing -j $(JOBS) $(COVERAGE_FLAGS) \
   --x-assign unique --x-initial unique -f $(1) --top-module $(2) -Mdir $(3) -o sim
 # Verilator draws a fresh start state for seed 0, so its seed is the test seed plus one.
-SIM_RUN_verilator = $(3)/sim +test=$(4) +seed=$(5) +verilator+seed+$$(($(5) + 1)) +verilator+rand+reset+2
+SIM_RUN_verilator = $(3)/sim +test=$(4) +seed=$(5) +verilator+seed+$$(($(5) + 1)) +verilator+rand+reset+2 \
+  +verilator+coverage+file+$(3)/$(4).$(5).dat
 
 # Icarus resolves a nested file list from the folder of the list that names it, so the
 # lists are flattened first, without the Verilator control files. It cannot run
@@ -55,7 +69,9 @@ $(BUILD)/sim/%/$(SIM)/built: $(SOURCES)
 	@mkdir -p $(@D)
 	@if [ "$*" = top ]; then list=dv/top/tb.f; top=tb_top; \
 	  else list=dv/unit/$*/tb.f; top=tb_$*; fi; \
-	if $(call SIM_BUILD_$(SIM),$$list,$$top,$(@D)) > $(@D)/build.log 2>&1; then touch $@; \
+	start=$$(date +%s); \
+	if $(call SIM_BUILD_$(SIM),$$list,$$top,$(@D)) > $(@D)/build.log 2>&1; then \
+	  echo $$(($$(date +%s) - start)) > $@; \
 	else echo "build of $* failed, see $(@D)/build.log"; rm -f $@; fi
 
 # $(1) bench, $(2) test, $(3) seed
@@ -65,13 +81,14 @@ define run_test
 	  else list=dv/unit/$(1)/tb.f; top=tb_$(1); fi; \
 	dir=$(BUILD)/sim/$(1)/$(SIM); log=$$dir/$(2).$(3).log; \
 	reason=$$(awk -v t=$(2) '$$1 == t { $$1 = ""; sub(/^ /, ""); print }' dv/known_issues.txt 2>/dev/null); \
+	start=$$(date +%s); rm -f $$dir/$(2).$(3).dat; \
 	if [ ! -f $$dir/built ]; then result=BUILD-FAIL; else \
 	  timeout $(TEST_TIMEOUT) $(call SIM_RUN_$(SIM),$$list,$$top,$$dir,$(2),$(3)) > $$log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 124 ]; then result=TIMEOUT; \
 	  elif [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && \
 	     ! grep -qE '%Error|Error:|ERROR:|FAIL' $$log; then result=PASS; else result=FAIL; fi; fi; \
 	if [ -n "$$reason" ]; then result=KNOWN-$$result; fi; \
-	echo "$$result $(2) $(3)" > $(RESULT_DIR)/$(2).$(3); \
+	echo "$$result $(2) $(3) $$(($$(date +%s) - start)) $(1)" > $(RESULT_DIR)/$(2).$(3); \
 	echo "$$result $(2) (seed $(3), $(SIM))$${reason:+: $$reason}$$( [ $$result = FAIL ] && echo ", log $$log")"
 endef
 
@@ -81,15 +98,38 @@ run/unit/%: $(BUILD)/sim/%/$(SIM)/built
 run/top/%: $(BUILD)/sim/top/$(SIM)/built
 	$(call run_test,top,$(word 1,$(subst :, ,$*)),$(word 2,$(subst :, ,$*)))
 
+# the whole suite; the top-level runs and the unit benches go in two makes that share the
+# job slots, because one make would start every build before the first run
+$(SUITE): $(SOURCES) $(TEST_LISTS) dv/known_issues.txt
+	@rm -rf $(RESULT_DIR) $@
+	@$(MAKE) --no-print-directory -k $(addprefix run/top/,$(TOP_TESTS)) & \
+	  $(MAKE) --no-print-directory -k $(addprefix run/unit/,$(UNIT_BENCHES)) & wait
+	@touch $@
+
+tally = cat $(RESULT_DIR)/* 2>/dev/null | awk ' \
+  $$1 == "PASS" { pass++ } $$1 == "FAIL" || $$1 == "BUILD-FAIL" || $$1 == "TIMEOUT" { fail++ } \
+  $$1 ~ /^KNOWN/ { known++; if ($$1 == "KNOWN-PASS") fixed++ } \
+  END { if (known) printf "known issues: %d run, %d of them passed\n", known, fixed; \
+        printf "%d passed, %d failed\n", pass, fail; exit (fail > 0 || pass + known == 0) }'
+
 test:
-	@rm -rf $(RESULT_DIR)
-	@$(MAKE) --no-print-directory -k $(addprefix run/unit/,$(UNIT_BENCHES)) \
-	  $(addprefix run/top/,$(TOP_TESTS)) || true
-	@cat $(RESULT_DIR)/* 2>/dev/null | awk ' \
-	  $$1 == "PASS" { pass++ } $$1 == "FAIL" || $$1 == "BUILD-FAIL" || $$1 == "TIMEOUT" { fail++ } \
-	  $$1 ~ /^KNOWN/ { known++; if ($$1 == "KNOWN-PASS") fixed++ } \
-	  END { if (known) printf "known issues: %d run, %d of them passed\n", known, fixed; \
-	        printf "%d passed, %d failed\n", pass, fail; exit (fail > 0 || pass + known == 0) }'
+	@rm -f $(SUITE)
+	@$(MAKE) --no-print-directory $(SUITE)
+	@$(tally)
+
+# line, branch and cover-point coverage of the runs of the last make test
+coverage: $(SUITE)
+	@test "$(SIM)" = verilator || { echo "coverage is collected under Verilator only"; exit 1; }
+	@$(tally)
+	@mkdir -p $(BUILD)/coverage
+	python3 dv/coverage/report.py --results $(RESULT_DIR) --sim-dir $(BUILD)/sim \
+	  --exclusions dv/coverage/exclusions.txt --report $(BUILD)/coverage/report.txt
+
+# run times of the last make test, longest first, for the order of the runs
+run-times:
+	@{ echo "# bench test seed seconds, written by make run-times from the last make test"; \
+	  cat $(RESULT_DIR)/* | awk '{ print $$5, $$2, $$3, $$4 }' | sort -k4,4nr -k1,1 -k2,2 -k3,3n; } \
+	  > $(RUN_TIMES)
 
 # a unit bench, or every line of a top-level test (SEED picks one seed)
 test-one:
@@ -97,16 +137,18 @@ test-one:
 	@rm -f $(RESULT_DIR)/$(T).*
 	@if [ -f dv/unit/$(T)/tb.f ]; then $(MAKE) --no-print-directory run/unit/$(T); \
 	else runs=$$(awk -v t=$(T) -v s="$(if $(filter command line,$(origin SEED)),$(SEED))" \
-	  '$$1 == t && (s == "" || $$2 == s) { printf "run/top/%s:%s ", $$1, $$2 }' $(sort $(wildcard dv/top/tests*.list)) 2>/dev/null); \
+	  '$$1 == t && (s == "" || $$2 == s) { printf "run/top/%s:%s ", $$1, $$2 }' $(TEST_LISTS) $(LONG_LIST) 2>/dev/null); \
 	  [ -n "$$runs" ] || { echo "no test named $(T)"; exit 2; }; \
 	  $(MAKE) --no-print-directory $$runs; fi
 	@! grep -L '^PASS' $(RESULT_DIR)/$(T).* | grep -q .
 
-# long campaigns, outside CI
+# long scenarios, outside CI, with results of their own
 test-long:
-	@$(MAKE) --no-print-directory -k TEST_TIMEOUT=14400 $(addprefix run/top/,$(LONG_TESTS)) || true
+	@rm -rf $(RESULT_DIR)-long
+	@$(MAKE) --no-print-directory -k TEST_TIMEOUT=14400 RESULT_DIR=$(RESULT_DIR)-long \
+	  $(addprefix run/top/,$(LONG_TESTS)) || true
 	@for t in $(LONG_TESTS); do name=$${t%%:*}; \
-	  grep -qs '^PASS' $(RESULT_DIR)/$$name.* || { echo "$$name did not pass"; exit 1; }; done
+	  grep -qs '^PASS' $(RESULT_DIR)-long/$$name.* || { echo "$$name did not pass"; exit 1; }; done
 
 # protocol models
 model:
@@ -119,12 +161,12 @@ model:
 	  timeout 300 $$out > $$out.log 2>&1; rc=$$?; tail -n 4 $$out.log; \
 	  if [ $$rc -ne 0 ]; then echo "model $$name failed with exit code $$rc"; exit 1; fi; done
 
-# mutants
+# planted faults, built without coverage counters
 mutants:
-	dv/mutants/run.sh
+	COVERAGE=0 dv/mutants/run.sh
 
 mutants-ci:
-	dv/mutants/run.sh --ci
+	COVERAGE=0 dv/mutants/run.sh --ci
 
 # equivalence proofs of the planted faults listed in dv/mutants/equivalent.txt, outside CI
 mutants-prove:
