@@ -260,6 +260,104 @@ Cover points
    * - readback mismatch and pulse test result
      - ``readback``
 
+Coverage
+--------
+
+``make coverage`` reports line and branch coverage of ``rtl/`` and the
+cover points of the test plan, taken from the runs of the last ``make
+test``, so the suite runs once for both. Every bench is built by
+Verilator with ``--coverage-line --coverage-user``, and every run writes
+its counts to ``build/sim/<bench>/verilator/<test>.<seed>.dat``.
+``dv/coverage/coverage.vlt`` keeps the testbench files out of the count.
+``dv/coverage/report.py`` merges the files of the passing runs (unit
+benches and top-level tests at the seeds of their lists) and prints the
+figures per file and in total. A failed run writes no counts, so it
+adds nothing.
+
+Coverage is counted per source line, over every instance and every
+bench. A branch is one arm of an ``if`` or ``case``. A line counts as
+hit only when every coverage point that names it was hit. The targets
+are 90% of lines and 90% of branches over ``rtl/``. The SRAM simulation
+models in ``rtl/lib/sram`` are left out, because the layout takes the
+macros themselves. Every exclusion is a line of
+``dv/coverage/exclusions.txt`` with its reason, and an exclusion that
+matches nothing fails the target.
+
+``make coverage`` fails when a test fails that is not listed in
+``dv/known_issues.txt``, when a passing run left no coverage file, when
+a line of a coverage file or of the exclusion list is not understood,
+when either target is missed, and when a cover point of the test plan
+was not hit. The report is written to ``build/coverage/report.txt``.
+
+The cover points of the test plan are SVA ``cover property`` statements
+in ``dv/top/ery_tb_cover.sv``, instanced in ``tb_top``. The TAP states
+and instructions are followed from the port pins. The other points are
+read through hierarchical references, because the block shows them only
+in registers. Cover statements inside the RTL are listed in the report
+but do not decide it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Group
+     - Points
+     - Observed at
+   * - modes
+     - 2oo4, 2oo3, 1oo2, 1oo1 and none
+     - ``health_a``
+   * - channel state transitions
+     - ACTIVE to SUSPECT, ISOLATED and PROBATION, SUSPECT to ISOLATED,
+       RESYNC and PROBATION, ISOLATED to RESYNC and PROBATION, RESYNC
+       to PROBATION and ISOLATED, PROBATION to ACTIVE and ISOLATED, on
+       any channel
+     - ``health_a``
+   * - resync results
+     - each of the ten result codes
+     - the ``EV_RESYNC`` record
+   * - trip causes
+     - each cause newly latched, and ``TC_RESET`` latched by reset
+     - ``u_safe_state``
+   * - recorder
+     - ring wrap, overwrite of an unread record, freeze, record dropped
+       while frozen, intake overflow
+     - ``u_soe``
+   * - diagnostics jobs
+     - a start of each job type, an overrun
+     - ``u_diag_sched``, ``job_report``
+   * - TAP
+     - each of the 16 states, a data register scan under IDCODE, GETIV,
+       DIAG, BYPASS and an unassigned code
+     - ``tck_i``, ``tms_i``, ``tdi_i``
+
+Run time
+~~~~~~~~
+
+``make test`` runs the top-level tests and the unit benches in two makes
+that share the job slots, so the top-level bench is built at once and its
+runs start as soon as it is built, while the unit benches build and run
+beside them. Each bench is built once, and every test of a bench runs
+from that build. The top-level runs start longest first, in the order of
+``dv/top/run_times.txt``, which ``make run-times`` writes from the last
+``make test``. A run that the file does not list is taken as long and
+starts first. Every result line records the run time in seconds.
+Planted-fault runs are built without coverage counters.
+
+The 2,000-cycle campaign (``campaign_long``) is the only run outside CI,
+in ``dv/top/long_tests.list`` (``make test-long``), because it needs more
+than three hours. The 60-cycle ``campaign`` covers the same checks in CI.
+
+Results
+~~~~~~~
+
+No coverage figure and no CI time are given for this landing.
+``.ci/run`` was rehearsed once on a clean clone, on the shared machine
+at a load of 50 to 70 on 8 cores with 20 of 23 GiB in use. Lint passed
+in 6 s. The unit benches took 2 to 35 minutes each to build, and the
+compiler building the top-level bench was stopped by a signal after
+about 50 minutes, so every top-level run ended as ``BUILD-FAIL``. The
+cover points have therefore not been seen hit or missed.
+
 Tests
 -----
 

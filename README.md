@@ -60,11 +60,13 @@ JTAG diagnostic port.
 | command | what it does |
 |---|---|
 | `make test` | unit and top-level tests under Verilator |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, from the runs of the last `make test` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants-ci` | planted-fault runs of the units listed in `dv/mutants/ci_units.txt` |
 | `make mutants-prove` | equivalence proofs of surviving planted faults (outside CI) |
 | `make test-long` | the 2,000-cycle fault campaign (outside CI) |
+| `make run-times` | records the run times of the last `make test` in `dv/top/run_times.txt`, which orders the top-level runs |
 | `make synth` | synthesis and timing estimate of the whole block (outside CI) |
 | `make stuck-at` | stuck-at coverage of the self-test patterns (outside CI) |
 | `make model` | protocol models (outside CI) |
