@@ -127,6 +127,7 @@ coverage: $(SUITE)
 
 # run times of the last make test, longest first, for the order of the runs
 run-times:
+	@ls $(RESULT_DIR)/* > /dev/null 2>&1 || { echo "no results in $(RESULT_DIR), run make test first"; exit 1; }
 	@{ echo "# bench test seed seconds, written by make run-times from the last make test"; \
 	  cat $(RESULT_DIR)/* | awk '{ print $$5, $$2, $$3, $$4 }' | sort -k4,4nr -k1,1 -k2,2 -k3,3n; } \
 	  > $(RUN_TIMES)
