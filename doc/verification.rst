@@ -350,13 +350,50 @@ than three hours. The 60-cycle ``campaign`` covers the same checks in CI.
 Results
 ~~~~~~~
 
-No coverage figure and no CI time are given for this landing.
-``.ci/run`` was rehearsed once on a clean clone, on the shared machine
-at a load of 50 to 70 on 8 cores with 20 of 23 GiB in use. Lint passed
-in 6 s. The unit benches took 2 to 35 minutes each to build, and the
-compiler building the top-level bench was stopped by a signal after
-about 50 minutes, so every top-level run ended as ``BUILD-FAIL``. The
-cover points have therefore not been seen hit or missed.
+No coverage figure of the whole suite and no CI time are given for this
+landing. ``.ci/run`` was rehearsed once on a clean clone, on the shared
+machine at a load of 50 to 70 on 8 cores with 20 of 23 GiB in use. Lint
+passed in 6 s. The unit benches took 2 to 35 minutes each to build and
+0 to 51 s each to run. The compiler building the top-level bench was
+stopped by a signal after about 50 minutes, so every top-level run ended
+as ``BUILD-FAIL``, and the cover points of the test plan have not yet
+been seen hit or missed.
+
+The report script was run over the 27 unit benches that had passed
+(``regfile`` and ``soe`` were still building). They reach every file of
+``rtl/`` but ``ery_top``, the register file, the recorder and the input
+cross-check, and cover 3,849 of 3,925 lines (98.1%) and 1,025 of 1,048
+branches (97.8%) of those files. This is not the figure of the target.
+The lines missed most are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - File
+     - Lines
+     - Code missed
+   * - ``ery_proof_track.sv``
+     - 12
+     - the summary word read-out, which the unit test does not read
+   * - ``ery_resync.sv``
+     - 11
+     - ordering of abort codes, a chunk abort while a commit is held,
+       a hash at a tick inside a decision, the ``default`` arms of two
+       state machines
+   * - ``ery_health.sv``
+     - 9
+     - the reset value function, which runs only at elaboration
+   * - ``ery_tap.sv``
+     - 9
+     - Pause-DR and Pause-IR, keystream starvation after an IV
+   * - ``ery_diag_sched.sv``
+     - 8
+     - saturation of the pass, fail, overrun and not-run counters
+   * - ``ery_out_ctrl.sv``
+     - 6
+     - a pulse job whose frame is cut or whose pass starts at the frame
+       end
 
 Tests
 -----
