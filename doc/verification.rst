@@ -375,7 +375,7 @@ The lines missed most are listed below.
      - Code missed
    * - ``ery_proof_track.sv``
      - 12
-     - the summary word read-out, which the unit test does not read
+     - every arm of the summary word function (counted as never run)
    * - ``ery_resync.sv``
      - 11
      - ordering of abort codes, a chunk abort while a commit is held,
@@ -386,14 +386,16 @@ The lines missed most are listed below.
      - the reset value function, which runs only at elaboration
    * - ``ery_tap.sv``
      - 9
-     - Pause-DR and Pause-IR, keystream starvation after an IV
+     - leaving Pause-DR and Pause-IR, keystream starvation after an IV,
+       saturation of the keyed scan count
    * - ``ery_diag_sched.sv``
      - 8
      - saturation of the pass, fail, overrun and not-run counters
    * - ``ery_out_ctrl.sv``
      - 6
-     - a pulse job whose frame is cut or whose pass starts at the frame
-       end
+     - a pulse job whose vote pass starts as its frame ends, the
+       ``default`` arm of its state machine, saturation of the frame
+       count
 
 Tests
 -----
