@@ -386,7 +386,7 @@ The lines missed most are listed below.
      - the reset value function, which runs only at elaboration
    * - ``ery_tap.sv``
      - 9
-     - leaving Pause-DR and Pause-IR, keystream starvation after an IV,
+     - the Pause-DR and Pause-IR states, keystream starvation after an IV,
        saturation of the keyed scan count
    * - ``ery_diag_sched.sv``
      - 8
