@@ -1,0 +1,44 @@
+# UNIT and UNIT_NETLIST are given by the make call, one unit per work folder
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export PLATFORM = ihp-sg13g2
+
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))ery.sdc
+
+# corners
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.0
+
+# SRAM macros that the unit's netlist instantiates
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+UNIT_MACROS := $(sort $(shell grep -ohE '^ *RM_IHPSG13_[0-9A-Za-z_]+' $(UNIT_NETLIST)))
+export ADDITIONAL_LEFS += $(foreach m,$(UNIT_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS += $(foreach m,$(UNIT_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS += $(foreach m,$(UNIT_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS += $(foreach m,$(UNIT_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach m,$(UNIT_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+
+# floorplan
+export CORE_MARGIN = 20
+ifeq ($(UNIT),ery_dup_cmp)
+# The comparator alone would give a core under the 100 um that the power ring needs,
+# so its die is fixed.
+export DIE_AREA = 0 0 160 160
+export CORE_AREA = 20 20 140 140
+export PLACE_DENSITY ?= 0.65
+else ifeq ($(UNIT_MACROS),)
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.65
+else
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 20 20
+endif
+
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
+export USE_FILL = 1
+export TNS_END_PERCENT = 100
+
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))unit_report.tcl

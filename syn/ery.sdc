@@ -1,0 +1,55 @@
+set clk_period 15.625
+set tck_period 125.0
+set has_tck [llength [get_ports -quiet tck_i]]
+
+# clocks
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 0.25 [get_clocks clk]
+if {$has_tck} {
+  create_clock -name tck -period $tck_period [get_ports tck_i]
+  set_clock_uncertainty 1.0 [get_clocks tck]
+}
+
+# test access port, timed against TCK
+set tck_port_names {tms_i tdi_i trst_ni tdo_o tdo_oe_o}
+set tck_inputs [get_ports -quiet {tms_i tdi_i trst_ni}]
+set tck_outputs [get_ports -quiet {tdo_o tdo_oe_o}]
+
+# every other port: 30% of the period at most, 5% at least
+set clk_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[lsearch -exact $tck_port_names [get_name $port]] < 0} { lappend clk_inputs $port }
+}
+set clk_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $tck_port_names [get_name $port]] < 0} { lappend clk_outputs $port }
+}
+set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $clk_inputs
+set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $clk_inputs
+set_output_delay -clock clk -max [expr {0.30 * $clk_period}] $clk_outputs
+set_output_delay -clock clk -min [expr {-0.05 * $clk_period}] $clk_outputs
+
+if {$has_tck} {
+  set_input_delay -clock tck -max [expr {0.30 * $tck_period}] $tck_inputs
+  set_input_delay -clock tck -min [expr {0.05 * $tck_period}] $tck_inputs
+  set_output_delay -clock tck -max [expr {0.30 * $tck_period}] $tck_outputs
+  set_output_delay -clock tck -min [expr {-0.05 * $tck_period}] $tck_outputs
+}
+
+set_load 0.01 [all_outputs]
+
+# clock crossings
+if {$has_tck} {
+  # The first stage of every synchronizer samples the other clock by design, and each
+  # reset synchronizer takes the other domain's reset on its clear pins.
+  set sync_first [get_cells -quiet {*_sync.stage_q?0?*}]
+  set sync_clears [get_pins -quiet {*_rst_sync.stage_q*/RESET_B}]
+  foreach launch {clk tck} {
+    set_false_path -from [get_clocks $launch] -to $sync_first
+    set_false_path -from [get_clocks $launch] -to $sync_clears
+  }
+
+  # The FIFO storage is read on TCK only once its write pointer has passed the gray
+  # synchronizer, so the word is stable for two TCK periods by then.
+  set_false_path -from [get_cells -quiet {*_fifo.storage_q*}] -to [get_clocks tck]
+}
