@@ -21,7 +21,7 @@ elab: pdk-root
 synth: pdk-root
 	@mkdir -p $(BUILD)/synth
 	gatesyn --top $(TOP) --lib $(CELL_LIB) $(addprefix --lib ,$(SRAM_LIBS)) \
-	  $(addprefix --lef ,$(CELL_LEFS) $(SRAM_LEFS)) --sdc syn/ery_top.sdc --same-polarity \
+	  $(addprefix --lef ,$(CELL_LEFS) $(SRAM_LEFS)) --sdc syn/ery.sdc --same-polarity \
 	  --threads $(JOBS) -o $(BUILD)/synth/$(TOP).v -f $(TOP_FILES) \
 	  > $(BUILD)/synth/$(TOP).log 2>&1 || { tail -n 20 $(BUILD)/synth/$(TOP).log; exit 1; }
 	@tail -n 20 $(BUILD)/synth/$(TOP).log
@@ -81,4 +81,97 @@ formal-sim:
 	  elif [ $$result != PASS ]; then failed=1; fi; \
 	  echo "$$result formal_sim_$$bench ($$units, seed $(SEED), $$(($$(date +%s) - start)) s)$${reason:+: $$reason}"; \
 	  if [ $$result = FAIL ]; then grep -m 3 'ERROR' $$log; fi; \
+	done; exit $$failed
+
+# Layout, unit by unit. Each unit is synthesized alone, placed and routed by the stock
+# flow from syn/config.mk, and its routed netlist is proved equal to its RTL.
+PNR_UNITS ?= dup_cmp voter cfg_crc safe_state sweep image_store cycle_seq health compare \
+  selftest loopback chan_tx chan_rx agreed_store diag_port march xcheck soe proof_track \
+  analog_sel diag_sched regfile out_ctrl resync
+PNR_DIR = $(BUILD)/pnr
+PNR_THREADS ?= 4
+EQ_BUDGET_S ?= 1800
+LAYPNR = $(shell command -v laypnr)
+CELL_LIB_FAST = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS)
+
+.PHONY: pnr pnr-table $(addprefix pnr/,$(PNR_UNITS))
+
+pnr:
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr/$$unit || exit 1; done
+	$(MAKE) --no-print-directory pnr-table
+
+pnr-table:
+	python3 syn/pnr_table.py --units "$(PNR_UNITS)" $(PNR_DIR)
+
+# unit netlist, with the stages that guide the equivalence check
+$(PNR_DIR)/%/synth/netlist.v: $(filter rtl/%,$(SOURCES)) syn/ery.sdc | pdk-root
+	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
+	gatesyn --top ery_$* --lib $(CELL_LIB) $(addprefix --lib ,$(SRAM_LIBS)) \
+	  $(addprefix --lef ,$(CELL_LEFS) $(SRAM_LEFS)) --sdc syn/ery.sdc --same-polarity \
+	  --threads $(PNR_THREADS) --stages $(PNR_DIR)/$*/eq/in/stages -o $@ -f $(TOP_FILES) \
+	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+	@grep -E 'FLOW-04[02]' $(PNR_DIR)/$*/synth/synth.log
+
+# routed unit, with the reports of both corners
+$(PNR_DIR)/%/done: $(PNR_DIR)/%/synth/netlist.v syn/config.mk syn/pdn.tcl
+	cd $(PNR_DIR)/$* && $(ORFS) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* UNIT=ery_$* \
+	  UNIT_NETLIST=$(CURDIR)/$< > flow.log 2>&1 || { tail -n 30 flow.log; exit 1; }
+	touch $@
+
+# Equivalence of the routed netlist with the RTL: the SRAM macros are compared at their
+# pins, and with two clocks the pulse rule is off, so the crossings rest on the SDC.
+$(PNR_DIR)/%/eq/passed: $(PNR_DIR)/%/done
+	@mkdir -p $(PNR_DIR)/$*/eq/in
+	gatesyn ref --top ery_$* --lib $(CELL_LIB) $(addprefix --lib ,$(SRAM_LIBS)) \
+	  -o $(PNR_DIR)/$*/eq/in/ref.v --findings $(PNR_DIR)/$*/eq/in/findings.txt -f $(TOP_FILES) \
+	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
+	cp $(PNR_DIR)/$*/results/ihp-sg13g2/ery_$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
+	@clocks=$$(grep -qE 'input +(wire +)?tck_i' $(PNR_DIR)/$*/eq/in/net.v && echo "'clk_i', 'tck_i'" || echo "'clk_i'"); \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'ery_$*'"; \
+	  echo "verilog_design2_top: 'ery_$*'"; \
+	  echo "liberty_files: [$$(echo $(CELL_LIB) $(SRAM_LIBS) | sed "s/[^ ]*/'&'/g; s/ /, /g")]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: [$$clocks]"; \
+	  case "$$clocks" in *tck*) echo "control_rule: off";; esac; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(PNR_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "report_json: 'report.json'"; } > $(PNR_DIR)/$*/eq/job.yaml
+	cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
+	  tail -n 5 eqcheck.log; echo "equivalence of ery_$*: exit $$rc"; test $$rc -eq 0
+	touch $@
+
+$(addprefix pnr/,$(PNR_UNITS)): pnr/%: $(PNR_DIR)/%/eq/passed
+
+# Gate-level tests of the synthesized block. The netlist starts from X with the kit's cell
+# models and no timing checks, and the bound checker fails a run whose control outputs
+# are still unknown once reset is released.
+GLS_TESTS ?= smoke:1 trip_software:0
+GLS_DIR = $(BUILD)/gls
+
+.PHONY: gls
+
+gls: | pdk-root
+	@test -f $(BUILD)/synth/$(TOP).v || { echo "no netlist in $(BUILD)/synth, run make synth first"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@{ echo "+incdir+rtl"; echo "+incdir+dv/top"; \
+	  grep -E 'pkg\.sv$$' $(TOP_FILES); \
+	  echo $(CELL_MODELS) $(SRAM_MODELS) $(BUILD)/synth/$(TOP).v dv/gls/ery_gls_known.sv | tr ' ' '\n'; \
+	  grep -vE '^(-f|\+incdir)|\.vlt$$' dv/top/tb.f; } > $(GLS_DIR)/files.f
+	@failed=0; for entry in $(GLS_TESTS); do test=$${entry%%:*}; seed=$${entry#*:}; \
+	  log=$(GLS_DIR)/$$test.$$seed.log; start=$$(date +%s); \
+	  timeout $(TEST_TIMEOUT) poppy sim -f $(GLS_DIR)/files.f --top tb_top --seed $$seed -nospecify \
+	    --cache $(GLS_DIR)/cache +test=$$test +seed=$$seed > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 124 ]; then result=TIMEOUT; \
+	  elif [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && ! grep -qE 'ERROR|Error' $$log; then result=PASS; \
+	  else result=FAIL; failed=1; fi; \
+	  echo "$$result $$test (seed $$seed, gate level, $$(($$(date +%s) - start)) s)"; \
+	  if [ $$result = FAIL ]; then grep -m 3 -E 'ERROR|Error' $$log; fi; \
 	done; exit $$failed
