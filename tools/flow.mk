@@ -85,9 +85,9 @@ formal-sim:
 
 # Layout, unit by unit. Each unit is synthesized alone, placed and routed by the stock
 # flow from syn/config.mk, and its routed netlist is proved equal to its RTL.
-PNR_UNITS ?= dup_cmp voter cfg_crc safe_state sweep image_store cycle_seq health compare \
-  selftest loopback chan_tx chan_rx agreed_store diag_port march xcheck soe proof_track \
-  analog_sel diag_sched regfile out_ctrl resync
+PNR_UNITS ?= dup_cmp sweep safe_state cfg_crc voter image_store chan_rx cycle_seq chan_tx \
+  selftest agreed_store health march loopback compare diag_port analog_sel resync out_ctrl \
+  proof_track diag_sched regfile soe xcheck
 PNR_DIR = $(BUILD)/pnr
 PNR_THREADS ?= 4
 EQ_BUDGET_S ?= 1800
@@ -105,12 +105,24 @@ pnr:
 pnr-table:
 	python3 syn/pnr_table.py --units "$(PNR_UNITS)" $(PNR_DIR)
 
+# Source list of a unit. A unit listed in syn/reduced_units.txt reads a copy of the
+# package with that constant reduced.
+$(PNR_DIR)/%/synth/files.f: $(TOP_FILES) rtl/ery_pkg.sv syn/reduced_units.txt
+	@mkdir -p $(@D)
+	@set -- $$(awk -v u=$* '$$1 == u { print $$2, $$3, $$4 }' syn/reduced_units.txt); \
+	if [ $$# -eq 3 ]; then \
+	  sed "s/\(localparam int unsigned $$1 = \)$$2;/\1$$3;/" rtl/ery_pkg.sv > $(@D)/ery_pkg.sv; \
+	  grep -q "localparam int unsigned $$1 = $$3;" $(@D)/ery_pkg.sv || { echo "$$1 = $$2 not found in rtl/ery_pkg.sv"; exit 1; }; \
+	  sed "s|^rtl/ery_pkg.sv$$|$(@D)/ery_pkg.sv|" $(TOP_FILES) > $@; \
+	  echo "ery_$* reduced: $$1 = $$3 of $$2"; \
+	else cp $(TOP_FILES) $@; fi
+
 # unit netlist, with the stages that guide the equivalence check
-$(PNR_DIR)/%/synth/netlist.v: $(filter rtl/%,$(SOURCES)) syn/ery.sdc | pdk-root
+$(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/files.f $(filter rtl/%,$(SOURCES)) syn/ery.sdc | pdk-root
 	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
 	gatesyn --top ery_$* --lib $(CELL_LIB) $(addprefix --lib ,$(SRAM_LIBS)) \
 	  $(addprefix --lef ,$(CELL_LEFS) $(SRAM_LEFS)) --sdc syn/ery.sdc --same-polarity \
-	  --threads $(PNR_THREADS) --stages $(PNR_DIR)/$*/eq/in/stages -o $@ -f $(TOP_FILES) \
+	  --threads $(PNR_THREADS) --stages $(PNR_DIR)/$*/eq/in/stages -o $@ -f $< \
 	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 	@grep -E 'FLOW-04[02]' $(PNR_DIR)/$*/synth/synth.log
 
@@ -125,7 +137,8 @@ $(PNR_DIR)/%/done: $(PNR_DIR)/%/synth/netlist.v syn/config.mk syn/pdn.tcl
 $(PNR_DIR)/%/eq/passed: $(PNR_DIR)/%/done
 	@mkdir -p $(PNR_DIR)/$*/eq/in
 	gatesyn ref --top ery_$* --lib $(CELL_LIB) $(addprefix --lib ,$(SRAM_LIBS)) \
-	  -o $(PNR_DIR)/$*/eq/in/ref.v --findings $(PNR_DIR)/$*/eq/in/findings.txt -f $(TOP_FILES) \
+	  -o $(PNR_DIR)/$*/eq/in/ref.v --findings $(PNR_DIR)/$*/eq/in/findings.txt \
+	  -f $(PNR_DIR)/$*/synth/files.f \
 	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
 	cp $(PNR_DIR)/$*/results/ihp-sg13g2/ery_$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
 	@clocks=$$(grep -qE 'input +(wire +)?tck_i' $(PNR_DIR)/$*/eq/in/net.v && echo "'clk_i', 'tck_i'" || echo "'clk_i'"); \
