@@ -15,7 +15,7 @@ set tck_port_names {tms_i tdi_i trst_ni tdo_o tdo_oe_o}
 set tck_inputs [get_ports -quiet {tms_i tdi_i trst_ni}]
 set tck_outputs [get_ports -quiet {tdo_o tdo_oe_o}]
 
-# every other port: 30% of the period at most, 5% at least
+# every other port: 30% of the period at most, 5% at least on inputs
 set clk_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {[lsearch -exact $tck_port_names [get_name $port]] < 0} { lappend clk_inputs $port }
@@ -27,7 +27,9 @@ foreach port [all_outputs] {
 set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $clk_inputs
 set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $clk_inputs
 set_output_delay -clock clk -max [expr {0.30 * $clk_period}] $clk_outputs
-set_output_delay -clock clk -min [expr {-0.05 * $clk_period}] $clk_outputs
+# The readers of a unit's outputs are flops on the same clock tree, so no hold time
+# beyond the clock uncertainty is asked of an output.
+set_output_delay -clock clk -min 0.0 $clk_outputs
 
 if {$has_tck} {
   set_input_delay -clock tck -max [expr {0.30 * $tck_period}] $tck_inputs
