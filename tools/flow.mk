@@ -132,9 +132,9 @@ $(PNR_DIR)/%/done: $(PNR_DIR)/%/synth/netlist.v syn/config.mk syn/pdn.tcl
 	  UNIT_NETLIST=$(CURDIR)/$< > flow.log 2>&1 || { tail -n 30 flow.log; exit 1; }
 	touch $@
 
-# Equivalence of the routed netlist with the RTL: the SRAM macros are compared at their
-# pins, and with two clocks the pulse rule is off, so the crossings rest on the SDC.
-$(PNR_DIR)/%/eq/passed: $(PNR_DIR)/%/done
+# Equivalence of the routed netlist with the RTL after reset: the SRAM macros are compared
+# at their pins, and with two clocks the pulse rule is off, so the crossings rest on the SDC.
+$(PNR_DIR)/%/eq/passed: $(PNR_DIR)/%/done | $(PNR_DIR)/%/synth/files.f
 	@mkdir -p $(PNR_DIR)/$*/eq/in
 	gatesyn ref --top ery_$* --lib $(CELL_LIB) $(addprefix --lib ,$(SRAM_LIBS)) \
 	  -o $(PNR_DIR)/$*/eq/in/ref.v --findings $(PNR_DIR)/$*/eq/in/findings.txt \
@@ -152,7 +152,8 @@ $(PNR_DIR)/%/eq/passed: $(PNR_DIR)/%/done
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: [$$clocks]"; \
-	  case "$$clocks" in *tck*) echo "control_rule: off";; esac; \
+	  case "$$clocks" in *tck*) echo "control_rule: off"; echo "reset: {rst_ni: 0, trst_ni: 0}"; echo "reset_cycles: 4";; \
+	    *) echo "reset: {rst_ni: 0}"; echo "reset_cycles: 4";; esac; \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(PNR_THREADS)"; \
 	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
