@@ -66,6 +66,8 @@ JTAG diagnostic port.
 | `make mutants-prove` | equivalence proofs of surviving planted faults (outside CI) |
 | `make test-long` | the 2,000-cycle fault campaign (outside CI) |
 | `make synth` | synthesis and timing estimate of the whole block (outside CI) |
+| `make pnr` | layout, report table and equivalence proof of every unit (outside CI) |
+| `make gls` | `smoke` and `trip_software` on the netlist of `make synth` (outside CI) |
 | `make stuck-at` | stuck-at coverage of the self-test patterns (outside CI) |
 | `make model` | protocol models (outside CI) |
 
@@ -73,6 +75,12 @@ JTAG diagnostic port.
 the mutants. The tools behind each step and their versions are listed in
 `tools/README.rst`. kyupy 0.0.6 is not served by the package index here,
 so `make stuck-at` installs 0.0.5.
+
+The block is laid out unit by unit, each unit from `syn/config.mk` and
+`syn/ery.sdc`. Two units pass 40,000 cells alone and are laid out at a
+reduced size: `ery_xcheck` with `NumInputs` = 1,024 (of 2,048) and
+`ery_soe` with `SoeFifoDepth` = 64 (of 128), as `syn/reduced_units.txt`
+lists.
 
 ## Measured results
 
