@@ -401,7 +401,8 @@ chunk with an inverted CRC word is expected only after the test has
 placed an uncorrectable word in the chunk buffer, and then latches
 ``TC_ECC`` and ends the resync with code 10. A fault of a STATE or
 LOOPBACK frame, like any fault before the verdict clock, fails the
-channel's next verdict.
+channel's next verdict. A ``CHAN_CMD`` write is taken at the first
+decision whose evaluation starts after the write.
 
 The port model drives TCK at a chosen ratio to ``clk_i`` (8 and slower)
 and models the entropy source with its health flag and an option to
@@ -548,8 +549,9 @@ measured, the checks not yet run and the weaknesses found so far.
        ``resync_codes``, ``resync_buffer_ecc`` and ``dr17_selftest_tick``
        fail until the resync engine follows the interface specification
    * - job dispatch after a commit
-     - in ``diag_overrun`` the block ran a march job with interval 1 at two
-       of the three boundaries that followed the commit of the job table
+     - in ``diag_overrun`` the block did not run a march job with
+       interval 1 at the first boundary after the one that swapped the
+       job table in, and ran it at the two boundaries after that
    * - new top-level tests
      - the tests of resync, diagnostics, the diagnostic port, the
        recorder and the tracker ran at the top level for the first time

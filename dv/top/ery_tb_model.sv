@@ -62,6 +62,16 @@ module ery_tb_model
   logic [NumChan-1:0] cmd_isolate;
   logic [NumChan-1:0] cmd_resync;
   bit cmd_restart;
+
+  // CHAN_CMD writes with their clock; one written after evaluation has started waits for the
+  // next decision
+  typedef struct {
+    logic [NumChan-1:0] mask;
+    chan_cmd_e          cmd;
+    longint unsigned    when;
+  } chan_cmd_rec_t;
+
+  chan_cmd_rec_t cmd_pending[$];
   bit restart_refused;
 
   // acknowledge
@@ -567,6 +577,7 @@ module ery_tb_model
     cmd_isolate = '0;
     cmd_resync = '0;
     cmd_restart = 1'b0;
+    cmd_pending.delete();
     restart_refused = 1'b0;
     ack_armed = 1'b0;
     ack_status = '0;
@@ -687,12 +698,24 @@ module ery_tb_model
   endfunction
 
   function automatic void do_chan_cmd(logic [NumChan-1:0] mask, chan_cmd_e cmd);
-    case (cmd)
-      CMD_ISOLATE: cmd_isolate |= mask;
-      CMD_RESYNC: cmd_resync |= mask;
-      CMD_RESTART: cmd_restart = 1'b1;
-      default: ;
-    endcase
+    cmd_pending.push_back('{mask, cmd, clk_count});
+  endfunction
+
+  function automatic void take_commands(longint unsigned start);
+    chan_cmd_rec_t later[$];
+    foreach (cmd_pending[i]) begin
+      if (cmd_pending[i].when >= start) begin
+        later.push_back(cmd_pending[i]);
+        continue;
+      end
+      case (cmd_pending[i].cmd)
+        CMD_ISOLATE: cmd_isolate |= cmd_pending[i].mask;
+        CMD_RESYNC: cmd_resync |= cmd_pending[i].mask;
+        CMD_RESTART: cmd_restart = 1'b1;
+        default: ;
+      endcase
+    end
+    cmd_pending = later;
   endfunction
 
   // commit of bank 0 (core) or 1 (analog), called after the request write
@@ -1141,6 +1164,7 @@ module ery_tb_model
       voting_before[c] = state[c] inside {CH_ACTIVE, CH_SUSPECT};
     end
     take_verdicts(cycle, expected, frame_ok);
+    take_commands(eval_start);
     compare = expected & frame_ok;
     startup = (voting_before == 0);
     reference = startup ? compare : (voting_before & compare);

@@ -1015,10 +1015,12 @@
 
   task automatic campaign_report(string label);
     int unsigned total = 0;
+    string format;
     foreach (campaign_faults[k]) total += campaign_faults[k];
-    $display({"%s: %0d cycles, %0d faults (crc %0d, seq %0d, late %0d, hash %0d, demand %0d, ",
+    format = {"%s: %0d cycles, %0d faults (crc %0d, seq %0d, late %0d, hash %0d, demand %0d, ",
               "input %0d), %0d isolation misses, %0d outputs changed, %0d voted output ",
-              "mismatches, %0d resyncs started, %0d committed, %0d restarts"},
+              "mismatches, %0d resyncs started, %0d committed, %0d restarts"};
+    $display(format,
              label, u_model.eval_cycle - campaign_first_cycle, total, campaign_faults[0],
              campaign_faults[1], campaign_faults[2], campaign_faults[3], campaign_faults[4],
              campaign_faults[5], campaign_misses, u_model.independent_mismatches,

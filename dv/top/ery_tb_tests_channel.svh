@@ -119,6 +119,7 @@
     aborts = rejoin_aborts[chan];
     chan_cmd(4'(1 << chan), CMD_RESYNC);
     next_cycle(cycle);
+    if (u_model.state[chan] == CH_ISOLATED) next_cycle(cycle);
     expect_state(chan, CH_RESYNC, "resync command");
     wait_resync_result(chan, limit, code);
     if (expected_code >= 0 && code != expected_code) begin
