@@ -359,11 +359,10 @@ stopped by a signal after about 50 minutes, so every top-level run ended
 as ``BUILD-FAIL``, and the cover points of the test plan have not yet
 been seen hit or missed.
 
-The report script was run over the 27 unit benches that had passed
-(``regfile`` and ``soe`` were still building). They reach every file of
-``rtl/`` but ``ery_top``, the register file, the recorder and the input
-cross-check, and cover 3,849 of 3,925 lines (98.1%) and 1,025 of 1,048
-branches (97.8%) of those files. This is not the figure of the target.
+The report script was run over the 28 unit benches that had passed
+(``regfile`` was still building). They reach every file of ``rtl/`` but
+``ery_top`` and the register file, and cover 4,166 of 4,246 lines
+(98.1%) and 1,132 of 1,158 branches (97.8%) of those files. This is not the figure of the target.
 The lines missed most are listed below.
 
 .. list-table::
