@@ -3,23 +3,31 @@
 module ery_dup_cmp
   import ery_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  health_out_t                    health_a_i,
-    input  health_out_t                    health_b_i,
-    input  logic        [NumChan-1:0][4:0] probation_count_a_i,
-    input  logic        [NumChan-1:0][4:0] probation_count_b_i,
-    input  logic        [NumChan-1:0][7:0] persist_count_a_i,
-    input  logic        [NumChan-1:0][7:0] persist_count_b_i,
-    input  logic        [       31:0]      degraded_remaining_a_i,
-    input  logic        [       31:0]      degraded_remaining_b_i,
-    input  logic                           decide_done_a_i,
-    input  logic                           decide_done_b_i,
-    input  logic                           vote_a_valid_i,
-    input  vote_out_t                      vote_a_i,
-    input  logic                           vote_b_valid_i,
-    input  vote_out_t                      vote_b_i,
-    output logic                           mismatch_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  health_out_t                     health_a_i,
+    input  health_out_t                     health_b_i,
+    input  logic         [NumChan-1:0][4:0] probation_count_a_i,
+    input  logic         [NumChan-1:0][4:0] probation_count_b_i,
+    input  logic         [NumChan-1:0][7:0] persist_count_a_i,
+    input  logic         [NumChan-1:0][7:0] persist_count_b_i,
+    input  logic         [       31:0]      degraded_remaining_a_i,
+    input  logic         [       31:0]      degraded_remaining_b_i,
+    input  logic                            decide_done_a_i,
+    input  logic                            decide_done_b_i,
+    input  logic                            cmd_taken_a_i,
+    input  logic                            cmd_taken_b_i,
+    input  logic                            event_valid_a_i,
+    input  logic                            event_valid_b_i,
+    input  event_req_t                      event_a_i,
+    input  event_req_t                      event_b_i,
+    input  health_next_t                    health_next_a_i,
+    input  health_next_t                    health_next_b_i,
+    input  logic                            vote_a_valid_i,
+    input  vote_out_t                       vote_a_i,
+    input  logic                            vote_b_valid_i,
+    input  vote_out_t                       vote_b_i,
+    output logic                            mismatch_o
 );
 
   typedef struct packed {
@@ -27,6 +35,9 @@ module ery_dup_cmp
     logic counts;
     logic remaining;
     logic done;
+    logic cmd_taken;
+    logic events;
+    logic next;
     logic vote_valid;
     logic vote;
   } diff_t;
@@ -41,8 +52,11 @@ module ery_dup_cmp
         (persist_count_a_i != ~persist_count_b_i);
     diff.remaining = degraded_remaining_a_i != ~degraded_remaining_b_i;
     diff.done = decide_done_a_i != !decide_done_b_i;
+    diff.cmd_taken = cmd_taken_a_i != !cmd_taken_b_i;
+    diff.events = (event_valid_a_i != !event_valid_b_i) || (event_a_i != ~event_b_i);
+    diff.next = health_next_a_i != ~health_next_b_i;
     diff.vote_valid = vote_a_valid_i != !vote_b_valid_i;
-    diff.vote = vote_a_valid_i && (vote_a_i != ~vote_b_i);
+    diff.vote = vote_a_i != ~vote_b_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -13,6 +13,7 @@ module ery_health
     input  logic          [NumChan-1:0]      auto_resync_i,
     input  logic                             test_en_i,
     input  health_in_t                       test_in_i,
+    input  health_cfg_t                      test_cfg_i,
     input  health_state_t                    test_state_i,
     output health_out_t                      health_o,
     output logic          [NumChan-1:0][4:0] probation_count_o,
@@ -21,27 +22,22 @@ module ery_health
     output logic                             decide_done_o,
     output logic                             cmd_taken_o,
     output logic                             event_valid_o,
-    output event_req_t                       event_o
+    output event_req_t                       event_o,
+    output health_next_t                     next_o
 );
 
   localparam int unsigned ProbationWidth = 5;
   localparam int unsigned PersistWidth = 8;
-  localparam int unsigned TimerWidth = 32;
   localparam int unsigned CountWidth = $clog2(NumChan + 1);
-  localparam int unsigned NumEvents = 2 * NumChan + 1;
+  localparam int unsigned NumEvents = HealthEvents;
   localparam int unsigned ModeSlot = 2 * NumChan;
   localparam int unsigned EventCountWidth = $clog2(NumEvents + 1);
   localparam int unsigned DropWidth = 8;
   localparam int unsigned FaultFlagWidth = 5;
   localparam logic [ProbationWidth-1:0] ProbationDone = ProbationWidth'(ProbationCycles);
 
-  // decision result, also the live state
-  typedef struct packed {
-    health_out_t                            health;
-    logic [NumChan-1:0][ProbationWidth-1:0] probation;
-    logic [NumChan-1:0][PersistWidth-1:0]   persist;
-    logic [TimerWidth-1:0]                  remaining;
-  } result_t;
+  typedef health_result_t result_t;
+  typedef health_events_t events_t;
 
   // inputs and starting state of one decision
   typedef struct packed {
@@ -52,9 +48,7 @@ module ery_health
     resync_result_t                        resync;
     sw_cmd_t                               cmd;
     logic                                  tripped;
-    logic [PersistWidth-1:0]               persist_limit;
-    logic [TimerWidth-1:0]                 degraded_cycles;
-    logic [NumChan-1:0]                    auto_resync;
+    health_cfg_t                           cfg;
   } sample_t;
 
   // per-channel outcome before start-up promotion
@@ -71,13 +65,6 @@ module ery_health
     logic decided;
     logic done;
   } pipe_t;
-
-  typedef struct packed {
-    logic [NumEvents-1:0] pending;
-    logic                 valid;
-    event_req_t           record;
-    logic [DropWidth-1:0] drops;
-  } events_t;
 
   // copy B keeps every register complemented
   localparam result_t ResultFlip = result_t'({$bits(result_t) {Complement}});
@@ -130,9 +117,23 @@ module ery_health
     return (state == CH_ACTIVE) || (state == CH_SUSPECT);
   endfunction
 
+  function automatic sys_mode_e mode_of(logic [CountWidth-1:0] voters);
+    sys_mode_e mode;
+    case (voters)
+      CountWidth'(4): mode = MODE_2OO4;
+      CountWidth'(3): mode = MODE_2OO3;
+      CountWidth'(2): mode = MODE_1OO2;
+      CountWidth'(1): mode = MODE_1OO1;
+      default:        mode = MODE_NONE;
+    endcase
+    return mode;
+  endfunction
+
   health_in_t                                        sel_in;
+  health_cfg_t                                       live_cfg;
   logic                                              sample_load;
   health_state_t                                     live_state;
+  health_state_t                                     current;
   sample_t                                           sample_d;
   sample_t                                           sample_q;
   sample_t                                           sample;
@@ -146,17 +147,16 @@ module ery_health
   result_t                                           live_d;
   result_t                                           live_q;
   result_t                                           live;
-  result_t                                           out_d;
-  result_t                                           out_q;
-  result_t                                           out;
   logic                                              commit;
   logic                                              commit_live;
+  sys_mode_e                                         start_mode;
   logic          [NumEvents-1:0]                     event_mask;
   event_req_t    [NumEvents-1:0]                     slot_event;
   logic          [NumEvents-1:0]                     pick;
   event_req_t                                        pick_event;
   logic          [NumEvents-1:0]                     pending_left;
   events_t                                           events_d;
+  events_t                                           events_hold;
   events_t                                           events_q;
   events_t                                           events;
   rx_status_t    [  NumChan-1:0]                     sample_rx;
@@ -185,34 +185,40 @@ module ery_health
   logic          [  NumChan-1:0][FaultFlagWidth-1:0] fault_flags;
   logic          [NumEvents-1:0]                     pending;
 
-  assign sel_in      = test_en_i ? test_in_i : in_i;
-  assign sample_load = sel_in.decide;
-  assign cmd_taken_o = (in_i.decide && !test_en_i) ^ Complement;
+  // test port
+  assign live_cfg.persist_limit   = persist_limit_i;
+  assign live_cfg.degraded_cycles = degraded_cycles_i;
+  assign live_cfg.auto_resync     = auto_resync_i;
 
-  // starting state of a live decision
+  assign sel_in                   = test_en_i ? test_in_i : in_i;
+  assign sample_load              = sel_in.decide;
+  assign cmd_taken_o              = (in_i.decide && !test_en_i) ^ Complement;
+
+  // decision state, the held live registers or a pattern
   always_comb begin
+    live_state                    = '0;
     live_state.state              = live.health.state;
     live_state.persist            = live.persist;
     live_state.probation          = live.probation;
     live_state.degraded_remaining = live.remaining;
-    live_state.mode               = live.health.mode;
-    live_state.startup            = live.health.startup;
+    live_state.pending            = events.pending;
+    live_state.drops              = events.drops;
   end
+
+  assign current = test_en_i ? test_state_i : live_state;
 
   // sample
   always_comb begin
     sample_d = sample;
     if (sample_load) begin
-      sample_d.test            = test_en_i;
-      sample_d.start           = test_en_i ? test_state_i : live_state;
-      sample_d.rx_status       = sel_in.rx_status;
-      sample_d.cmp             = sel_in.cmp;
-      sample_d.resync          = sel_in.resync;
-      sample_d.cmd             = sel_in.cmd;
-      sample_d.tripped         = sel_in.tripped;
-      sample_d.persist_limit   = persist_limit_i;
-      sample_d.degraded_cycles = degraded_cycles_i;
-      sample_d.auto_resync     = auto_resync_i;
+      sample_d.test      = test_en_i;
+      sample_d.start     = current;
+      sample_d.rx_status = sel_in.rx_status;
+      sample_d.cmp       = sel_in.cmp;
+      sample_d.resync    = sel_in.resync;
+      sample_d.cmd       = sel_in.cmd;
+      sample_d.tripped   = sel_in.tripped;
+      sample_d.cfg       = test_en_i ? test_cfg_i : live_cfg;
     end
   end
 
@@ -233,14 +239,14 @@ module ery_health
         .state_i        (sample.start.state[c]),
         .probation_i    (sample.start.probation[c]),
         .persist_i      (sample.start.persist[c]),
-        .persist_limit_i(sample.persist_limit),
+        .persist_limit_i(sample.cfg.persist_limit),
         .frame_ok_i     (frame_ok[c]),
         .agrees_i       (agrees[c]),
         .hash_attr_i    (sample.cmp.hash_attr[c]),
         .disagree_i     (disagree[c]),
         .isolate_i      (sample.cmd.isolate[c]),
         .resync_i       (sample.cmd.resync[c]),
-        .auto_resync_i  (sample.auto_resync[c]),
+        .auto_resync_i  (sample.cfg.auto_resync[c]),
         .committed_i    (resync_here[c] && sample.resync.committed),
         .aborted_i      (resync_here[c] && sample.resync.aborted),
         .startup_i      (startup),
@@ -280,7 +286,7 @@ module ery_health
     assign event_mask[c] = (voting_start[c] || probation_start[c]) &&
         ((fault_flags[c] != '0) || !frame_ok[c]);
     assign slot_event[NumChan+c] = make_record(
-        EV_CHAN_STATE, 6'(c), {26'd0, sample.start.state[c], live.health.state[c]}
+        EV_CHAN_STATE, 6'(c), {26'd0, sample.start.state[c], final_state[c]}
     );
     assign event_mask[NumChan+c] = final_state[c] != sample.start.state[c];
   end
@@ -296,6 +302,7 @@ module ery_health
   assign reference = startup ? (probation_start & frame_ok) : (voting_start & frame_ok);
   assign majority = count_chan(reference & sample.cmp.hash_major) >= CountWidth'(2);
   assign restart = sample.cmd.restart && sample.tripped;
+  assign start_mode = mode_of(count_chan(voting_start));
 
   always_comb begin
     chan_next_d           = '0;
@@ -320,18 +327,12 @@ module ery_health
     result.persist       = chan_next.persist;
 
     voters               = count_chan(final_voting);
-    unique case (voters)
-      CountWidth'(4): result.health.mode = MODE_2OO4;
-      CountWidth'(3): result.health.mode = MODE_2OO3;
-      CountWidth'(2): result.health.mode = MODE_1OO2;
-      CountWidth'(1): result.health.mode = MODE_1OO1;
-      default:        result.health.mode = MODE_NONE;
-    endcase
+    result.health.mode   = mode_of(voters);
 
     if (result.health.mode != MODE_1OO1) begin
       result.remaining = '0;
-    end else if (sample.start.mode != MODE_1OO1) begin
-      result.remaining = sample.degraded_cycles;
+    end else if (start_mode != MODE_1OO1) begin
+      result.remaining = sample.cfg.degraded_cycles;
     end else if (sample.start.degraded_remaining != '0) begin
       result.remaining = sample.start.degraded_remaining - 1'b1;
     end else begin
@@ -358,24 +359,12 @@ module ery_health
     end
   end
 
-  // a test result stays on the outputs until the test port is released
-  always_comb begin
-    out_d = out;
-    if (commit) begin
-      out_d = result;
-    end else if (!test_en_i) begin
-      out_d = live;
-    end
-  end
-
   // mode record
-  assign slot_event[ModeSlot] = make_record(
-      EV_MODE, '0, {26'd0, sample.start.mode, live.health.mode}
-  );
-  assign event_mask[ModeSlot] = result.health.mode != sample.start.mode;
+  assign slot_event[ModeSlot] = make_record(EV_MODE, '0, {26'd0, start_mode, result.health.mode});
+  assign event_mask[ModeSlot] = result.health.mode != start_mode;
 
   // one record per clock, lowest slot first
-  assign pending = events.pending;
+  assign pending = current.pending;
 
   always_comb begin
     pick = '0;
@@ -397,19 +386,26 @@ module ery_health
     logic [DropWidth:0] drop_sum;
 
     pending_left     = pending & ~pick;
-    drop_sum         = {1'b0, events.drops} + (DropWidth + 1)'(count_events(pending_left));
-    events_d         = events;
+    drop_sum         = {1'b0, current.drops} + (DropWidth + 1)'(count_events(pending_left));
     events_d.valid   = pending != '0;
     events_d.record  = pick_event;
     events_d.pending = pending_left;
-    if (commit_live) begin
+    events_d.drops   = current.drops;
+    if (commit) begin
       events_d.pending = event_mask;
     end else if (sample_load) begin
       events_d.pending = '0;
     end
-    if (commit_live || sample_load) begin
+    if (commit || sample_load) begin
       events_d.drops = drop_sum[DropWidth] ? '1 : drop_sum[DropWidth-1:0];
     end
+  end
+
+  // The event registers hold while a test runs and drop their valid flag, so that the
+  // recorder neither sees a pattern's record nor takes a live record twice.
+  always_comb begin
+    events_hold       = events;
+    events_hold.valid = 1'b0;
   end
 
   // registers
@@ -419,7 +415,6 @@ module ery_health
       chan_next_q <= ChanNextFlip;
       pipe_q      <= PipeFlip;
       live_q      <= result_t'(ResultReset ^ ResultFlip);
-      out_q       <= result_t'(ResultReset ^ ResultFlip);
       events_q    <= EventsFlip;
     end else begin
       sample_q <= sample_t'(sample_d ^ SampleFlip);
@@ -428,8 +423,7 @@ module ery_health
       end
       pipe_q   <= pipe_t'(pipe_d ^ PipeFlip);
       live_q   <= result_t'(live_d ^ ResultFlip);
-      out_q    <= result_t'(out_d ^ ResultFlip);
-      events_q <= events_t'(events_d ^ EventsFlip);
+      events_q <= events_t'((test_en_i ? events_hold : events_d) ^ EventsFlip);
     end
   end
 
@@ -437,33 +431,39 @@ module ery_health
   assign chan_next            = chan_next_t'(chan_next_q ^ ChanNextFlip);
   assign pipe                 = pipe_t'(pipe_q ^ PipeFlip);
   assign live                 = result_t'(live_q ^ ResultFlip);
-  assign out                  = result_t'(out_q ^ ResultFlip);
   assign events               = events_t'(events_q ^ EventsFlip);
   assign sample_rx            = sample.rx_status;
 
   // copy B presents its outputs complemented, which is the stored form
-  assign health_o             = out_q.health;
-  assign probation_count_o    = out_q.probation;
-  assign persist_count_o      = out_q.persist;
-  assign degraded_remaining_o = out_q.remaining;
+  assign health_o             = live_q.health;
+  assign probation_count_o    = live_q.probation;
+  assign persist_count_o      = live_q.persist;
+  assign degraded_remaining_o = live_q.remaining;
   assign decide_done_o        = pipe_q.done;
   assign event_valid_o        = events_q.valid;
   assign event_o              = events_q.record;
+  assign next_o.result        = result_t'(result ^ ResultFlip);
+  assign next_o.events        = events_t'(events_d ^ EventsFlip);
 
   // checks
   logic busy;
   assign busy = pipe.sampled || pipe.decided || (events.pending != '0);
 
-  `ERY_ASSERT(DecideSpacing_A, sample_load |-> !busy, clk_i, rst_ni)
+  `ERY_ASSERT(DecideSpacing_A, in_i.decide && !test_en_i |-> !busy, clk_i, rst_ni)
+  `ERY_ASSERT(TestDecideSpacing_A,
+              test_en_i && test_in_i.decide |-> !(pipe.sampled || pipe.decided), clk_i, rst_ni)
   `ERY_ASSERT(NoLiveDecideInTest_A, !(test_en_i && in_i.decide), clk_i, rst_ni)
+  `ERY_ASSERT(TestCommitInTest_A, commit && sample.test |-> test_en_i, clk_i, rst_ni)
   `ERY_ASSERT(DonePulse_A, pipe.done |=> !pipe.done, clk_i, rst_ni)
   `ERY_ASSERT(LiveOnlyAtCommit_A, !$past(commit_live) |-> $stable(live_q), clk_i, rst_ni)
+  `ERY_ASSERT(EventsHeldInTest_A, $past(test_en_i) |-> $stable(events.pending) && !events.valid,
+              clk_i, rst_ni)
   `ERY_ASSERT(StartupNoVoter_A, live.health.startup == (live.health.voting == '0), clk_i, rst_ni)
   `ERY_ASSERT(NoVoterIsNone_A, live.health.trip_no_voter == (live.health.mode == MODE_NONE), clk_i,
               rst_ni)
   `ERY_ASSERT(TimerOnlyIn1oo1_A, (live.health.mode != MODE_1OO1) |-> (live.remaining == '0), clk_i,
               rst_ni)
-  `ERY_ASSERT_KNOWN(OutputsKnown_A, {health_o, decide_done_o, event_valid_o}, clk_i, rst_ni)
+  `ERY_ASSERT_KNOWN(OutputsKnown_A, {health_o, decide_done_o, event_valid_o, next_o}, clk_i, rst_ni)
   `ERY_COVER(EventDropped_C, events.drops != '0, clk_i, rst_ni)
 
   for (genvar c = 0; c < NumChan; c++) begin : g_check

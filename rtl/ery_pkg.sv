@@ -484,15 +484,45 @@ package ery_pkg;
     logic [WordWidth-1:0]  fail_mask;
   } pulse_result_t;
 
-  // health manager state, also loaded through the test port
+  localparam int unsigned HealthEvents = 2 * NumChan + 1;
+
+  // health manager decision state, also loaded through the test port
   typedef struct packed {
-    chan_state_e [NumChan-1:0] state;
-    logic [NumChan-1:0][7:0]   persist;
-    logic [NumChan-1:0][4:0]   probation;
-    logic [31:0]               degraded_remaining;
-    sys_mode_e                 mode;
-    logic                      startup;
+    chan_state_e [NumChan-1:0]   state;
+    logic [NumChan-1:0][7:0]     persist;
+    logic [NumChan-1:0][4:0]     probation;
+    logic [31:0]                 degraded_remaining;
+    logic [HealthEvents-1:0]     pending;
+    logic [7:0]                  drops;
   } health_state_t;
+
+  // static inputs of the health manager
+  typedef struct packed {
+    logic [7:0]         persist_limit;
+    logic [31:0]        degraded_cycles;
+    logic [NumChan-1:0] auto_resync;
+  } health_cfg_t;
+
+  // outcome of a health decision, the live state it replaces
+  typedef struct packed {
+    health_out_t               health;
+    logic [NumChan-1:0][4:0]   probation;
+    logic [NumChan-1:0][7:0]   persist;
+    logic [31:0]               remaining;
+  } health_result_t;
+
+  typedef struct packed {
+    logic [HealthEvents-1:0] pending;
+    logic                    valid;
+    event_req_t              record;
+    logic [7:0]              drops;
+  } health_events_t;
+
+  // next state of every register that holds while a self-test runs
+  typedef struct packed {
+    health_result_t result;
+    health_events_t events;
+  } health_next_t;
 
   // health manager inputs of one decision
   typedef struct packed {

@@ -17,6 +17,7 @@ module ery_selftest
     output logic                 voter_busy_o,
     output logic                 health_test_en_o,
     output health_in_t           health_test_in_o,
+    output health_cfg_t          health_test_cfg_o,
     output health_state_t        health_test_state_o,
     output logic                 health_busy_o
 );
@@ -69,6 +70,7 @@ module ery_selftest
   logic          [           7:0] last;
   vote_in_t                       table_vote;
   health_in_t                     table_health_in;
+  health_cfg_t                    table_health_cfg;
   health_state_t                  table_health_state;
   logic                           step_fits;
   logic                           step_end;
@@ -86,6 +88,7 @@ module ery_selftest
       .last_o        (last),
       .vote_o        (table_vote),
       .health_in_o   (table_health_in),
+      .health_cfg_o  (table_health_cfg),
       .health_state_o(table_health_state)
   );
 
@@ -186,11 +189,12 @@ module ery_selftest
     health_test_en_o        = (state_q == ST_STEP) && health_q;
     health_test_in_o        = table_health_in;
     health_test_in_o.decide = decide && health_q;
+    health_test_cfg_o       = table_health_cfg;
     health_test_state_o     = table_health_state;
   end
 
-  // a test result stays on the voter outputs two clocks and on the health outputs one
-  // clock after the test port is released
+  // a test result stays on the voter outputs two clocks after the test port is released,
+  // and the health consumers keep the latched decision one clock longer than the test
   assign voter_busy_o = voter_test_en_o || (voter_tail_q != '0);
   assign health_busy_o = health_test_en_o || health_tail_q;
 

@@ -209,6 +209,9 @@ module ery_top
   logic voter_busy;
   logic health_test_en;
   health_in_t health_test_in;
+  health_cfg_t health_test_cfg;
+  health_next_t health_next_a;
+  health_next_t health_next_b;
   health_state_t health_test_state;
   logic health_busy;
   health_out_t health_b;
@@ -676,6 +679,7 @@ module ery_top
     .auto_resync_i       (core_cfg.auto_resync[NumChan-1:0]),
     .test_en_i           (health_test_en),
     .test_in_i           (health_test_in),
+    .test_cfg_i          (health_test_cfg),
     .test_state_i        (health_test_state),
     .health_o            (health_a_raw),
     .probation_count_o   (probation_count_a_raw),
@@ -684,7 +688,8 @@ module ery_top
     .decide_done_o       (decide_done_raw),
     .cmd_taken_o         (sw_cmd_taken),
     .event_valid_o       (health_event_valid),
-    .event_o             (health_event)
+    .event_o             (health_event),
+    .next_o              (health_next_a)
   );
 
   ery_health #(
@@ -698,6 +703,7 @@ module ery_top
     .auto_resync_i       (core_cfg.auto_resync[NumChan-1:0]),
     .test_en_i           (health_test_en),
     .test_in_i           (health_test_in),
+    .test_cfg_i          (health_test_cfg),
     .test_state_i        (health_test_state),
     .health_o            (health_b),
     .probation_count_o   (probation_count_b),
@@ -706,7 +712,8 @@ module ery_top
     .decide_done_o       (decide_done_b),
     .cmd_taken_o         (cmd_taken_b),
     .event_valid_o       (health_event_valid_b),
-    .event_o             (health_event_b)
+    .event_o             (health_event_b),
+    .next_o              (health_next_b)
   );
 
   // copy A as the rest of the block sees it, held while self-test patterns pass through
@@ -750,6 +757,7 @@ module ery_top
     .voter_busy_o       (voter_busy),
     .health_test_en_o   (health_test_en),
     .health_test_in_o   (health_test_in),
+    .health_test_cfg_o  (health_test_cfg),
     .health_test_state_o(health_test_state),
     .health_busy_o      (health_busy)
   );
@@ -804,6 +812,14 @@ module ery_top
     .degraded_remaining_b_i(degraded_remaining_b),
     .decide_done_a_i       (decide_done_raw),
     .decide_done_b_i       (decide_done_b),
+    .cmd_taken_a_i         (sw_cmd_taken),
+    .cmd_taken_b_i         (cmd_taken_b),
+    .event_valid_a_i       (health_event_valid),
+    .event_valid_b_i       (health_event_valid_b),
+    .event_a_i             (health_event),
+    .event_b_i             (health_event_b),
+    .health_next_a_i       (health_next_a),
+    .health_next_b_i       (health_next_b),
     .vote_a_valid_i        (vote_a_valid),
     .vote_a_i              (vote_a),
     .vote_b_valid_i        (vote_b_valid),
@@ -1285,8 +1301,7 @@ module ery_top
 
   // outputs with no consumer
   assign unused_outputs = ^{
-    health_event_valid_b, health_event_b, cmd_taken_b, resync_ecc_corr, resync_ecc_uncorr,
-    proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done, us_tick,
+    resync_ecc_corr, resync_ecc_uncorr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done, us_tick,
     sec_tick
   };
 
