@@ -8,6 +8,7 @@ module ery_selftest_table
     output logic          [7:0] last_o,
     output vote_in_t            vote_o,
     output health_in_t          health_in_o,
+    output health_cfg_t         health_cfg_o,
     output health_state_t       health_state_o
 );
 
@@ -16,327 +17,392 @@ module ery_selftest_table
   always_comb begin
     vote_o         = '0;
     health_in_o    = '0;
+    health_cfg_o   = '0;
     health_state_o = '0;
     case (index_i)
       8'd0: begin
         vote_o         = vote_in_t'(144'h8ffc03fc03c3c3c3c333333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h238304a44231203c1a006001);
-        health_state_o = health_state_t'(100'h75b013f1f1f7397019492a510);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000050000000000000000);
       end
       8'd1: begin
         vote_o         = vote_in_t'(144'he1fe01fe01e1e1e1e19999999955555555ec);
-        health_in_o    = health_in_t'(95'h2812810a0238b01446016400);
-        health_state_o = health_state_t'(100'h4ed03077f02841f0000040002);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000060800000000000000);
       end
       8'd2: begin
         vote_o         = vote_in_t'(144'hd8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h01120224c2305c3a13419801);
-        health_state_o = health_state_t'(100'h8891fa5ff018a1ae4c4786bf6);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000071000000000000000);
       end
       8'd3: begin
         vote_o         = vote_in_t'(144'h847f807f807878787a6666666555555555ec);
-        health_in_o    = health_in_t'(95'h2a3203348668103814918c01);
-        health_state_o = health_state_t'(100'h2551f0f013fadd50000000027);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000081800000000000000);
       end
       8'd4: begin
         vote_o         = vote_in_t'(144'hdc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h300263394e3c50353f03780b);
-        health_state_o = health_state_t'(100'h4c901011f0f83e10000000017);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000092000000000000000);
       end
       8'd5: begin
         vote_o         = vote_in_t'(144'hec1fe01fe21e1e1e1d9999999955555555ec);
-        health_in_o    = health_in_t'(95'h263300090213483c1a040802);
-        health_state_o = health_state_t'(100'hb6d8b0307016b5ed4fdeee111);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000a2800000000000000);
       end
       8'd6: begin
         vote_o         = vote_in_t'(144'h9c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3122a0240ae2bc3c8e493800);
-        health_state_o = health_state_t'(100'haad070007036c23fff6208d63);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000b3000000000000000);
       end
       8'd7: begin
         vote_o         = vote_in_t'(144'hf007f807fb878787866666666555555555ec);
-        health_in_o    = health_in_t'(95'h214210314212241d00c04401);
-        health_state_o = health_state_t'(100'h26d02020f02fb9df000000025);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000c3800000000000000);
       end
       8'd8: begin
         vote_o         = vote_in_t'(144'hb803fc03ffc3c3c3c333333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h2096a8b91280701cfc610021);
-        health_state_o = health_state_t'(100'h68b7fd263076beb7000000004);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000d4000000000000000);
       end
       8'd9: begin
         vote_o         = vote_in_t'(144'hb201fe01fde1e1e1e19999999955555555ec);
-        health_in_o    = health_in_t'(95'h0c024a2ec206241c16005400);
-        health_state_o = health_state_t'(100'h291ff079fff10daf6d402cca9);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000e4800000000000000);
       end
       8'd10: begin
         vote_o         = vote_in_t'(144'h8700ff00fcf0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h28c266260200c8341e018800);
-        health_state_o = health_state_t'(100'hb6da4071f024549100000000b);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000f5000000000000000);
       end
       8'd11: begin
         vote_o         = vote_in_t'(144'ha7807f807c7878787a6666666555555557ec);
-        health_in_o    = health_in_t'(95'h3802802e0638d4120c07e001);
-        health_state_o = health_state_t'(100'h35d0ffe66a47861b50878db26);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000105800000000000000);
       end
       8'd12: begin
         vote_o         = vote_in_t'(144'ha7c03fc03c3c3c3c3f33333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h22032860520e180c1e004801);
-        health_state_o = health_state_t'(100'h2c9030f071f7c3eea0520a1a6);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000006000000000000000);
       end
       8'd13: begin
         vote_o         = vote_in_t'(144'hd3e01fe01e1e1e1e1d9999999955555557ec);
-        health_in_o    = health_in_t'(95'h080b00b242806c281400a401);
-        health_state_o = health_state_t'(100'h4a902fbfe218b62ee1a4978d6);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000016800000000000000);
       end
       8'd14: begin
         vote_o         = vote_in_t'(144'hf3f00ff00f0f0f0f0cccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h305249281b6e40305e435450);
-        health_state_o = health_state_t'(100'h7297f07ff0074211351949f43);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000027000000000000000);
       end
       8'd15: begin
         vote_o         = vote_in_t'(144'h9ff807f807878787866666666555555555ec);
-        health_in_o    = health_in_t'(95'h300a0b208a202c081e31a421);
-        health_state_o = health_state_t'(100'hb6d0f7fff07fb410569b758a1);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000037800000000000000);
       end
       8'd16: begin
         vote_o         = vote_in_t'(144'hbf7bdef7bfbdef7bdfdef7bdedef7bdef7e8);
-        health_in_o    = health_in_t'(95'h27234026120138005890ec01);
-        health_state_o = health_state_t'(100'hb533f43ff038b6107625d4f5f);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000048000000000000000);
       end
       8'd17: begin
         vote_o         = vote_in_t'(144'he3bdef7bdfdef7bdedef7bdef6f7bdef79e4);
-        health_in_o    = health_in_t'(95'h2a83262003b038201f010821);
-        health_state_o = health_state_t'(100'h32381fec33ffe36affffffff0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000050000000000000000);
       end
       8'd18: begin
         vote_o         = vote_in_t'(144'h93def7bdedef7bdef6f7bdef7b7bdef7bfe8);
-        health_in_o    = health_in_t'(95'h249387e28300481616816900);
-        health_state_o = health_state_t'(100'h3541f7f3f0f7366e001000005);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000060800000000000000);
       end
       8'd19: begin
         vote_o         = vote_in_t'(144'hddef7bdef6f7bdef7b7bdef7bfbdef7bdfe4);
-        health_in_o    = health_in_t'(95'h262606e806883075b4005a05);
-        health_state_o = health_state_t'(100'ha6c7f6807fe8560d000000002);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000081800000000000000);
       end
       8'd20: begin
         vote_o         = vote_in_t'(144'h8af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
-        health_in_o    = health_in_t'(95'h219b7624d63004381c219020);
-        health_state_o = health_state_t'(100'h72501011fd8bb50d040000000);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000c3800000000000000);
       end
       8'd21: begin
         vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffde0);
-        health_in_o    = health_in_t'(95'h2962602f2248603c03110401);
-        health_state_o = health_state_t'(100'h31bfb0f7f7ffbded8223594d2);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000037800000000000000);
       end
       8'd22: begin
         vote_o         = vote_in_t'(144'h83fffffffffffffffffffffffffffffffff4);
-        health_in_o    = health_in_t'(95'h242380300631201c44300401);
-        health_state_o = health_state_t'(100'h453d403ff03745cf000000016);
+        health_in_o    = health_in_t'(95'h3003003003003c381e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da0000000100000000000000000);
       end
       8'd23: begin
         vote_o         = vote_in_t'(144'he3fffffffffffffffffffffffffffffffff8);
-        health_in_o    = health_in_t'(95'h296724b10a20583408556c01);
-        health_state_o = health_state_t'(100'h24d1f02fe0f8b6b1077b5daa4);
+        health_in_o    = health_in_t'(95'h3003003003003c381e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000000f1842000000000000);
       end
       8'd24: begin
         vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdfc);
-        health_in_o    = health_in_t'(95'h2003242a4358843612863808);
-        health_state_o = health_state_t'(100'h6657f01ffff939bf000000002);
+        health_in_o    = health_in_t'(95'h3003003003003c1c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000000d48c6000000000000);
       end
       8'd25: begin
         vote_o         = vote_in_t'(144'hd3fffffffffffffffffffffffc00000001c8);
-        health_in_o    = health_in_t'(95'h235368280380601c14013401);
-        health_state_o = health_state_t'(100'hb2c0fa7ff1f6fdedffffffff0);
+        health_in_o    = health_in_t'(95'h3003003003003c381e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000000921ce000000000000);
       end
       8'd26: begin
         vote_o         = vote_in_t'(144'hef6db6db6db6db6db6db6db6d800000003cc);
-        health_in_o    = health_in_t'(95'h386659349283282c2f217000);
-        health_state_o = health_state_t'(100'h85c011f3f02747f0400000002);
+        health_in_o    = health_in_t'(95'h3003003003003c1c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da000000002439c000000000000);
       end
       8'd27: begin
         vote_o         = vote_in_t'(144'ha5b6db6db6db6db6db6db6db6c00000001cc);
-        health_in_o    = health_in_t'(95'h322201a57205881498857a00);
-        health_state_o = health_state_t'(100'h26907fefe03fc2ae000000006);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da0000000015bde000000000000);
       end
       8'd28: begin
         vote_o         = vote_in_t'(144'h8adb6db6db6db6db6db6db6db400000003cc);
-        health_in_o    = health_in_t'(95'h141a0064021500345209b003);
-        health_state_o = health_state_t'(100'h88aff07e489441e9b5da693f6);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da0000000007420000000000000);
       end
       8'd29: begin
         vote_o         = vote_in_t'(144'hcffffffffffffffffffffffffd5555555424);
-        health_in_o    = health_in_t'(95'h3c0280d4ae40b8190701610b);
-        health_state_o = health_state_t'(100'h94aed1f02fe3b9ce000000025);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h02000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
       end
       8'd30: begin
         vote_o         = vote_in_t'(144'h9bfffffffffffffffc00000003ffffffffa8);
-        health_in_o    = health_in_t'(95'h215a646002a238381e01a401);
-        health_state_o = health_state_t'(100'h76d070014861421fe19f7ba00);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
       end
       8'd31: begin
         vote_o         = vote_in_t'(144'hb76db6db6db6db6db400000002db6db6dbac);
-        health_in_o    = health_in_t'(95'h136e61a48ae3103039063400);
-        health_state_o = health_state_t'(100'hae90202ff03efdf0aa04a72f3);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h01000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
       end
       8'd32: begin
         vote_o         = vote_in_t'(144'h99b6db6db6db6db6d8000000036db6db6fac);
-        health_in_o    = health_in_t'(95'h228a11ba2e00043c4e072800);
-        health_state_o = health_state_t'(100'h251070ffedd747f0420effe39);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
       end
       8'd33: begin
         vote_o         = vote_in_t'(144'hdedb6db6db6db6db6c00000001b6db6db7ac);
-        health_in_o    = health_in_t'(95'h28a711a18655243d0c48b000);
-        health_state_o = health_state_t'(100'h54d6701fe075c0df25600bdb4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
       end
       8'd34: begin
         vote_o         = vote_in_t'(144'haffffffffffffffffeaaaaaaabfffffffe44);
-        health_in_o    = health_in_t'(95'h282a41141242542c386a24a9);
-        health_state_o = health_state_t'(100'h53c0fff00d2fbdcdffffffff2);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h02000003e80);
+        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
       end
       8'd35: begin
         vote_o         = vote_in_t'(144'ha3fffffffc00000003ffffffffffffffff68);
-        health_in_o    = health_in_t'(95'h20520423524220081a014000);
-        health_state_o = health_state_t'(100'h95bfe767fa92c1b1000000021);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h04000003e80);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
       8'd36: begin
         vote_o         = vote_in_t'(144'hdb6db6db6c00000001b6db6db6db6db6db6c);
-        health_in_o    = health_in_t'(95'h034344632204ae34862c0801);
-        health_state_o = health_state_t'(100'hb4b0f2a0053825b0000008002);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
       8'd37: begin
         vote_o         = vote_in_t'(144'h9db6db6db400000002db6db6db6db6db6d6c);
-        health_in_o    = health_in_t'(95'h304422200b30d47c0a10e001);
-        health_state_o = health_state_t'(100'h44d3f031fffffdffffffffff7);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
       8'd38: begin
         vote_o         = vote_in_t'(144'hf6db6db6d8000000036db6db6db6db6db76c);
-        health_in_o    = health_in_t'(95'h3452e3a436352d125a0a2400);
-        health_state_o = health_state_t'(100'ha491f1407febbdfcd5228c476);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h05000003e80);
+        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
       end
       8'd39: begin
         vote_o         = vote_in_t'(144'hf7fffffffd55555557fffffffffffffffe84);
-        health_in_o    = health_in_t'(95'h20126029600a883e0800b034);
-        health_state_o = health_state_t'(100'h6cafa00070387e31000000024);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
       end
       8'd40: begin
         vote_o         = vote_in_t'(144'h8800000003fffffffffffffffffffffffee8);
-        health_in_o    = health_in_t'(95'h200c1928024a2c3e19180c49);
-        health_state_o = health_state_t'(100'h724fe010187f8df5f64b9cc11);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h04000003e80);
+        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
       end
       8'd41: begin
         vote_o         = vote_in_t'(144'hcc000000036db6db6db6db6db6db6db6d8ec);
-        health_in_o    = health_in_t'(95'h315241320382684e002b3000);
-        health_state_o = health_state_t'(100'h31b070002028421f000001002);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h09000003e80);
+        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
       end
       8'd42: begin
         vote_o         = vote_in_t'(144'h8000000001b6db6db6db6db6db6db6db6cec);
-        health_in_o    = health_in_t'(95'h20130221ab02c02806001400);
-        health_state_o = health_state_t'(100'h48cec07077ffb9acffffffff5);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
       end
       8'd43: begin
         vote_o         = vote_in_t'(144'he800000002db6db6db6db6db6db6db6db6ec);
-        health_in_o    = health_in_t'(95'h201a002c9014241d1c009401);
-        health_state_o = health_state_t'(100'h94a1ffefead842f8968e257c4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h08000003e80);
+        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
       end
       8'd44: begin
         vote_o         = vote_in_t'(144'hc6aaaaaaabfffffffffffffffffffffffd04);
-        health_in_o    = health_in_t'(95'h00a3201023a1281c124cc842);
-        health_state_o = health_state_t'(100'h4d201ffff00fc631000000017);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h11000003e80);
+        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
       8'd45: begin
         vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffc10);
-        health_in_o    = health_in_t'(95'h180e44126a64d41e5a123401);
-        health_state_o = health_state_t'(100'hb6c0f023fff8d7ed000000001);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
       8'd46: begin
         vote_o         = vote_in_t'(144'he77bdef7bfbdef7bdfdef7bdedef7bdef5f2);
-        health_in_o    = health_in_t'(95'h210a0021b20ce02406124c01);
-        health_state_o = health_state_t'(100'h7190fff022b6c7f1000100002);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h10000003e80);
+        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
       8'd47: begin
         vote_o         = vote_in_t'(144'h83bdef7bdfdef7bdedef7bdef6f7bdef79f2);
-        health_in_o    = health_in_t'(95'h21e340448604f8040b014000);
-        health_state_o = health_state_t'(100'h2aa29fe3f7f7be102dfd0fb47);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h21000003e80);
+        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
       end
       8'd48: begin
         vote_o         = vote_in_t'(144'hcbdef7bdedef7bdef6f7bdef7b7bdef7bff2);
-        health_in_o    = health_in_t'(95'h340220701723142606000c01);
-        health_state_o = health_state_t'(100'h28c07ff0f0f67f90000000016);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
       end
       8'd49: begin
         vote_o         = vote_in_t'(144'hedef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
-        health_in_o    = health_in_t'(95'h205220a60e30a83c1c05c111);
-        health_state_o = health_state_t'(100'h553027f3f3f89a0d000000015);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h20000003e80);
+        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
       end
       8'd50: begin
         vote_o         = vote_in_t'(144'ha6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
-        health_in_o    = health_in_t'(95'h288a002a5a04383c5c03a001);
-        health_state_o = health_state_t'(100'hb6c3ffe010f761b1000000011);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h41000003e80);
+        health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
       8'd51: begin
         vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdf1);
-        health_in_o    = health_in_t'(95'h201707a8020100ba0a018c01);
-        health_state_o = health_state_t'(100'h4edff01ff3ffc0c8004000002);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
       8'd52: begin
         vote_o         = vote_in_t'(144'h23fc03fc03c3c3c3c333333332aaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h20a2c0530251100d1f015800);
-        health_state_o = health_state_t'(100'h451ff1f71006fef9e99d49ae9);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h40000003e80);
+        health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
       8'd53: begin
         vote_o         = vote_in_t'(144'h707f807f807878787a6666666555555557f0);
-        health_in_o    = health_in_t'(95'h2162792482a408320a013c00);
-        health_state_o = health_state_t'(100'h64a070702017b9ed00000001d);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h81000003e80);
+        health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
       8'd54: begin
-        vote_o         = vote_in_t'(144'hbbb6abab38eaf9a59879624fdaa598e169a4);
-        health_in_o    = health_in_t'(95'h2502d8844b1099400a412013);
-        health_state_o = health_state_t'(100'h6a9183b03ff43d99cd10988d5);
+        vote_o         = vote_in_t'(144'h93b6abab38eaf9a59879624fdaa598e169e4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
       8'd55: begin
-        vote_o         = vote_in_t'(144'h8de569124ee24667c8a209b7a8b103e6dc21);
-        health_in_o    = health_in_t'(95'h2042020486c1103c02100881);
-        health_state_o = health_state_t'(100'haedfeff3f750bff7ffffffff0);
+        vote_o         = vote_in_t'(144'h89e569124ee24667c8a209b7a8b103e6ddf0);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h80000003e80);
+        health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
       8'd56: begin
-        vote_o         = vote_in_t'(144'hbd41683a6167472f6ec269c6e470f176624e);
-        health_in_o    = health_in_t'(95'h21d26270d32328203aa12801);
-        health_state_o = health_state_t'(100'h2dd000f0202fe6149a766c5a8);
+        vote_o         = vote_in_t'(144'hb167472f6ec269c6e470f1766319c753a8e4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
       end
       8'd57: begin
-        vote_o         = vote_in_t'(144'hcafffffefe010c4ca4826a0008036340aa64);
-        health_in_o    = health_in_t'(95'h1a2381640f8056181a230000);
-        health_state_o = health_state_t'(100'ha4903fea5ff84031000000027);
+        vote_o         = vote_in_t'(144'hd40904c080344003113fe7f3b829800193e0);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
       end
       8'd58: begin
-        vote_o         = vote_in_t'(144'h0d3f9ed3977cc1a321f37b9bfe4604a06368);
-        health_in_o    = health_in_t'(95'h28b204aa0e90352e88091000);
-        health_state_o = health_state_t'(100'hb59fd1f031f7fddf000000003);
+        vote_o         = vote_in_t'(144'hd64604a06335d41d925a721194ee25ffe490);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
       end
       8'd59: begin
-        vote_o         = vote_in_t'(144'hc1d675d16e57b8beaee206a957fd4d0bb5f0);
-        health_in_o    = health_in_t'(95'h32d40172e7a10cb498202400);
-        health_state_o = health_state_t'(100'h751feb801077bb8f000000015);
+        vote_o         = vote_in_t'(144'hc2e206a957fd4d0bb7accde7fb74b627b6a8);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
       end
       8'd60: begin
-        vote_o         = vote_in_t'(144'h909652304c0451b9fff4ecbfe2d937db7ca8);
-        health_in_o    = health_in_t'(95'h260284633702a81496809c00);
-        health_state_o = health_state_t'(100'h92d0f000700b4205000000020);
+        vote_o         = vote_in_t'(144'h22908897c2dbbfdfff9b89fffeb39bdfdea4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
       end
       8'd61: begin
-        vote_o         = vote_in_t'(144'hc7be3f476cbe22404218010347bf7bdf7f30);
-        health_in_o    = health_in_t'(95'h20c201b40620000807280c01);
-        health_state_o = health_state_t'(100'hb2a0f1f7f3f7bde4200000002);
+        vote_o         = vote_in_t'(144'hd555dcea9f23166afc0a03d98468dfaaf43c);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
       end
       8'd62: begin
-        vote_o         = vote_in_t'(144'hb57d68a1bc521c09233d15e4d6f95ab44fe9);
-        health_in_o    = health_in_t'(95'h21c31438aa023c203a046400);
-        health_state_o = health_state_t'(100'ha92020f7d3ff92cf000000017);
+        vote_o         = vote_in_t'(144'h20521c09233d15e4d6f95ab44c7a1d0db025);
+        health_in_o    = health_in_t'(95'h3003003003003c3c9e000000);
+        health_cfg_o   = health_cfg_t'(44'h00000003e80);
+        health_state_o = health_state_t'(113'h04920000000000000000000000000);
       end
       8'd63: begin
-        vote_o         = vote_in_t'(144'hb2bf6bf71957e93f939858d977d569cb0fe4);
-        health_in_o    = health_in_t'(95'h225244a83e31042a32100d00);
-        health_state_o = health_state_t'(100'h44dfe027f00fbe2f4763cc836);
+        vote_o         = vote_in_t'(144'ha557e93f939858d977d569cb0d88647d11ea);
+        health_in_o    = health_in_t'(95'h3003003003003c3c5e000000);
+        health_cfg_o   = health_cfg_t'(44'h01000003e80);
+        health_state_o = health_state_t'(113'h04920000000000000000000000000);
       end
       default: ;
     endcase
@@ -345,6 +411,7 @@ module ery_selftest_table
   // the rows follow the struct layouts that the script was written for
   `ERY_ASSERT_INIT(VoteInWidth_A, $bits(vote_in_t) == 144)
   `ERY_ASSERT_INIT(HealthInWidth_A, $bits(health_in_t) == 95)
-  `ERY_ASSERT_INIT(HealthStateWidth_A, $bits(health_state_t) == 100)
+  `ERY_ASSERT_INIT(HealthCfgWidth_A, $bits(health_cfg_t) == 44)
+  `ERY_ASSERT_INIT(HealthStateWidth_A, $bits(health_state_t) == 113)
 
 endmodule

@@ -5,7 +5,8 @@ The netlist is simulated with kyupy, clock by clock, through the sequence
 that ery_selftest applies in a job over the whole table: reset, two idle
 clocks, one step of three clocks per row and three clocks of drain. A fault
 counts as detected when it changes an output that the duplicate comparator
-sees, on a clock whose comparison reaches the job's result.
+sees (every output, and the next state of the health manager's held
+registers), on a clock whose comparison reaches the job's result.
 
 Every step is simulated in its own slot of kyupy's bit-parallel simulation,
 starting from the state that the step before left behind. For a faulty
@@ -14,10 +15,14 @@ the end states of the previous run until the start states no longer change,
 which gives the same result as a simulation of the whole job in one line.
 
 Faults sit on the stem of every net and on each branch of a net with more
-than one reader, both polarities, clock nets left out. Undetected faults are
-sorted into classes, and the faults of every class but logic are out of reach
-of any pattern through the test port, so the coverage of the rest is printed
-as well.
+than one reader, both polarities, clock nets left out. Every one of them is
+in the coverage. Undetected faults are sorted into classes: the live leg of
+the test multiplexers, the test enable, the reset, tied constants, lines
+that reach no compared output, and logic.
+
+With --pair, the fault-free netlists of both copies are run over the table
+and every compared output of copy A is checked against the complement of
+copy B on every clock.
 """
 
 import argparse
@@ -53,25 +58,36 @@ UNDRIVEN = {
 COMPARED = {
     'voter': ['valid_o', 'out_o'],
     'health': ['health_o', 'probation_count_o', 'persist_count_o', 'degraded_remaining_o',
-               'decide_done_o'],
+               'decide_done_o', 'cmd_taken_o', 'event_valid_o', 'event_o', 'next_o'],
 }
+
+TIE_CELLS = ('sg13g2_tiehi', 'sg13g2_tielo')
 
 
 def read_table(path):
-    """Rows of the generated table as (vote, health_in, health_state) integers, and the
-    width of health_in."""
+    """Rows of the generated table as (vote, health_in, health_cfg, health_state) integers,
+    and the width of health_in."""
     text = open(path).read()
     rows = []
     widths = set()
     for match in re.finditer(r"8'd(\d+): begin\s+vote_o\s*=\s*vote_in_t'\(\d+'h([0-9a-f_]+)\);"
                              r"\s+health_in_o\s*=\s*health_in_t'\((\d+)'h([0-9a-f_]+)\);"
+                             r"\s+health_cfg_o\s*=\s*health_cfg_t'\(\d+'h([0-9a-f_]+)\);"
                              r"\s+health_state_o\s*=\s*health_state_t'\(\d+'h([0-9a-f_]+)\);",
                              text):
         assert int(match[1]) == len(rows)
-        rows.append(tuple(int(match[k].replace('_', ''), 16) for k in (2, 4, 5)))
+        rows.append(tuple(int(match[k].replace('_', ''), 16) for k in (2, 4, 5, 6)))
         widths.add(int(match[3]))
     assert rows and len(widths) == 1, f'no table rows in {path}'
     return rows, widths.pop()
+
+
+def split_row(unit, row):
+    """A candidate of rtl/gen/selftest_table.py as a table row of this script."""
+    if unit == 'voter':
+        return (row[0], 0, 0, 0)
+    (health_in, _), (cfg, _), (state, _) = row
+    return (0, health_in, cfg, state)
 
 
 def job_rows(rows, first, count):
@@ -80,14 +96,14 @@ def job_rows(rows, first, count):
     return [rows[(first + i) % size] for i in range(count)]
 
 
-def stimulus(unit, rows, health_in_width):
+def stimulus(unit, rows, health_in_width=95, drain=True):
     """Input values per slot and clock: a list of slots, each a list of {port: int}."""
     idle = {'rst_ni': 1, 'test_en_i': 0}
     if unit == 'health':
         idle.update(persist_limit_i=PERSIST_LIMIT, degraded_cycles_i=DEGRADED_CYCLES,
                     auto_resync_i=AUTO_RESYNC)
     slots = [[dict(idle, rst_ni=0), dict(idle), dict(idle)]]
-    for vote, health_in, health_state in rows:
+    for vote, health_in, health_cfg, health_state in rows:
         step = []
         for clock in range(STEP_CLOCKS):
             values = dict(idle, test_en_i=1)
@@ -96,14 +112,17 @@ def stimulus(unit, rows, health_in_width):
             else:
                 decide = 1 << (health_in_width - 1)
                 values['test_in_i'] = (health_in & ~decide) | (decide if clock == 0 else 0)
+                values['test_cfg_i'] = health_cfg
                 values['test_state_i'] = health_state
             step.append(values)
         slots.append(step)
-    slots.append([dict(idle) for _ in range(STEP_CLOCKS)])
+    if drain:
+        slots.append([dict(idle) for _ in range(STEP_CLOCKS)])
     # comparisons counted: every step clock and the first two drain clocks
     window = np.zeros((len(slots), STEP_CLOCKS), dtype=bool)
-    window[1:-1, :] = True
-    window[-1, :2] = True
+    window[1:, :] = True
+    if drain:
+        window[-1, 2:] = False
     return slots, window
 
 
@@ -135,7 +154,7 @@ class Netlist:
         undriven = tuple(UNDRIVEN[unit])
         mux_cells = set()
         for node in self.cells:
-            if any(self.port_of(line) in undriven for line in node[1]):
+            if any(self.port_of(line) in undriven + ('test_state_i',) for line in node[1]):
                 mux_cells.add(node[0])
         classes = {}
         for line, name in self.sites:
@@ -143,6 +162,8 @@ class Netlist:
             port = re.sub(r'\[\d+\]$', '', net)
             if port in undriven:
                 classes[name] = 'undriven input'
+            elif net in self.tied:
+                classes[name] = 'tied constant'
             elif port == 'rst_ni':
                 classes[name] = 'reset'
             elif branch and branch.rsplit('.', 1)[0] in mux_cells:
@@ -182,7 +203,11 @@ class Netlist:
         self.cells = []
         self.readers = {}
         self.enable_tree = set()
+        self.tied = set()
+        self.clock_sites = []
         for node in circuit.nodes:
+            if node.kind.startswith(TIE_CELLS):
+                self.tied.update(line.reader.name.strip() for line in node.outs if line is not None)
             if node.kind in tlib.cells:
                 nets = [line.driver.name.strip() for line in node.ins if line is not None]
                 self.cells.append((node.name.strip(), nets))
@@ -212,7 +237,8 @@ class Netlist:
                 else:
                     pins.append(reader.kind)
             if readers and all(p == 'CLK' for p in pins):
-                clock_only += 2
+                self.clock_sites.append((fork.name.strip(), [self.q_net(line.reader, tlib)
+                                                             for line in readers]))
                 continue
             name = fork.name.strip()
             sites.append((fork.ins[0].index, name))
@@ -221,6 +247,35 @@ class Netlist:
                     if pin != 'CLK':
                         sites.append((line.index, f'{name}>{line.reader.name.strip()}.{pin}'))
         return sites, clock_only
+
+    @staticmethod
+    def q_net(flop, tlib):
+        """Flop name and the net on its Q pin where the flop resets to 0, else None."""
+        name = flop.name.strip()
+        if 'dfrbp' not in flop.kind:
+            return name, None
+        for pin, line in enumerate(flop.outs):
+            if line is not None and tlib.pin_name(flop.kind, pin) == 'Q':
+                return name, line.reader.name.strip()
+        return name, None
+
+    def clock_outcomes(self, found):
+        """Faults of the clock nets, which kyupy does not simulate, from their equivalents.
+
+        A flop whose clock pin is stuck keeps the value that the reset gave it, which is
+        the fault Q stuck-at-0 of a flop with a clear. The stem of a clock net is detected
+        where a branch of it is. Flops of other kinds count as undetected.
+        """
+        outcomes = []
+        for stem, flops in self.clock_sites:
+            hits = []
+            for flop, q in flops:
+                hit = q is not None and found.get((q, 0), False)
+                hits.append(hit)
+                if len(flops) > 1:
+                    outcomes += [(f'{stem}>{flop}.CLK', model, hit, 0) for model in (0, 1)]
+            outcomes += [(stem, model, any(hits), 0) for model in (0, 1)]
+        return outcomes
 
 
 class JobSim:
@@ -246,12 +301,8 @@ class JobSim:
                     planes.append(self.pack(values))
             self.inputs.append((np.array(locs), np.array(planes)))
         self.unit = unit
-        if unit == 'voter':
-            self.valid_loc = ports['valid_o'][0]
-            self.data_locs = np.array([ports['out_o'][b] for b in sorted(ports['out_o'])])
-        else:
-            self.data_locs = np.array([loc for name in COMPARED[unit]
-                                       for _, loc in sorted(ports[name].items())])
+        self.data_locs = np.array([loc for name in COMPARED[unit]
+                                   for _, loc in sorted(ports[name].items())])
         self.flops = np.array(netlist.flops)
 
     def pack(self, values):
@@ -272,11 +323,7 @@ class JobSim:
             sim.s_to_c()
             sim.c_prop(fault_line=line, fault_model=model)
             sim.c_to_s()
-            if self.unit == 'voter':
-                outputs.append((self.unpack(sim.s[1, self.valid_loc, 0]),
-                                self.unpack(sim.s[1, self.data_locs, 0])))
-            else:
-                outputs.append(self.unpack(sim.s[1, self.data_locs, 0]))
+            outputs.append(self.unpack(sim.s[1, self.data_locs, 0]))
             sim.s_ppo_to_ppi()
         return self.unpack(sim.s[0, self.flops, 0]), outputs
 
@@ -302,14 +349,7 @@ class JobSim:
         """Slots by clocks where the comparator sees a difference."""
         seen = np.zeros((self.slots, STEP_CLOCKS), dtype=bool)
         for clock in range(STEP_CLOCKS):
-            if self.unit == 'voter':
-                valid, data = outputs[clock]
-                good_valid, good_data = good[clock]
-                # copy B presents valid complemented
-                compared = good_valid != self.complement
-                seen[:, clock] = (valid != good_valid) | (compared & np.any(data != good_data, axis=0))
-            else:
-                seen[:, clock] = np.any(outputs[clock] != good[clock], axis=0)
+            seen[:, clock] = np.any(outputs[clock] != good[clock], axis=0)
         return seen
 
 
@@ -326,6 +366,63 @@ def simulate_share(share):
     return found
 
 
+def detect_share(share):
+    """Slots that see each of every jobs-th fault, from the good start states, one round."""
+    job = WORK['job']
+    found = {}
+    for line, model in WORK['faults'][share::WORK['jobs']]:
+        _, outputs = job.run(WORK['start'], (line, model))
+        seen = job.differs(outputs, WORK['good']) & job.window
+        slots = np.flatnonzero(seen.any(axis=1))
+        if slots.size:
+            found[(line, model)] = {int(s) - 1 for s in slots if s > 0}
+    return found
+
+
+def detection(unit, netlist, rows, faults, jobs):
+    """{fault: set of row indices whose step detects it} for candidate rows.
+
+    Each row starts from the state that the fault-free circuit reaches after the row
+    before it, which the selection takes as close enough; the table that it writes is
+    measured in full by this script.
+    """
+    slots, window = stimulus(unit, rows, drain=False)
+    job = JobSim(netlist, unit, slots, window)
+    zero = np.zeros((len(netlist.flops), len(slots)), dtype=bool)
+    _, _, (good, end) = job.settle(zero)
+    start = np.concatenate([zero[:, :1], end[:, :-1]], axis=1)
+    WORK.update(job=job, faults=faults, start=start, good=good, jobs=jobs)
+    if jobs > 1:
+        with multiprocessing.get_context('fork').Pool(jobs) as pool:
+            shares = pool.map(detect_share, range(jobs))
+    else:
+        shares = [detect_share(0)]
+    found = {}
+    for share in shares:
+        found.update(share)
+    return {f: slots for f, slots in found.items() if slots}
+
+
+def outputs_of(netlist, unit, slots, window):
+    job = JobSim(netlist, unit, slots, window)
+    zero = np.zeros((len(netlist.flops), len(slots)), dtype=bool)
+    _, _, (good, _) = job.settle(zero)
+    return good
+
+
+def pair_check(unit, netlist_a, netlist_b, liberty, rows, health_in_width):
+    """Clocks on which copy A differs from the complement of copy B, fault-free."""
+    slots, window = stimulus(unit, rows, health_in_width)
+    good_a = outputs_of(Netlist(netlist_a, liberty), unit, slots, window)
+    good_b = outputs_of(Netlist(netlist_b, liberty), unit, slots, window)
+    differences = 0
+    # the comparator is reset with the copies, so the reset slot is left out
+    for clock in range(STEP_CLOCKS):
+        differ = np.any(good_a[clock] == good_b[clock], axis=0)[1:]
+        differences += int(np.count_nonzero(differ))
+    return differences, (len(slots) - 1) * STEP_CLOCKS
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument('--unit', choices=['voter', 'health'], required=True)
@@ -336,6 +433,8 @@ def main():
     parser.add_argument('--count', type=int, default=0)
     parser.add_argument('--copy', choices=['a', 'b'], default='a',
                         help='copy of the netlist, b holding its registers complemented')
+    parser.add_argument('--pair', metavar='NETLIST_B',
+                        help='check the fault-free copies against each other, copy B given here')
     parser.add_argument('--jobs', type=int, default=1, help='worker processes')
     parser.add_argument('--json', help='file for the result')
     parser.add_argument('--undetected', help='file for the list of undetected faults')
@@ -344,6 +443,12 @@ def main():
     started = time.time()
     table, health_in_width = read_table(args.table)
     rows = job_rows(table, args.first, args.count)
+    if args.pair:
+        differences, clocks = pair_check(args.unit, args.netlist, args.pair, args.liberty, rows,
+                                         health_in_width)
+        print(f'{args.unit}: copy A against copy B, fault-free, {len(rows)} patterns: '
+              f'{differences} of {clocks} clocks differ')
+        sys.exit(1 if differences else 0)
     slots, window = stimulus(args.unit, rows, health_in_width)
     netlist = Netlist(args.netlist, args.liberty)
     job = JobSim(netlist, args.unit, slots, window, args.copy == 'b')
@@ -363,6 +468,11 @@ def main():
     else:
         shares = [simulate_share(0)]
     outcomes = [item for share in shares for item in share]
+    found = {(name, model): hit for name, model, hit, _ in outcomes}
+    clock = netlist.clock_outcomes(found)
+    outcomes += clock
+    for name, _, _, _ in clock:
+        classes[name] = 'clock'
 
     detected = sum(1 for _, _, hit, _ in outcomes if hit)
     total_rounds = sum(used for _, _, _, used in outcomes)
@@ -371,27 +481,29 @@ def main():
     for name, _, hit, _ in outcomes:
         if not hit:
             missed[classes[name]] = missed.get(classes[name], 0) + 1
-    unreachable = sum(v for k, v in missed.items() if k != 'logic')
+    unreachable = sum(v for k, v in missed.items() if k not in ('logic', 'not compared'))
 
     result = {
         'unit': args.unit,
+        'copy': args.copy,
         'netlist': os.path.basename(args.netlist),
         'patterns': len(rows),
-        'faults': len(faults),
+        'faults': len(outcomes),
         'detected': detected,
-        'coverage': detected / len(faults) if faults else 0.0,
+        'coverage': detected / len(outcomes),
         'undetected_by_class': missed,
-        'coverage_of_reachable': detected / (len(faults) - unreachable) if faults else 0.0,
-        'clock_net_faults_left_out': netlist.clock_only,
+        'coverage_of_reachable': detected / (len(outcomes) - unreachable),
         'mean_rounds': total_rounds / max(len(faults), 1),
         'seconds': round(time.time() - started, 1),
     }
-    print(f"{args.unit}: {detected} of {len(faults)} stuck-at faults detected, "
+    print(f"{args.unit} copy {args.copy.upper()}: {detected} of {len(outcomes)} stuck-at faults "
+          f"detected, "
           f"{100 * result['coverage']:.2f} % ({len(rows)} patterns, {result['seconds']} s)")
-    print(f"{args.unit}: undetected by class " +
+    print(f"{args.unit} copy {args.copy.upper()}: undetected by class " +
           ', '.join(f'{k} {v}' for k, v in sorted(missed.items())))
-    print(f"{args.unit}: {100 * result['coverage_of_reachable']:.2f} % of the faults that the "
-          f"test port can reach ({len(faults) - unreachable})")
+    print(f"{args.unit} copy {args.copy.upper()}: {100 * result['coverage_of_reachable']:.2f} % "
+          f"of the faults outside the live legs, test enable, reset, ties and clock "
+          f"({len(outcomes) - unreachable})")
     if args.json:
         with open(args.json, 'w') as handle:
             json.dump(result, handle, indent=2)

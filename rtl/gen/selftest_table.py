@@ -1,20 +1,33 @@
 #!/usr/bin/env python3
 """Writes the self-test pattern table, rtl/ery_selftest_table.sv.
 
-Each row holds one voter input word and one health manager decision with
-its starting state, laid out as the packed structs of ery_pkg (first field
-highest). The rows are drawn from a fixed seed, so the table is the same on
-every run; dv/selftest/stuck_at.py measures the coverage they reach.
+Each row holds one voter input word and one health manager decision: its inputs,
+its static inputs and its whole starting state, laid out as the packed structs
+of ery_pkg (first field highest). Candidate rows are drawn from a fixed seed
+after directed rows for the counters, the degraded timer and the quorum edges.
+
+With --select, the candidates are fault-simulated on the synthesized netlists
+of copy A (dv/selftest/stuck_at.py, in its own venv) with the comparator as the
+only point of observation, and a candidate is kept only where it detects
+faults that the rows kept before it do not. The kept rows of each unit are
+padded with further candidates to a power of two.
 """
 
 import argparse
+import os
 import random
+import sys
 
 NUM_CHAN = 4
-NUM_PATTERNS = 64
+NUM_EVENTS = 2 * NUM_CHAN + 1
 SEED = 0x5E1F
+CANDIDATES = 448
+BATCH = 64
+MAX_ROWS = 256
 
 ACTIVE, SUSPECT, ISOLATED, RESYNC, PROBATION = 1, 2, 3, 4, 5
+STATES = (ACTIVE, SUSPECT, ISOLATED, RESYNC, PROBATION)
+PROBATION_DONE = 16
 
 
 def pack(fields):
@@ -22,7 +35,7 @@ def pack(fields):
     word = 0
     width = 0
     for value, size in fields:
-        assert 0 <= value < (1 << size)
+        assert 0 <= value < (1 << size), (value, size)
         word = (word << size) | value
         width += size
     return word, width
@@ -37,24 +50,12 @@ def pick(rng, choices):
     return rng.choices(values, weights)[0]
 
 
-def vote_row(rng):
-    demand = [rng.getrandbits(32) for _ in range(NUM_CHAN)]
-    if rng.random() < 0.25:
-        # most outputs on one side, so quorum edges are met per bit
-        keep = rng.getrandbits(32)
-        demand = [d | keep if rng.random() < 0.5 else d & keep for d in demand]
-    fields = [
-        (int(rng.random() < 0.9), 1),  # valid
-        (rng.getrandbits(5), 5),  # group
-    ]
+# voter
+
+def vote_word(rng, demand, voting, mode, group_1oo2=0, group_trip=0, valid=1):
+    fields = [(valid, 1), (rng.getrandbits(5), 5)]
     fields += [(demand[c], 32) for c in reversed(range(NUM_CHAN))]
-    fields += [
-        (rng.getrandbits(1), 1),  # last
-        (pick(rng, [(0xF, 3), (rng.getrandbits(4), 5)]), 4),  # voting
-        (pick(rng, [(4, 3), (3, 3), (2, 3), (1, 3), (0, 1), (rng.randrange(5, 8), 1)]), 3),
-        (int(rng.random() < 0.2), 1),  # group_1oo2
-        (int(rng.random() < 0.1), 1),  # group_trip
-    ]
+    fields += [(rng.getrandbits(1), 1), (voting, 4), (mode, 3), (group_1oo2, 1), (group_trip, 1)]
     return pack(fields)
 
 
@@ -69,21 +70,8 @@ def lane_demand(nibbles, shift):
     return demand
 
 
-def vote_word(rng, demand, voting, mode, group_1oo2=0, group_trip=0, valid=1):
-    fields = [(valid, 1), (rng.getrandbits(5), 5)]
-    fields += [(demand[c], 32) for c in reversed(range(NUM_CHAN))]
-    fields += [(rng.getrandbits(1), 1), (voting, 4), (mode, 3), (group_1oo2, 1), (group_trip, 1)]
-    return pack(fields)
-
-
-def vote_rows(rng):
-    """Voter words that give every output its own trip count near each quorum.
-
-    The voters decide every output apart, so each output needs the demand
-    combinations of its channels for itself. Rotating a list of channel
-    combinations across the 32 outputs gives every output each combination
-    within as many words as the list is long.
-    """
+def vote_directed(rng):
+    """Every output sees each channel combination near each quorum."""
     every = list(range(16))
     one_trip = [0xF, 0xE, 0xD, 0xB, 0x7]
     words = []
@@ -110,85 +98,256 @@ def vote_rows(rng):
     return words
 
 
+def vote_random(rng):
+    demand = [rng.getrandbits(32) for _ in range(NUM_CHAN)]
+    if rng.random() < 0.25:
+        keep = rng.getrandbits(32)
+        demand = [d | keep if rng.random() < 0.5 else d & keep for d in demand]
+    voting = pick(rng, [(0xF, 3), (rng.getrandbits(4), 5)])
+    mode = pick(rng, [(4, 3), (3, 3), (2, 3), (1, 3), (0, 1), (rng.randrange(5, 8), 1)])
+    return vote_word(rng, demand, voting, mode, int(rng.random() < 0.2), int(rng.random() < 0.1),
+                     int(rng.random() < 0.9))
+
+
+# health manager
+
 CARRIES = [0, 1, 2, 3, 7, 15, 31, 63, 127, 254, 255]
+
+
+class Decision:
+    """One health decision; every field has a defined value."""
+
+    def __init__(self, rng):
+        self.state = [PROBATION] * NUM_CHAN
+        self.persist = [0] * NUM_CHAN
+        self.probation = [0] * NUM_CHAN
+        self.remaining = 0
+        self.pending = 0
+        self.drops = 0
+        self.persist_limit = 3
+        self.degraded_cycles = 1000
+        self.auto_resync = 0
+        self.rx = [(1 << 11) | (1 << 10)] * NUM_CHAN
+        self.compared = 0xF
+        self.hash_attr = 0
+        self.hash_major = 0xF
+        self.hash_split = 0
+        self.demand_attr = 0
+        self.demand_major = 0xF
+        self.input_attr = 0
+        self.analog_attr = 0
+        self.committed = 0
+        self.aborted = 0
+        self.resync_chan = 0
+        self.running = 0
+        self.donor = 0
+        self.isolate = 0
+        self.resync = 0
+        self.restart = 0
+        self.tripped = rng.getrandbits(1)
+
+    def rows(self):
+        inputs = [(0, 1)]  # decide comes from the executor
+        inputs += [(v, 12) for v in reversed(self.rx)]
+        inputs += [(self.compared, 4), (self.hash_attr, 4), (self.hash_major, 4),
+                   (self.hash_split, 1), (self.demand_attr, 4), (self.demand_major, 4),
+                   (self.input_attr, 4), (self.analog_attr, 4)]
+        inputs += [(self.committed, 1), (self.aborted, 1), (self.resync_chan, 2),
+                   (self.running, 1), (self.donor, 2)]
+        inputs += [(self.isolate, 4), (self.resync, 4), (self.restart, 1), (self.tripped, 1)]
+        cfg = [(self.persist_limit, 8), (self.degraded_cycles, 32), (self.auto_resync, 4)]
+        state = [(v, 3) for v in reversed(self.state)]
+        state += [(v, 8) for v in reversed(self.persist)]
+        state += [(v, 5) for v in reversed(self.probation)]
+        state += [(self.remaining, 32), (self.pending, NUM_EVENTS), (self.drops, 8)]
+        return pack(inputs), pack(cfg), pack(state)
 
 
 def rx_status(rng, good):
     return (int(good) << 11) | bits(rng, 11, 0.3)
 
 
-def health_row(rng, scenario):
-    """One decision: its inputs and starting state, drawn around one situation."""
+def health_random(rng, scenario):
+    """A decision drawn around one situation, with defined state codes only."""
+    d = Decision(rng)
     voting_states = [ACTIVE, SUSPECT]
     if scenario == 'startup':
-        states = [pick(rng, [(PROBATION, 6), (ISOLATED, 1), (RESYNC, 1)]) for _ in range(NUM_CHAN)]
+        d.state = [pick(rng, [(PROBATION, 6), (ISOLATED, 1), (RESYNC, 1)]) for _ in range(NUM_CHAN)]
     elif scenario == 'degraded':
         alone = rng.randrange(NUM_CHAN)
-        states = [rng.choice(voting_states) if c == alone else
-                  pick(rng, [(ISOLATED, 2), (RESYNC, 1), (PROBATION, 2)]) for c in range(NUM_CHAN)]
-    elif scenario == 'operating':
-        states = [pick(rng, [(ACTIVE, 5), (SUSPECT, 4), (ISOLATED, 1), (RESYNC, 1), (PROBATION, 2)])
-                  for _ in range(NUM_CHAN)]
+        d.state = [rng.choice(voting_states) if c == alone else
+                   pick(rng, [(ISOLATED, 2), (RESYNC, 1), (PROBATION, 2)]) for c in range(NUM_CHAN)]
     else:
-        states = [pick(rng, [(ACTIVE, 4), (SUSPECT, 3), (ISOLATED, 2), (RESYNC, 2), (PROBATION, 4),
-                             (rng.choice([0, 6, 7]), 0.6)]) for _ in range(NUM_CHAN)]
-    # the mode encoding counts the voting channels
-    voters = sum(1 for st in states if st in voting_states)
-    mode = voters if rng.random() < 0.8 else pick(rng, [(rng.randrange(0, 5), 6),
-                                                      (rng.randrange(5, 8), 1)])
-    persist = [rng.choice(CARRIES) if rng.random() < 0.8 else rng.getrandbits(8)
-               for _ in range(NUM_CHAN)]
-    probation = [pick(rng, [(rng.randrange(13, 18), 6), (rng.getrandbits(5), 3), (31, 1)])
+        d.state = [pick(rng, [(ACTIVE, 5), (SUSPECT, 4), (ISOLATED, 1), (RESYNC, 1),
+                              (PROBATION, 2)]) for _ in range(NUM_CHAN)]
+    d.persist = [rng.choice(CARRIES) if rng.random() < 0.8 else rng.getrandbits(8)
                  for _ in range(NUM_CHAN)]
-    if scenario == 'degraded':
-        remaining = pick(rng, [(rng.randrange(0, 3), 2), (rng.getrandbits(32), 3),
-                               (1 << rng.randrange(32), 4), (0xFFFF_FFFF, 1)])
-    else:
-        remaining = pick(rng, [(rng.randrange(0, 3), 3), (rng.getrandbits(32), 4),
-                               (1 << rng.randrange(32), 2), (0xFFFF_FFFF, 1)])
-    state = [(st, 3) for st in reversed(states)]
-    state += [(v, 8) for v in reversed(persist)]
-    state += [(v, 5) for v in reversed(probation)]
-    state += [(remaining, 32), (mode, 3), (rng.getrandbits(1), 1)]
+    d.probation = [pick(rng, [(rng.randrange(12, 17), 6), (rng.randrange(0, 17), 4)])
+                   for _ in range(NUM_CHAN)]
+    d.remaining = pick(rng, [(rng.randrange(0, 3), 2), (rng.getrandbits(32), 4),
+                             (1 << rng.randrange(32), 3), (0xFFFF_FFFF, 1)])
+    d.pending = bits(rng, NUM_EVENTS, 0.3)
+    d.drops = pick(rng, [(rng.getrandbits(8), 3), (rng.randrange(0xF0, 0x100), 1),
+                         (rng.choice(CARRIES), 2)])
+    d.persist_limit = pick(rng, [(rng.randrange(0, 6), 3), (rng.getrandbits(8), 3),
+                                 (rng.choice(CARRIES), 2)])
+    d.degraded_cycles = rng.getrandbits(32)
+    d.auto_resync = rng.getrandbits(4)
 
     quiet = scenario in ('startup', 'degraded', 'operating')
-    good_frames = 0.9 if quiet else 0.75
-    inputs = [(0, 1)]  # decide comes from the executor
-    inputs += [(rx_status(rng, rng.random() < good_frames), 12) for _ in range(NUM_CHAN)]
-    inputs += [
-        (bits(rng, 4, 0.5), 4),  # compared
-        (bits(rng, 4, 0.05 if quiet else 0.15), 4),  # hash_attr
-        (bits(rng, 4, 0.8 if scenario == 'startup' else 0.6), 4),  # hash_major
-        (int(rng.random() < 0.2), 1),  # hash_split
-        (bits(rng, 4, 0.2), 4),  # demand_attr
-        (bits(rng, 4, 0.85 if scenario == 'startup' else 0.6), 4),  # demand_major
-        (bits(rng, 4, 0.15), 4),  # input_attr
-        (bits(rng, 4, 0.15), 4),  # analog_attr
-        (int(rng.random() < 0.4), 1),  # resync committed
-        (int(rng.random() < 0.3), 1),  # resync aborted
-        (rng.getrandbits(2), 2),  # resync channel
-        (int(rng.random() < 0.4), 1),  # resync running
-        (rng.getrandbits(2), 2),  # resync donor
-        (bits(rng, 4, 0.03 if quiet else 0.15), 4),  # isolate
-        (bits(rng, 4, 0.05 if quiet else 0.25), 4),  # resync
-        (int(rng.random() < (0.03 if quiet else 0.3)), 1),  # restart
-        (rng.getrandbits(1), 1),  # tripped
-    ]
-    return pack(inputs), pack(state)
+    good = 0.9 if quiet else 0.75
+    d.rx = [rx_status(rng, rng.random() < good) for _ in range(NUM_CHAN)]
+    d.compared = bits(rng, 4, 0.5)
+    d.hash_attr = bits(rng, 4, 0.05 if quiet else 0.15)
+    d.hash_major = bits(rng, 4, 0.8 if scenario == 'startup' else 0.6)
+    d.hash_split = int(rng.random() < 0.2)
+    d.demand_attr = bits(rng, 4, 0.2)
+    d.demand_major = bits(rng, 4, 0.85 if scenario == 'startup' else 0.6)
+    d.input_attr = bits(rng, 4, 0.15)
+    d.analog_attr = bits(rng, 4, 0.15)
+    d.committed = int(rng.random() < 0.4)
+    d.aborted = int(rng.random() < 0.3)
+    d.resync_chan = rng.getrandbits(2)
+    d.running = int(rng.random() < 0.4)
+    d.donor = rng.getrandbits(2)
+    d.isolate = bits(rng, 4, 0.03 if quiet else 0.15)
+    d.resync = bits(rng, 4, 0.05 if quiet else 0.25)
+    d.restart = int(rng.random() < (0.03 if quiet else 0.3))
+    return d
+
+
+def health_directed(rng):
+    """Decisions that walk the carry chains of the counters, the timer and the drop count."""
+    rows = []
+    # probation counts: a clean cycle in normal probation beside two voters
+    for count in list(range(PROBATION_DONE + 1)) + [0, 1, 3, 7, 15]:
+        d = Decision(rng)
+        d.state = [ACTIVE, ACTIVE, PROBATION, PROBATION]
+        d.probation = [0, 0, count, (count + 5) % (PROBATION_DONE + 1)]
+        rows.append(d)
+    # start-up probation, the count runs while no channel votes
+    for count in (0, 1, 3, 7, 14, 15, 16):
+        d = Decision(rng)
+        d.probation = [count, count, (count * 3) % 17, 16 - count % 17]
+        d.hash_major = rng.choice([0xF, 0x7, 0x3, 0xE])
+        rows.append(d)
+    # persistence counts against several limits
+    for count in CARRIES:
+        for limit in (count + 2 if count < 254 else 255, 255, count + 1 if count < 255 else 255):
+            d = Decision(rng)
+            d.state = [SUSPECT, ACTIVE, SUSPECT, ACTIVE]
+            d.persist = [count, 0, count ^ 0x55, 0]
+            d.persist_limit = limit
+            d.demand_attr = 0x5
+            d.demand_major = 0xA
+            rows.append(d)
+    for limit in (0, 1, 2):
+        d = Decision(rng)
+        d.state = [ACTIVE] * NUM_CHAN
+        d.persist_limit = limit
+        d.demand_attr = 1 << rng.randrange(NUM_CHAN)
+        rows.append(d)
+    # degraded timer: counting down in 1oo1, and loaded on entry to 1oo1
+    for shift in range(32):
+        for value in (1 << shift, (1 << shift) + 1):
+            d = Decision(rng)
+            alone = shift % NUM_CHAN
+            d.state = [ACTIVE if c == alone else ISOLATED for c in range(NUM_CHAN)]
+            d.remaining = value & 0xFFFF_FFFF
+            d.hash_major = 0
+            d.demand_major = 0
+            rows.append(d)
+    for value in (0, 0xFFFF_FFFF, 0x5555_5555, 0xAAAA_AAAA):
+        d = Decision(rng)
+        d.state = [ACTIVE, ISOLATED, ISOLATED, ISOLATED]
+        d.remaining = value
+        rows.append(d)
+    for value in (0, 1, 0xFFFF_FFFF, 0x5555_5555, 0xAAAA_AAAA, 0x0F0F_0F0F, 0xF0F0_F0F0):
+        d = Decision(rng)
+        d.state = [ACTIVE, ACTIVE, ISOLATED, ISOLATED]
+        d.degraded_cycles = value
+        d.rx = [(1 << 11) | (1 << 10), (1 << 10), (1 << 11) | (1 << 10), (1 << 11) | (1 << 10)]
+        rows.append(d)
+    # dropped records: pending slots replaced by the next decision
+    for drops in CARRIES + [0xF8, 0xFB, 0xFC, 0xFE]:
+        d = Decision(rng)
+        d.state = [ACTIVE] * NUM_CHAN
+        d.pending = bits(rng, NUM_EVENTS, 0.6) | 1
+        d.drops = drops
+        rows.append(d)
+    for slot in range(NUM_EVENTS):
+        d = Decision(rng)
+        d.state = [ACTIVE, SUSPECT, ISOLATED, PROBATION]
+        d.pending = ((1 << NUM_EVENTS) - 1) & ~((1 << slot) - 1)
+        d.drops = rng.getrandbits(8)
+        rows.append(d)
+    return rows
 
 
 SCENARIOS = ['startup', 'degraded', 'operating', 'operating', 'mixed']
 
 
-def rows(count, seed):
+def candidates(count, seed):
+    """Candidate rows as (vote, health_in, health_cfg, health_state) packed pairs."""
     rng = random.Random(seed)
-    votes = vote_rows(rng)[:count]
-    votes += [vote_row(rng) for _ in range(count - len(votes))]
-    table = []
-    for index, vote in enumerate(votes):
-        health_in, health_state = health_row(rng, SCENARIOS[index % len(SCENARIOS)])
-        table.append((vote, health_in, health_state))
-    return table
+    votes = vote_directed(rng)
+    votes += [vote_random(rng) for _ in range(count - len(votes))]
+    decisions = health_directed(rng)
+    decisions += [health_random(rng, SCENARIOS[i % len(SCENARIOS)])
+                  for i in range(count - len(decisions))]
+    return votes[:count], [d.rows() for d in decisions[:count]]
+
+
+# selection
+
+def select(unit, netlist, liberty, rows, jobs):
+    """Indices of the rows kept, in the order they were chosen, for one unit."""
+    import stuck_at  # noqa: E402
+
+    net = stuck_at.Netlist(netlist, liberty)
+    remaining = [(line, model) for line, _ in net.sites for model in (0, 1)]
+    kept = []
+    for first in range(0, len(rows), BATCH):
+        batch = list(range(first, min(first + BATCH, len(rows))))
+        table = [stuck_at.split_row(unit, rows[i]) for i in batch]
+        found = stuck_at.detection(unit, net, table, remaining, jobs)
+        covered = set()
+        while True:
+            gains = {}
+            for fault, slots in found.items():
+                if fault in covered:
+                    continue
+                for slot in slots:
+                    gains[slot] = gains.get(slot, 0) + 1
+            if not gains or len(kept) == MAX_ROWS:
+                break
+            best = max(gains, key=lambda s: (gains[s], -s))
+            kept.append(batch[best])
+            covered.update(f for f, slots in found.items() if best in slots)
+        remaining = [f for f in remaining if f not in covered]
+        print(f'{unit}: rows {first}-{batch[-1]}, kept {len(kept)}, '
+              f'{len(remaining)} faults left', file=sys.stderr)
+    return kept
+
+
+def power_of_two(count):
+    size = 1
+    while size < count:
+        size *= 2
+    return size
+
+
+def assemble(votes, healths, vote_kept, health_kept):
+    size = power_of_two(max(len(vote_kept), len(health_kept)))
+    assert size <= MAX_ROWS, 'the table index is eight bits wide'
+
+    def fill(kept, total):
+        rest = [i for i in range(total) if i not in set(kept)]
+        return (kept + rest)[:size]
+
+    vote_rows = [votes[i] for i in fill(vote_kept, len(votes))]
+    health_rows = [healths[i] for i in fill(health_kept, len(healths))]
+    return [(v,) + h for v, h in zip(vote_rows, health_rows)]
 
 
 def render(table):
@@ -204,6 +363,7 @@ def render(table):
         '    output logic          [7:0] last_o,',
         '    output vote_in_t            vote_o,',
         '    output health_in_t          health_in_o,',
+        '    output health_cfg_t         health_cfg_o,',
         '    output health_state_t       health_state_o',
         ');',
         '',
@@ -212,6 +372,7 @@ def render(table):
         '  always_comb begin',
         "    vote_o         = '0;",
         "    health_in_o    = '0;",
+        "    health_cfg_o   = '0;",
         "    health_state_o = '0;",
         '    case (index_i)',
     ]
@@ -221,7 +382,8 @@ def render(table):
             f"      8'd{index}: begin",
             f"        vote_o         = vote_in_t'({values[0]});",
             f"        health_in_o    = health_in_t'({values[1]});",
-            f"        health_state_o = health_state_t'({values[2]});",
+            f"        health_cfg_o   = health_cfg_t'({values[2]});",
+            f"        health_state_o = health_state_t'({values[3]});",
             '      end',
         ]
     lines += [
@@ -231,22 +393,36 @@ def render(table):
         '',
         '  // the rows follow the struct layouts that the script was written for',
     ]
-    for name, size in zip(('vote_in_t', 'health_in_t', 'health_state_t'), table[0]):
-        lines.append(f'  `ERY_ASSERT_INIT({name.split("_t")[0].title().replace("_", "")}Width_A, '
-                     f'$bits({name}) == {size[1]})')
+    names = ('vote_in_t', 'health_in_t', 'health_cfg_t', 'health_state_t')
+    labels = ('VoteIn', 'HealthIn', 'HealthCfg', 'HealthState')
+    for name, label, (_, size) in zip(names, labels, table[0]):
+        lines.append(f'  `ERY_ASSERT_INIT({label}Width_A, $bits({name}) == {size})')
     lines += ['', 'endmodule']
     return '\n'.join(lines) + '\n'
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument('--patterns', type=int, default=NUM_PATTERNS)
+    parser.add_argument('--candidates', type=int, default=CANDIDATES)
     parser.add_argument('--seed', type=int, default=SEED)
+    parser.add_argument('--select', nargs=2, metavar=('VOTER_NETLIST', 'HEALTH_NETLIST'),
+                        help='synthesized copy A of each unit, for fault-directed selection')
+    parser.add_argument('--liberty', help='cell library of the netlists')
+    parser.add_argument('--jobs', type=int, default=1)
     parser.add_argument('-o', '--output', default='rtl/ery_selftest_table.sv')
     args = parser.parse_args()
-    assert args.patterns in (1, 2, 4, 8, 16, 32, 64, 128, 256)
+
+    votes, healths = candidates(args.candidates, args.seed)
+    if args.select:
+        here = os.path.dirname(os.path.abspath(__file__))
+        sys.path.insert(0, os.path.join(here, '..', '..', 'dv', 'selftest'))
+        vote_kept = select('voter', args.select[0], args.liberty, votes, args.jobs)
+        health_kept = select('health', args.select[1], args.liberty, healths, args.jobs)
+    else:
+        vote_kept = list(range(64))
+        health_kept = list(range(64))
     with open(args.output, 'w') as handle:
-        handle.write(render(rows(args.patterns, args.seed)))
+        handle.write(render(assemble(votes, healths, vote_kept, health_kept)))
 
 
 if __name__ == '__main__':
