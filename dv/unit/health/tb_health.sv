@@ -58,7 +58,9 @@ module tb_health;
   localparam int RuleEventMode = 47;
   localparam int RuleResyncVeto = 48;
   localparam int RuleResyncVetoSkip = 49;
-  localparam int NumRules = 50;
+  localparam int RuleTestConfig = 50;
+  localparam int RuleTestEvents = 51;
+  localparam int NumRules = 52;
 
   typedef struct packed {
     health_out_t             health;
@@ -75,7 +77,10 @@ module tb_health;
   logic [NumChan-1:0] auto_resync;
   logic test_en;
   health_in_t test_in;
+  health_cfg_t test_cfg;
   health_state_t test_state;
+  health_next_t next_a;
+  health_next_t next_b;
 
   health_out_t health_a;
   health_out_t health_b;
@@ -104,7 +109,7 @@ module tb_health;
   int test_decisions;
   int events_seen;
   int rule_hits[NumRules];
-  int reload_allow;
+  logic test_en_last;
   expect_t model;
   expect_t predicted;
   expect_t test_result;
@@ -123,6 +128,7 @@ module tb_health;
       .auto_resync_i       (auto_resync),
       .test_en_i           (test_en),
       .test_in_i           (test_in),
+      .test_cfg_i          (test_cfg),
       .test_state_i        (test_state),
       .health_o            (health_a),
       .probation_count_o   (probation_a),
@@ -131,7 +137,8 @@ module tb_health;
       .decide_done_o       (done_a),
       .cmd_taken_o         (taken_a),
       .event_valid_o       (event_valid_a),
-      .event_o             (event_a)
+      .event_o             (event_a),
+      .next_o              (next_a)
   );
 
   ery_health #(
@@ -145,6 +152,7 @@ module tb_health;
       .auto_resync_i       (auto_resync),
       .test_en_i           (test_en),
       .test_in_i           (test_in),
+      .test_cfg_i          (test_cfg),
       .test_state_i        (test_state),
       .health_o            (health_b),
       .probation_count_o   (probation_b),
@@ -153,7 +161,8 @@ module tb_health;
       .decide_done_o       (done_b),
       .cmd_taken_o         (taken_b),
       .event_valid_o       (event_valid_b),
-      .event_o             (event_b)
+      .event_o             (event_b),
+      .next_o              (next_b)
   );
 
   ery_dup_cmp u_dup_cmp (
@@ -169,6 +178,14 @@ module tb_health;
       .degraded_remaining_b_i(remaining_b),
       .decide_done_a_i       (done_a),
       .decide_done_b_i       (done_b),
+      .cmd_taken_a_i         (taken_a),
+      .cmd_taken_b_i         (taken_b),
+      .event_valid_a_i       (event_valid_a),
+      .event_valid_b_i       (event_valid_b),
+      .event_a_i             (event_a),
+      .event_b_i             (event_b),
+      .health_next_a_i       (next_a),
+      .health_next_b_i       (next_b),
       .vote_a_valid_i        (1'b0),
       .vote_a_i              ('0),
       .vote_b_valid_i        (1'b1),
@@ -216,9 +233,27 @@ module tb_health;
     state.persist            = value.persist;
     state.probation          = value.probation;
     state.degraded_remaining = value.remaining;
-    state.mode               = value.health.mode;
-    state.startup            = value.health.startup;
+    state.pending            = '0;
+    state.drops              = '0;
     return state;
+  endfunction
+
+  function automatic health_cfg_t live_cfg();
+    health_cfg_t cfg;
+    cfg.persist_limit   = persist_limit;
+    cfg.degraded_cycles = degraded_cycles;
+    cfg.auto_resync     = auto_resync;
+    return cfg;
+  endfunction
+
+  function automatic sys_mode_e mode_of(input int voters);
+    case (voters)
+      4: return MODE_2OO4;
+      3: return MODE_2OO3;
+      2: return MODE_1OO2;
+      1: return MODE_1OO1;
+      default: return MODE_NONE;
+    endcase
   endfunction
 
   function automatic bit votes(input logic [2:0] state);
@@ -235,8 +270,8 @@ module tb_health;
   endfunction
 
   // behavioural model of one decision, written from the channel health tables
-  task automatic model_decide(input health_state_t start, input health_in_t x, input bit live,
-                              output expect_t next);
+  task automatic model_decide(input health_state_t start, input health_in_t x,
+                              input health_cfg_t cfg, input bit live, output expect_t next);
     rx_status_t rx[NumChan];
     bit ok[NumChan];
     bit agrees[NumChan];
@@ -271,6 +306,7 @@ module tb_health;
     logic [NumChan-1:0] isolate;
     logic [NumChan-1:0] resync_cmd;
     rx_status_t rx_one;
+    sys_mode_e start_mode;
 
     start_state = start.state;
     start_probation = start.probation;
@@ -294,6 +330,7 @@ module tb_health;
       if (votes(start_state[c])) voters_before++;
     end
     startup = voters_before == 0;
+    start_mode = mode_of(voters_before);
     restart = x.cmd.restart && x.tripped;
     if (x.cmd.restart && !x.tripped) rule_hits[RuleRestartRefused]++;
 
@@ -337,7 +374,7 @@ module tb_health;
             if (hard) begin
               new_state[c] = CH_ISOLATED;
               rule_hits[RuleActiveHard]++;
-            end else if (disagree && persist_limit <= 1) begin
+            end else if (disagree && cfg.persist_limit <= 1) begin
               new_state[c] = CH_ISOLATED;
               rule_hits[RuleActiveLimitOne]++;
             end else if (disagree) begin
@@ -357,7 +394,7 @@ module tb_health;
               rule_hits[RuleSuspectResync]++;
             end else if (disagree) begin
               new_persist[c] = (start_persist[c] == 8'd255) ? 255 : int'(start_persist[c]) + 1;
-              if (new_persist[c] >= persist_limit) begin
+              if (new_persist[c] >= cfg.persist_limit) begin
                 new_state[c]   = CH_ISOLATED;
                 new_persist[c] = 0;
                 rule_hits[RuleSuspectLimit]++;
@@ -372,7 +409,7 @@ module tb_health;
             if (resync_cmd[c]) begin
               new_state[c] = CH_RESYNC;
               rule_hits[RuleIsolatedResync]++;
-            end else if (auto_resync[c]) begin
+            end else if (cfg.auto_resync[c]) begin
               new_state[c] = CH_RESYNC;
               rule_hits[RuleIsolatedAuto]++;
             end else begin
@@ -492,10 +529,10 @@ module tb_health;
     // degraded timer
     if (next.health.mode != MODE_1OO1) begin
       next.remaining = 0;
-      if (start.mode == MODE_1OO1) rule_hits[RuleTimerClear]++;
-    end else if (start.mode != MODE_1OO1) begin
-      next.remaining = degraded_cycles;
-      if (degraded_cycles == 0) rule_hits[RuleTimerZeroLoad]++;
+      if (start_mode == MODE_1OO1) rule_hits[RuleTimerClear]++;
+    end else if (start_mode != MODE_1OO1) begin
+      next.remaining = cfg.degraded_cycles;
+      if (cfg.degraded_cycles == 0) rule_hits[RuleTimerZeroLoad]++;
       else rule_hits[RuleTimerLoad]++;
     end else if (start.degraded_remaining == 0) begin
       next.remaining = 0;
@@ -512,7 +549,8 @@ module tb_health;
     if (x.cmp.hash_split) rule_hits[RuleHashSplit]++;
 
     // records in slot order: faults, channel states, mode
-    if (live) begin
+    if (!live) rule_hits[RuleTestDecision]++;
+    begin
       for (int c = 0; c < NumChan; c++) begin
         state_now = int'(start_state[c]);
         flags = {mismatch_flag[c], analog_attr[c], input_attr[c], demand_attr[c], hash_attr[c]};
@@ -530,12 +568,10 @@ module tb_health;
           rule_hits[RuleEventState]++;
         end
       end
-      if (next.health.mode != start.mode) begin
-        expected_events.push_back(make_event(EV_MODE, 0, {26'd0, start.mode, next.health.mode}));
+      if (next.health.mode != start_mode) begin
+        expected_events.push_back(make_event(EV_MODE, 0, {26'd0, start_mode, next.health.mode}));
         rule_hits[RuleEventMode]++;
       end
-    end else begin
-      rule_hits[RuleTestDecision]++;
     end
   endtask
 
@@ -595,11 +631,11 @@ module tb_health;
   endfunction
 
   // one live decision, checked against the model
-  task automatic decide(input health_in_t x, input bit now = 1'b0);
+  task automatic decide(input health_in_t x, input bit now = 1'b0, input bit overlap = 1'b0);
     expect_t next;
     int waited;
 
-    model_decide(state_of(model), x, 1'b1, next);
+    model_decide(state_of(model), x, live_cfg(), 1'b1, next);
     if (!now) begin
       @(negedge clk);
       #1;
@@ -621,48 +657,91 @@ module tb_health;
           "decision %0d: outputs %h, expected %h", decisions, outputs_a(), next));
     model = next;
     decisions++;
-    repeat (EventWindow) @(negedge clk);
-    compare_events();
+    // a test that starts while the records drain must neither lose nor repeat one
+    if (overlap) begin
+      test_decide(random_state(), random_in(300), random_cfg());
+    end else begin
+      repeat (EventWindow) @(negedge clk);
+      compare_events();
+    end
   endtask
 
-  // one decision through the test port, which must leave the live state alone
-  task automatic test_decide(input health_state_t start, input health_in_t x);
+  // One decision through the test port. Its result shows only on the next-state vector,
+  // and the live outputs and records hold until the test port is released.
+  task automatic test_decide(input health_state_t start, input health_in_t x,
+                             input health_cfg_t cfg);
     expect_t next;
-    int waited;
+    event_req_t record;
+    logic [HealthEvents-1:0] mask;
+    logic [HealthEvents-1:0] left;
+    int queued;
+    int dropped;
 
-    model_decide(start, x, 1'b0, next);
+    queued = expected_events.size();
+    model_decide(start, x, cfg, 1'b0, next);
     test_result = next;
+    mask = '0;
+    while (expected_events.size() > queued) begin
+      record = expected_events.pop_back();
+      case (record.etype)
+        EV_CHAN_FAULT: mask[int'(record.aux)] = 1'b1;
+        EV_CHAN_STATE: mask[NumChan+int'(record.aux)] = 1'b1;
+        default: mask[2*NumChan] = 1'b1;
+      endcase
+    end
+    left = start.pending & (start.pending - 1'b1);
+    dropped = int'(start.drops) + $countones(left);
+    if (dropped > 255) dropped = 255;
+    if (cfg != live_cfg()) rule_hits[RuleTestConfig]++;
+    if (start.pending != '0) rule_hits[RuleTestEvents]++;
+
     @(negedge clk);
     #1;
     test_en = 1'b1;
     test_state = start;
+    test_cfg = cfg;
     test_in = x;
     test_in.decide = 1'b1;
     #1;
     check(taken_a === 1'b0 && taken_b === 1'b1, "cmd_taken raised by a test decision");
+    check(next_a.events.pending === '0 && next_a.events.drops === 8'(dropped) &&
+          next_a.events.valid === (start.pending != '0),
+          $sformatf("test decide: next events %h, expected drops %0d", next_a.events, dropped));
     @(negedge clk);
     #1;
     test_in.decide = 1'b0;
-    waited = 1;
-    while (done_a !== 1'b1 && waited <= DoneTimeout) begin
-      @(negedge clk);
-      waited++;
-    end
-    check(done_a === 1'b1, "test decide_done missing within 16 clocks");
-    check(outputs_a() === next, $sformatf(
-          "test decision: outputs %h, expected %h", outputs_a(), next));
-    repeat ($urandom_range(1, 6)) @(negedge clk);
-    check(outputs_a() === next, "test result not held while the test port is on");
+    @(negedge clk);
+    #1;
+    check(next_a.result === next, $sformatf(
+          "test decision: next state %h, expected %h", next_a.result, next));
+    check(next_a.events.pending === mask && next_a.events.drops === 8'(dropped),
+          $sformatf("test decision: next records %h, expected %h", next_a.events.pending, mask));
+    @(negedge clk);
+    #1;
+    check(done_a === 1'b1, "test decide_done missing");
+    check(next_a.result === next, "test decision result not held after the decision");
+    repeat ($urandom_range(0, 5)) @(negedge clk);
+    check(outputs_a() === model, "a test decision reached the live outputs");
     #1;
     test_en = 1'b0;
     test_state = '0;
+    test_cfg = '0;
     test_in = '0;
     repeat (2) @(negedge clk);
-    check(outputs_a() === model, "outputs do not return to the live state after a test");
+    check(outputs_a() === model, "outputs moved after a test");
     test_decisions++;
     repeat (EventWindow) @(negedge clk);
     compare_events();
   endtask
+
+  function automatic health_cfg_t random_cfg();
+    health_cfg_t cfg;
+    cfg.persist_limit   = 8'($urandom_range(0, 255));
+    cfg.degraded_cycles = ($urandom_range(0, 1) == 0) ? 32'($urandom_range(0, 3)) : $urandom;
+    cfg.auto_resync     = 4'($urandom_range(0, 15));
+    if ($urandom_range(0, 3) == 0) cfg.persist_limit = 8'($urandom_range(0, 4));
+    return cfg;
+  endfunction
 
   task automatic compare_events();
     check(seen_events.size() == expected_events.size(), $sformatf(
@@ -690,6 +769,7 @@ module tb_health;
     in = '0;
     test_en = 1'b0;
     test_in = '0;
+    test_cfg = '0;
     test_state = '0;
     repeat (hold) @(negedge clk);
     #2;
@@ -725,6 +805,9 @@ module tb_health;
     expect_mode(MODE_2OO4);
   endtask
 
+  // the registers saw the test port on at the last edge
+  always @(posedge clk) test_en_last <= test_en;
+
   // clock-level monitor
   always @(negedge clk) begin
     clocks++;
@@ -741,9 +824,14 @@ module tb_health;
             "copy B done or taken is not the complement of copy A");
       check(event_valid_b === ~event_valid_a && event_b === ~event_a,
             "copy B event is not the complement of copy A");
+      check(next_b === ~next_a, "copy B next state is not the complement of copy A");
       check(mismatch === 1'b0, "comparator flags matched copies");
+      if (test_en_last) begin
+        check(event_valid_a === 1'b0, "a record left while the test port was on");
+        check(outputs_a() === outputs_last, "live outputs changed while the test port was on");
+      end
       check(taken_a === (in.decide && !test_en), "cmd_taken does not follow decide");
-      if (outputs_a() !== outputs_last && done_a !== 1'b1 && reload_allow == 0)
+      if (outputs_a() !== outputs_last && done_a !== 1'b1)
         fail($sformatf(
              "outputs changed outside a decision after %0d decisions: %h to %h",
              decisions,
@@ -755,7 +843,6 @@ module tb_health;
         events_seen++;
       end
     end
-    reload_allow = test_en ? 2 : (reload_allow > 0 ? reload_allow - 1 : 0);
     outputs_last = outputs_a();
   end
 
@@ -1087,13 +1174,29 @@ module tb_health;
     st.state[0] = CH_INVALID;
     unused_code = 3'd7;
     st.state[1] = chan_state_e'(unused_code);
-    test_decide(st, clean_in());
+    test_decide(st, clean_in(), live_cfg());
     st = state_of(model);
     st.state[2] = CH_SUSPECT;
     st.persist[2] = 8'd255;
     x = clean_in();
     x.cmp.demand_attr[2] = 1'b1;
-    test_decide(st, x);
+    test_decide(st, x, live_cfg());
+    decide(clean_in());
+
+    // static inputs from the test port, unlike the live ones
+    st = state_of(model);
+    st.state[1] = CH_SUSPECT;
+    st.persist[1] = 8'd6;
+    st.state[3] = CH_ISOLATED;
+    x = clean_in();
+    x.cmp.demand_attr[1] = 1'b1;
+    test_cfg = '0;
+    test_decide(st, x, '{persist_limit: 8'd7, degraded_cycles: 32'd77, auto_resync: 4'b1000});
+    check(test_result.health.state[1] == CH_ISOLATED && test_result.health.state[3] == CH_RESYNC,
+          "model ignores the test port's static inputs");
+
+    // live records pending when a test starts come out once, after it
+    decide(with_fault(with_fault(clean_in(), 1, 0), 2, 0), 1'b0, 1'b1);
     decide(clean_in());
 
     // probation at 16 beside a voter holds without a majority
@@ -1139,7 +1242,6 @@ module tb_health;
       end
       hash_major = '1;
       st = '0;
-      st.mode = MODE_1OO1;
       st.degraded_remaining = 32'd5;
       mode_after = MODE_1OO1;
       remaining_after = 32'd4;
@@ -1153,9 +1255,8 @@ module tb_health;
           states[2] = CH_SUSPECT;
           states[0] = CH_ISOLATED;
           probation[0] = '0;
-          st.mode = MODE_2OO3;
-          st.degraded_remaining = '0;
-          remaining_after = degraded_cycles;
+          st.degraded_remaining = 32'd9;
+          remaining_after = 32'd8;
         end
         3: begin
           states[3] = CH_ACTIVE;
@@ -1168,7 +1269,6 @@ module tb_health;
           states[0] = CH_ACTIVE;
           states[1] = CH_ACTIVE;
           hash_major = 4'b1101;
-          st.mode = MODE_1OO2;
           st.degraded_remaining = '0;
           mode_after = MODE_1OO2;
           remaining_after = '0;
@@ -1177,7 +1277,6 @@ module tb_health;
           states[2] = CH_ACTIVE;
           states[3] = CH_SUSPECT;
           hash_major = 4'b0100;
-          st.mode = MODE_1OO2;
           st.degraded_remaining = '0;
           mode_after = MODE_1OO2;
           remaining_after = '0;
@@ -1187,7 +1286,7 @@ module tb_health;
       st.probation = probation;
       x = clean_in();
       x.cmp.hash_major = hash_major;
-      test_decide(st, x);
+      test_decide(st, x, live_cfg());
 
       states_out = test_result.health.state;
       for (int c = 0; c < NumChan; c++) begin
@@ -1269,8 +1368,8 @@ module tb_health;
     st.persist = persist;
     st.probation = probation;
     st.degraded_remaining = ($urandom_range(0, 3) == 0) ? 32'd0 : $urandom;
-    st.mode = sys_mode_e'($urandom_range(0, 7));
-    st.startup = 1'($urandom_range(0, 1));
+    st.pending = HealthEvents'($urandom_range(0, (1 << HealthEvents) - 1));
+    st.drops = ($urandom_range(0, 3) == 0) ? 8'($urandom_range(248, 255)) : 8'($urandom_range(0, 255));
     return st;
   endfunction
 
@@ -1290,7 +1389,7 @@ module tb_health;
         auto_resync = ($urandom_range(0, 3) == 0) ? 4'($urandom_range(0, 15)) : 4'b0000;
       end
       if (n % 700 == 699) apply_reset($urandom_range(1, 4));
-      if ($urandom_range(0, 99) < 4) test_decide(random_state(), random_in(300));
+      if ($urandom_range(0, 99) < 4) test_decide(random_state(), random_in(300), random_cfg());
       decide(random_in(fault_rate));
       repeat ($urandom_range(0, 5)) @(negedge clk);
     end
@@ -1306,12 +1405,12 @@ module tb_health;
     decisions = 0;
     test_decisions = 0;
     events_seen = 0;
-    reload_allow = 0;
     for (int r = 0; r < NumRules; r++) rule_hits[r] = 0;
     rst_n = 1'b0;
     in = '0;
     test_en = 1'b0;
     test_in = '0;
+    test_cfg = '0;
     test_state = '0;
     persist_limit = 8'd3;
     degraded_cycles = 32'd1000;

@@ -184,6 +184,7 @@ module tb_resync;
       .auto_resync_i       ('0),
       .test_en_i           (1'b0),
       .test_in_i           ('0),
+      .test_cfg_i          ('0),
       .test_state_i        ('0),
       .health_o            (health),
       .probation_count_o   (probation_count),
@@ -192,7 +193,8 @@ module tb_resync;
       .decide_done_o       (decide_done),
       .cmd_taken_o         (cmd_taken),
       .event_valid_o       (health_event_valid),
-      .event_o             (health_event)
+      .event_o             (health_event),
+      .next_o              ()
   );
 
   ery_resync dut (

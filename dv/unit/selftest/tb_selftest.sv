@@ -26,6 +26,7 @@ module tb_selftest;
   logic voter_busy;
   logic health_test_en;
   health_in_t health_test_in;
+  health_cfg_t health_test_cfg;
   health_state_t health_test_state;
   logic health_busy;
   logic mismatch;
@@ -40,6 +41,14 @@ module tb_selftest;
   logic [31:0] remaining_b;
   logic done_a;
   logic done_b;
+  logic taken_a;
+  logic taken_b;
+  logic event_valid_a;
+  logic event_valid_b;
+  event_req_t event_a;
+  event_req_t event_b;
+  health_next_t next_a;
+  health_next_t next_b;
   logic vote_a_valid;
   logic vote_b_valid;
   vote_out_t vote_a;
@@ -60,6 +69,7 @@ module tb_selftest;
       .voter_busy_o       (voter_busy),
       .health_test_en_o   (health_test_en),
       .health_test_in_o   (health_test_in),
+      .health_test_cfg_o  (health_test_cfg),
       .health_test_state_o(health_test_state),
       .health_busy_o      (health_busy)
   );
@@ -76,15 +86,17 @@ module tb_selftest;
       .auto_resync_i       ('0),
       .test_en_i           (health_test_en),
       .test_in_i           (health_test_in),
+      .test_cfg_i          (health_test_cfg),
       .test_state_i        (health_test_state),
       .health_o            (health_a),
       .probation_count_o   (probation_a),
       .persist_count_o     (persist_a),
       .degraded_remaining_o(remaining_a),
       .decide_done_o       (done_a),
-      .cmd_taken_o         (),
-      .event_valid_o       (),
-      .event_o             ()
+      .cmd_taken_o         (taken_a),
+      .event_valid_o       (event_valid_a),
+      .event_o             (event_a),
+      .next_o              (next_a)
   );
 
   ery_health #(
@@ -98,15 +110,17 @@ module tb_selftest;
       .auto_resync_i       ('0),
       .test_en_i           (health_test_en),
       .test_in_i           (health_test_in),
+      .test_cfg_i          (health_test_cfg),
       .test_state_i        (health_test_state),
       .health_o            (health_b),
       .probation_count_o   (probation_b),
       .persist_count_o     (persist_b),
       .degraded_remaining_o(remaining_b),
       .decide_done_o       (done_b),
-      .cmd_taken_o         (),
-      .event_valid_o       (),
-      .event_o             ()
+      .cmd_taken_o         (taken_b),
+      .event_valid_o       (event_valid_b),
+      .event_o             (event_b),
+      .next_o              (next_b)
   );
 
   ery_voter #(
@@ -146,6 +160,14 @@ module tb_selftest;
       .degraded_remaining_b_i(remaining_b),
       .decide_done_a_i       (done_a),
       .decide_done_b_i       (done_b),
+      .cmd_taken_a_i         (taken_a),
+      .cmd_taken_b_i         (taken_b),
+      .event_valid_a_i       (event_valid_a),
+      .event_valid_b_i       (event_valid_b),
+      .event_a_i             (event_a),
+      .event_b_i             (event_b),
+      .health_next_a_i       (next_a),
+      .health_next_b_i       (next_b),
       .vote_a_valid_i        (vote_a_valid),
       .vote_a_i              (vote_a),
       .vote_b_valid_i        (vote_b_valid),
@@ -158,6 +180,7 @@ module tb_selftest;
   logic [7:0] ref_last;
   vote_in_t ref_vote;
   health_in_t ref_health_in;
+  health_cfg_t ref_health_cfg;
   health_state_t ref_health_state;
 
   ery_selftest_table u_ref_table (
@@ -165,6 +188,7 @@ module tb_selftest;
       .last_o        (ref_last),
       .vote_o        (ref_vote),
       .health_in_o   (ref_health_in),
+      .health_cfg_o  (ref_health_cfg),
       .health_state_o(ref_health_state)
   );
 
@@ -227,7 +251,8 @@ module tb_selftest;
           end
           ref_index = 8'((int'(expect_first) + health_clocks / StepClocks) % expect_size);
           #0;
-          if ((health_test_state !== ref_health_state) || (health_test_in[$bits(
+          if ((health_test_state !== ref_health_state) || (health_test_cfg !== ref_health_cfg) ||
+              (health_test_in[$bits(
                   health_in_t
               )-2:0] !== ref_health_in[$bits(
                   health_in_t
@@ -390,6 +415,22 @@ module tb_selftest;
     force u_health_b.majority = 1'b1;
     run_job("health B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
     release u_health_b.majority;
+    clock(4);
+
+    // faults that only the next state of the held registers shows
+    force u_health_b.result.remaining[0] = 1'b0;
+    run_job("degraded timer B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
+    release u_health_b.result.remaining[0];
+    clock(4);
+    force u_health_b.events_d.drops[0] = 1'b0;
+    run_job("drop count B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
+    release u_health_b.events_d.drops[0];
+    clock(4);
+
+    // a static input of copy B that the live configuration never reaches
+    force u_health_b.sample.cfg.auto_resync[2] = 1'b1;
+    run_job("auto resync B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
+    release u_health_b.sample.cfg.auto_resync[2];
     clock(4);
 
     run_job("after the faults", 2'b11, 8'd0, 8'd0, 4000, 1'b0);

@@ -35,6 +35,14 @@ module tb_voter;
   logic inject_done_flip;
   logic inject_valid_flip;
   vote_out_t inject_vote_flip;
+  logic inject_taken;
+  logic inject_taken_flip;
+  logic inject_event_valid;
+  logic inject_event_valid_flip;
+  event_req_t inject_event;
+  event_req_t inject_event_flip;
+  health_next_t inject_next;
+  health_next_t inject_next_flip;
   logic fault_mismatch;
 
   int seed;
@@ -86,6 +94,14 @@ module tb_voter;
       .degraded_remaining_b_i('1),
       .decide_done_a_i       (1'b0),
       .decide_done_b_i       (1'b1),
+      .cmd_taken_a_i         (1'b0),
+      .cmd_taken_b_i         (1'b1),
+      .event_valid_a_i       (1'b0),
+      .event_valid_b_i       (1'b1),
+      .event_a_i             ('0),
+      .event_b_i             ('1),
+      .health_next_a_i       ('0),
+      .health_next_b_i       ('1),
       .vote_a_valid_i        (valid_a),
       .vote_a_i              (out_a),
       .vote_b_valid_i        (valid_b),
@@ -106,6 +122,14 @@ module tb_voter;
       .degraded_remaining_b_i(~inject_remaining ^ inject_remaining_flip),
       .decide_done_a_i       (inject_done),
       .decide_done_b_i       (~inject_done ^ inject_done_flip),
+      .cmd_taken_a_i         (inject_taken),
+      .cmd_taken_b_i         (~inject_taken ^ inject_taken_flip),
+      .event_valid_a_i       (inject_event_valid),
+      .event_valid_b_i       (~inject_event_valid ^ inject_event_valid_flip),
+      .event_a_i             (inject_event),
+      .event_b_i             (~inject_event ^ inject_event_flip),
+      .health_next_a_i       (inject_next),
+      .health_next_b_i       (~inject_next ^ inject_next_flip),
       .vote_a_valid_i        (valid_a),
       .vote_a_i              (out_a),
       .vote_b_valid_i        (valid_b ^ inject_valid_flip),
@@ -264,6 +288,10 @@ module tb_voter;
     inject_persist = $urandom;
     inject_remaining = $urandom;
     inject_done = 1'($urandom_range(0, 1));
+    inject_taken = 1'($urandom_range(0, 1));
+    inject_event_valid = 1'($urandom_range(0, 1));
+    inject_event = event_req_t'({$urandom, $urandom});
+    inject_next = health_next_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     inject_health_flip = '0;
     inject_probation_flip = '0;
     inject_persist_flip = '0;
@@ -271,7 +299,11 @@ module tb_voter;
     inject_done_flip = 1'b0;
     inject_valid_flip = 1'b0;
     inject_vote_flip = '0;
-    field = $urandom_range(0, 13);
+    inject_taken_flip = 1'b0;
+    inject_event_valid_flip = 1'b0;
+    inject_event_flip = '0;
+    inject_next_flip = '0;
+    field = $urandom_range(0, 17);
     one_hot = '0;
     one_hot[$urandom_range(0, (field==6)?$bits(vote_out_t)-1 : $bits(health_out_t)-1)] = 1'b1;
     case (field)
@@ -282,9 +314,14 @@ module tb_voter;
       4: inject_done_flip = 1'b1;
       5: inject_valid_flip = 1'b1;
       6: inject_vote_flip = one_hot[$bits(vote_out_t)-1:0];
+      7: inject_taken_flip = 1'b1;
+      8: inject_event_valid_flip = 1'b1;
+      9: inject_event_flip = event_req_t'(1) << $urandom_range(0, $bits(event_req_t) - 1);
+      10: inject_next_flip = health_next_t'(1) << $urandom_range(0, $bits(health_next_t) - 1);
       default: ;
     endcase
-    fault_expected = rst_n && ((field <= 5) || ((field == 6) && valid_a));
+    // every field counts on every clock, a vote word without valid included
+    fault_expected = rst_n && (field <= 10);
   endtask
 
   task automatic apply_reset();
@@ -307,6 +344,10 @@ module tb_voter;
     inject_done_flip = 1'b0;
     inject_valid_flip = 1'b0;
     inject_vote_flip = '0;
+    inject_taken_flip = 1'b0;
+    inject_event_valid_flip = 1'b0;
+    inject_event_flip = '0;
+    inject_next_flip = '0;
   endtask
 
   initial begin
@@ -338,6 +379,14 @@ module tb_voter;
     inject_done_flip = 1'b0;
     inject_valid_flip = 1'b0;
     inject_vote_flip = '0;
+    inject_taken = 1'b0;
+    inject_taken_flip = 1'b0;
+    inject_event_valid = 1'b0;
+    inject_event_valid_flip = 1'b0;
+    inject_event = '0;
+    inject_event_flip = '0;
+    inject_next = '0;
+    inject_next_flip = '0;
     repeat (3) @(negedge clk);
     #2;
     rst_n = 1'b1;
