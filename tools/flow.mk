@@ -30,29 +30,45 @@ synth: pdk-root
 SIM_BUILD_poppy = poppy elab -f $(1) --top $(2)
 SIM_RUN_poppy = poppy sim --cache $(3)/cache -f $(1) --top $(2) --seed $(5) +test=$(4) +seed=$(5)
 
-# Stuck-at coverage of the self-test patterns: copy A of the voter and of the health
+# Stuck-at coverage of the self-test patterns: each copy of the voter and of the health
 # manager is synthesized alone and fault-simulated with kyupy, from a venv of its own.
 STUCK_AT_DIR = $(BUILD)/stuck_at
 STUCK_AT_PY = $(STUCK_AT_DIR)/venv/bin/python
 STUCK_AT_SOURCES_voter = rtl/ery_pkg.sv rtl/ery_voter.sv
 STUCK_AT_SOURCES_health = rtl/ery_pkg.sv rtl/ery_health_chan.sv rtl/ery_health.sv
+STUCK_AT_COPY_a = 0
+STUCK_AT_COPY_b = 1
 
-.PHONY: stuck-at
+.PHONY: stuck-at selftest-table
 
 $(STUCK_AT_PY):
 	@mkdir -p $(STUCK_AT_DIR)
 	python3 -m venv $(STUCK_AT_DIR)/venv
 	$(STUCK_AT_DIR)/venv/bin/pip install -q kyupy==0.0.5 numba
 
-$(STUCK_AT_DIR)/ery_%.v: pdk-root rtl/ery_pkg.sv rtl/ery_voter.sv rtl/ery_health.sv rtl/ery_health_chan.sv
+# ery_<unit>_<copy>.v
+$(STUCK_AT_DIR)/ery_%.v: rtl/ery_pkg.sv rtl/ery_voter.sv rtl/ery_health.sv rtl/ery_health_chan.sv | pdk-root
 	@mkdir -p $(STUCK_AT_DIR)
-	gatesyn --top ery_$* --lib $(CELL_LIB) $(addprefix --lef ,$(CELL_LEFS)) --period 15625 \
-	  --same-polarity --threads $(JOBS) -G Complement=0 -o $@ +incdir+rtl $(STUCK_AT_SOURCES_$*) \
+	gatesyn --top ery_$(word 1,$(subst _, ,$*)) --lib $(CELL_LIB) $(addprefix --lef ,$(CELL_LEFS)) \
+	  --period 15625 --same-polarity --threads $(JOBS) -G Complement=$(STUCK_AT_COPY_$(word 2,$(subst _, ,$*))) \
+	  -o $@ +incdir+rtl $(STUCK_AT_SOURCES_$(word 1,$(subst _, ,$*))) \
 	  > $(STUCK_AT_DIR)/ery_$*.log 2>&1 || { tail -n 20 $(STUCK_AT_DIR)/ery_$*.log; exit 1; }
 
-stuck-at: $(STUCK_AT_PY) $(STUCK_AT_DIR)/ery_voter.v $(STUCK_AT_DIR)/ery_health.v
+STUCK_AT_NETLISTS = $(foreach u,voter health,$(foreach c,a b,$(STUCK_AT_DIR)/ery_$(u)_$(c).v))
+
+stuck-at: $(STUCK_AT_PY) $(STUCK_AT_NETLISTS)
 	@for unit in voter health; do \
-	  $(STUCK_AT_PY) dv/selftest/stuck_at.py --unit $$unit --netlist $(STUCK_AT_DIR)/ery_$$unit.v \
-	    --liberty $(CELL_LIB) --jobs $(JOBS) --json $(STUCK_AT_DIR)/$$unit.json \
-	    --undetected $(STUCK_AT_DIR)/$$unit.undetected || exit 1; \
+	  $(STUCK_AT_PY) dv/selftest/stuck_at.py --unit $$unit --netlist $(STUCK_AT_DIR)/ery_$${unit}_a.v \
+	    --pair $(STUCK_AT_DIR)/ery_$${unit}_b.v --liberty $(CELL_LIB) || exit 1; \
+	  for copy in a b; do \
+	    $(STUCK_AT_PY) dv/selftest/stuck_at.py --unit $$unit --copy $$copy \
+	      --netlist $(STUCK_AT_DIR)/ery_$${unit}_$$copy.v --liberty $(CELL_LIB) --jobs $(JOBS) \
+	      --json $(STUCK_AT_DIR)/$${unit}_$$copy.json \
+	      --undetected $(STUCK_AT_DIR)/$${unit}_$$copy.undetected || exit 1; \
+	  done; \
 	done
+
+# fault-directed choice of the table rows on copy A of each unit
+selftest-table: $(STUCK_AT_PY) $(STUCK_AT_DIR)/ery_voter_a.v $(STUCK_AT_DIR)/ery_health_a.v
+	$(STUCK_AT_PY) rtl/gen/selftest_table.py --select $(STUCK_AT_DIR)/ery_voter_a.v \
+	  $(STUCK_AT_DIR)/ery_health_a.v --liberty $(CELL_LIB) --jobs $(JOBS)
