@@ -458,6 +458,8 @@ module ery_health
   `ERY_ASSERT(LiveOnlyAtCommit_A, !$past(commit_live) |-> $stable(live_q), clk_i, rst_ni)
   `ERY_ASSERT(EventsHeldInTest_A, $past(test_en_i) |-> $stable(events.pending) && !events.valid,
               clk_i, rst_ni)
+  // records take their fields from the sample, which a test decision replaces
+  `ERY_ASSERT(NoTestOverRecords_A, $rose(test_en_i) |-> events.pending == '0, clk_i, rst_ni)
   `ERY_ASSERT(StartupNoVoter_A, live.health.startup == (live.health.voting == '0), clk_i, rst_ni)
   `ERY_ASSERT(NoVoterIsNone_A, live.health.trip_no_voter == (live.health.mode == MODE_NONE), clk_i,
               rst_ni)
