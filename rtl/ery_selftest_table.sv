@@ -12,7 +12,7 @@ module ery_selftest_table
     output health_state_t       health_state_o
 );
 
-  assign last_o = 8'd63;
+  assign last_o = 8'd255;
 
   always_comb begin
     vote_o         = '0;
@@ -21,388 +21,1540 @@ module ery_selftest_table
     health_state_o = '0;
     case (index_i)
       8'd0: begin
-        vote_o         = vote_in_t'(144'h8ffc03fc03c3c3c3c333333332aaaaaaabf0);
+        vote_o         = vote_in_t'(144'h8800000003fffffffffffffffffffffffee8);
+        health_in_o    = health_in_t'(95'h3003003003003c1c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da0000000100000000000000000);
+      end
+      8'd1: begin
+        vote_o         = vote_in_t'(144'h707f807f807878787a6666666555555557f0);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h80000003e80);
+        health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
+      end
+      8'd2: begin
+        vote_o         = vote_in_t'(144'ha7c03fc03c3c3c3c3f33333332aaaaaaabf0);
+        health_in_o    = health_in_t'(95'h3003003003003c0c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da0000000015bde000000000000);
+      end
+      8'd3: begin
+        vote_o         = vote_in_t'(144'hf007f807fb878787866666666555555555ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
+      end
+      8'd4: begin
+        vote_o         = vote_in_t'(144'hd8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000c3800000000000000);
+      end
+      8'd5: begin
+        vote_o         = vote_in_t'(144'hd3fffffffffffffffffffffffc00000001c8);
+        health_in_o    = health_in_t'(95'h3003003003003c381e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da000000002439c000000000000);
+      end
+      8'd6: begin
+        vote_o         = vote_in_t'(144'haffffffffffffffffeaaaaaaabfffffffe44);
+        health_in_o    = health_in_t'(95'h3003003003003c3d1e000001);
+        health_cfg_o   = health_cfg_t'(44'h01000003e80);
+        health_state_o = health_state_t'(113'h04920000000000000000000000000);
+      end
+      8'd7: begin
+        vote_o         = vote_in_t'(144'h8700ff00fcf0f0f0f0ccccccceaaaaaaa9f0);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h02000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
+      end
+      8'd8: begin
+        vote_o         = vote_in_t'(144'h9ff807f807878787866666666555555555ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
+      end
+      8'd9: begin
+        vote_o         = vote_in_t'(144'h9db6db6db400000002db6db6db6db6db6d6c);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000050000000000000000);
       end
-      8'd1: begin
-        vote_o         = vote_in_t'(144'he1fe01fe01e1e1e1e19999999955555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000060800000000000000);
-      end
-      8'd2: begin
-        vote_o         = vote_in_t'(144'hd8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000071000000000000000);
-      end
-      8'd3: begin
-        vote_o         = vote_in_t'(144'h847f807f807878787a6666666555555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000081800000000000000);
-      end
-      8'd4: begin
-        vote_o         = vote_in_t'(144'hdc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000092000000000000000);
-      end
-      8'd5: begin
-        vote_o         = vote_in_t'(144'hec1fe01fe21e1e1e1d9999999955555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h169200000000a2800000000000000);
-      end
-      8'd6: begin
-        vote_o         = vote_in_t'(144'h9c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h169200000000b3000000000000000);
-      end
-      8'd7: begin
-        vote_o         = vote_in_t'(144'hf007f807fb878787866666666555555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h169200000000c3800000000000000);
-      end
-      8'd8: begin
-        vote_o         = vote_in_t'(144'hb803fc03ffc3c3c3c333333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h169200000000d4000000000000000);
-      end
-      8'd9: begin
-        vote_o         = vote_in_t'(144'hb201fe01fde1e1e1e19999999955555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h169200000000e4800000000000000);
-      end
       8'd10: begin
-        vote_o         = vote_in_t'(144'h8700ff00fcf0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        vote_o         = vote_in_t'(144'he77bdef7bfbdef7bdfdef7bdedef7bdef5f2);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h21000003e80);
+        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
+      end
+      8'd11: begin
+        vote_o         = vote_in_t'(144'hec1fe01fe21e1e1e1d9999999955555555ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000000f5000000000000000);
       end
-      8'd11: begin
-        vote_o         = vote_in_t'(144'ha7807f807c7878787a6666666555555557ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000105800000000000000);
-      end
       8'd12: begin
-        vote_o         = vote_in_t'(144'ha7c03fc03c3c3c3c3f33333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        vote_o         = vote_in_t'(144'ha6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
+        health_in_o    = health_in_t'(95'h3003003003003c1c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000006000000000000000);
+        health_state_o = health_state_t'(113'h16da00000000d48c6000000000000);
       end
       8'd13: begin
-        vote_o         = vote_in_t'(144'hd3e01fe01e1e1e1e1d9999999955555557ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000016800000000000000);
+        vote_o         = vote_in_t'(144'hb803fc03ffc3c3c3c333333332aaaaaaabf0);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h04000003e80);
+        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
       end
       8'd14: begin
         vote_o         = vote_in_t'(144'hf3f00ff00f0f0f0f0cccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000027000000000000000);
+        health_state_o = health_state_t'(113'h16da0000000007420000000000000);
       end
       8'd15: begin
-        vote_o         = vote_in_t'(144'h9ff807f807878787866666666555555555ec);
+        vote_o         = vote_in_t'(144'h8adb6db6db6db6db6db6db6db400000003cc);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000037800000000000000);
-      end
-      8'd16: begin
-        vote_o         = vote_in_t'(144'hbf7bdef7bfbdef7bdfdef7bdedef7bdef7e8);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000048000000000000000);
       end
-      8'd17: begin
-        vote_o         = vote_in_t'(144'he3bdef7bdfdef7bdedef7bdef6f7bdef79e4);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000050000000000000000);
-      end
-      8'd18: begin
-        vote_o         = vote_in_t'(144'h93def7bdedef7bdef6f7bdef7b7bdef7bfe8);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000060800000000000000);
-      end
-      8'd19: begin
-        vote_o         = vote_in_t'(144'hddef7bdef6f7bdef7b7bdef7bfbdef7bdfe4);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000081800000000000000);
-      end
-      8'd20: begin
-        vote_o         = vote_in_t'(144'h8af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h169200000000c3800000000000000);
-      end
-      8'd21: begin
-        vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffde0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000037800000000000000);
-      end
-      8'd22: begin
-        vote_o         = vote_in_t'(144'h83fffffffffffffffffffffffffffffffff4);
-        health_in_o    = health_in_t'(95'h3003003003003c381e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da0000000100000000000000000);
-      end
-      8'd23: begin
-        vote_o         = vote_in_t'(144'he3fffffffffffffffffffffffffffffffff8);
-        health_in_o    = health_in_t'(95'h3003003003003c381e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da00000000f1842000000000000);
-      end
-      8'd24: begin
-        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdfc);
-        health_in_o    = health_in_t'(95'h3003003003003c1c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da00000000d48c6000000000000);
-      end
-      8'd25: begin
-        vote_o         = vote_in_t'(144'hd3fffffffffffffffffffffffc00000001c8);
-        health_in_o    = health_in_t'(95'h3003003003003c381e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da00000000921ce000000000000);
-      end
-      8'd26: begin
-        vote_o         = vote_in_t'(144'hef6db6db6db6db6db6db6db6d800000003cc);
-        health_in_o    = health_in_t'(95'h3003003003003c1c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da000000002439c000000000000);
-      end
-      8'd27: begin
-        vote_o         = vote_in_t'(144'ha5b6db6db6db6db6db6db6db6c00000001cc);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da0000000015bde000000000000);
-      end
-      8'd28: begin
-        vote_o         = vote_in_t'(144'h8adb6db6db6db6db6db6db6db400000003cc);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da0000000007420000000000000);
-      end
-      8'd29: begin
-        vote_o         = vote_in_t'(144'hcffffffffffffffffffffffffd5555555424);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h02000003e80);
-        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
-      end
-      8'd30: begin
-        vote_o         = vote_in_t'(144'h9bfffffffffffffffc00000003ffffffffa8);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
-      end
-      8'd31: begin
-        vote_o         = vote_in_t'(144'hb76db6db6db6db6db400000002db6db6dbac);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h01000003e80);
-        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
-      end
-      8'd32: begin
+      8'd16: begin
         vote_o         = vote_in_t'(144'h99b6db6db6db6db6d8000000036db6db6fac);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
-      end
-      8'd33: begin
-        vote_o         = vote_in_t'(144'hdedb6db6db6db6db6c00000001b6db6db7ac);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
-      end
-      8'd34: begin
-        vote_o         = vote_in_t'(144'haffffffffffffffffeaaaaaaabfffffffe44);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h02000003e80);
-        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
-      end
-      8'd35: begin
-        vote_o         = vote_in_t'(144'ha3fffffffc00000003ffffffffffffffff68);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h04000003e80);
-        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
-      end
-      8'd36: begin
-        vote_o         = vote_in_t'(144'hdb6db6db6c00000001b6db6db6db6db6db6c);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
-      end
-      8'd37: begin
-        vote_o         = vote_in_t'(144'h9db6db6db400000002db6db6db6db6db6d6c);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
-      end
-      8'd38: begin
-        vote_o         = vote_in_t'(144'hf6db6db6d8000000036db6db6db6db6db76c);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h05000003e80);
-        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
-      end
-      8'd39: begin
-        vote_o         = vote_in_t'(144'hf7fffffffd55555557fffffffffffffffe84);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
-      end
-      8'd40: begin
-        vote_o         = vote_in_t'(144'h8800000003fffffffffffffffffffffffee8);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h04000003e80);
-        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
-      end
-      8'd41: begin
-        vote_o         = vote_in_t'(144'hcc000000036db6db6db6db6db6db6db6d8ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h09000003e80);
         health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
       end
-      8'd42: begin
-        vote_o         = vote_in_t'(144'h8000000001b6db6db6db6db6db6db6db6cec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
-      end
-      8'd43: begin
-        vote_o         = vote_in_t'(144'he800000002db6db6db6db6db6db6db6db6ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h08000003e80);
-        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
-      end
-      8'd44: begin
-        vote_o         = vote_in_t'(144'hc6aaaaaaabfffffffffffffffffffffffd04);
+      8'd17: begin
+        vote_o         = vote_in_t'(144'h93def7bdedef7bdef6f7bdef7b7bdef7bfe8);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'h11000003e80);
         health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
-      8'd45: begin
-        vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffc10);
+      8'd18: begin
+        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdf1);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
-      end
-      8'd46: begin
-        vote_o         = vote_in_t'(144'he77bdef7bfbdef7bdfdef7bdedef7bdef5f2);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h10000003e80);
-        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
-      end
-      8'd47: begin
-        vote_o         = vote_in_t'(144'h83bdef7bdfdef7bdedef7bdef6f7bdef79f2);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h21000003e80);
-        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
-      end
-      8'd48: begin
-        vote_o         = vote_in_t'(144'hcbdef7bdedef7bdef6f7bdef7b7bdef7bff2);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
-      end
-      8'd49: begin
-        vote_o         = vote_in_t'(144'hedef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h20000003e80);
-        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
-      end
-      8'd50: begin
-        vote_o         = vote_in_t'(144'ha6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h41000003e80);
         health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
-      8'd51: begin
-        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdf1);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+      8'd19: begin
+        vote_o         = vote_in_t'(144'hef6db6db6db6db6db6db6db6d800000003cc);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
+        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
       end
-      8'd52: begin
-        vote_o         = vote_in_t'(144'h23fc03fc03c3c3c3c333333332aaaaaaa9f0);
+      8'd20: begin
+        vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffde0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000105800000000000000);
+      end
+      8'd21: begin
+        vote_o         = vote_in_t'(144'hcffffffffffffffffffffffffd5555555424);
+        health_in_o    = health_in_t'(95'h3003003003003c0c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000000f1842000000000000);
+      end
+      8'd22: begin
+        vote_o         = vote_in_t'(144'ha3fffffffc00000003ffffffffffffffff68);
+        health_in_o    = health_in_t'(95'h3003003003003c0c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000000921ce000000000000);
+      end
+      8'd23: begin
+        vote_o         = vote_in_t'(144'hc6aaaaaaabfffffffffffffffffffffffd04);
+        health_in_o    = health_in_t'(95'h3003003003003c3c9e000001);
+        health_cfg_o   = health_cfg_t'(44'h00000003e80);
+        health_state_o = health_state_t'(113'h04920000000000000000000000000);
+      end
+      8'd24: begin
+        vote_o         = vote_in_t'(144'h8ffc03fc03c3c3c3c333333332aaaaaaabf0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h40000003e80);
-        health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
+        health_cfg_o   = health_cfg_t'(44'h04000003e80);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
-      8'd53: begin
-        vote_o         = vote_in_t'(144'h707f807f807878787a6666666555555557f0);
+      8'd25: begin
+        vote_o         = vote_in_t'(144'he1fe01fe01e1e1e1e19999999955555555ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000037800000000000000);
+      end
+      8'd26: begin
+        vote_o         = vote_in_t'(144'h847f807f807878787a6666666555555555ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
+      end
+      8'd27: begin
+        vote_o         = vote_in_t'(144'hdc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h81000003e80);
         health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
+      8'd28: begin
+        vote_o         = vote_in_t'(144'h9c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h08000003e80);
+        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
+      end
+      8'd29: begin
+        vote_o         = vote_in_t'(144'hb201fe01fde1e1e1e19999999955555555ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h10000003e80);
+        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
+      end
+      8'd30: begin
+        vote_o         = vote_in_t'(144'ha7807f807c7878787a6666666555555557ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h20000003e80);
+        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
+      end
+      8'd31: begin
+        vote_o         = vote_in_t'(144'hd3e01fe01e1e1e1e1d9999999955555557ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h40000003e80);
+        health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
+      end
+      8'd32: begin
+        vote_o         = vote_in_t'(144'hbf7bdef7bfbdef7bdfdef7bdedef7bdef7e8);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000071000000000000000);
+      end
+      8'd33: begin
+        vote_o         = vote_in_t'(144'he3bdef7bdfdef7bdedef7bdef6f7bdef79e4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h05000003e80);
+        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
+      end
+      8'd34: begin
+        vote_o         = vote_in_t'(144'hddef7bdef6f7bdef7b7bdef7bfbdef7bdfe4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
+      end
+      8'd35: begin
+        vote_o         = vote_in_t'(144'h8af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
+      end
+      8'd36: begin
+        vote_o         = vote_in_t'(144'h83fffffffffffffffffffffffffffffffff4);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000006000000000000000);
+      end
+      8'd37: begin
+        vote_o         = vote_in_t'(144'he3fffffffffffffffffffffffffffffffff8);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000050000000000000000);
+      end
+      8'd38: begin
+        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdfc);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
+      end
+      8'd39: begin
+        vote_o         = vote_in_t'(144'ha5b6db6db6db6db6db6db6db6c00000001cc);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000800000020000);
+      end
+      8'd40: begin
+        vote_o         = vote_in_t'(144'h9bfffffffffffffffc00000003ffffffffa8);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000000040000);
+      end
+      8'd41: begin
+        vote_o         = vote_in_t'(144'hb76db6db6db6db6db400000002db6db6dbac);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000400000000);
+      end
+      8'd42: begin
+        vote_o         = vote_in_t'(144'hdedb6db6db6db6db6c00000001b6db6db7ac);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000100000000000);
+      end
+      8'd43: begin
+        vote_o         = vote_in_t'(144'hdb6db6db6c00000001b6db6db6db6db6db6c);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000040000000000);
+      end
+      8'd44: begin
+        vote_o         = vote_in_t'(144'hf6db6db6d8000000036db6db6db6db6db76c);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000002000000);
+      end
+      8'd45: begin
+        vote_o         = vote_in_t'(144'hf7fffffffd55555557fffffffffffffffe84);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000040000000);
+      end
+      8'd46: begin
+        vote_o         = vote_in_t'(144'hcc000000036db6db6db6db6db6db6db6d8ec);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000000000100000);
+      end
+      8'd47: begin
+        vote_o         = vote_in_t'(144'h8000000001b6db6db6db6db6db6db6db6cec);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000000800000);
+      end
+      8'd48: begin
+        vote_o         = vote_in_t'(144'he800000002db6db6db6db6db6db6db6db6ec);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000004000000000);
+      end
+      8'd49: begin
+        vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffc10);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000000010000000);
+      end
+      8'd50: begin
+        vote_o         = vote_in_t'(144'h83bdef7bdfdef7bdedef7bdef6f7bdef79f2);
+        health_in_o    = health_in_t'(95'h3003003003003c3c9e000000);
+        health_cfg_o   = health_cfg_t'(44'h02000003e80);
+        health_state_o = health_state_t'(113'h04920000000000000000000000000);
+      end
+      8'd51: begin
+        vote_o         = vote_in_t'(144'hcbdef7bdedef7bdef6f7bdef7b7bdef7bff2);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000010000000000);
+      end
+      8'd52: begin
+        vote_o         = vote_in_t'(144'hedef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000001000000000000);
+      end
+      8'd53: begin
+        vote_o         = vote_in_t'(144'h23fc03fc03c3c3c3c333333332aaaaaaa9f0);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000004020000);
+      end
       8'd54: begin
         vote_o         = vote_in_t'(144'h93b6abab38eaf9a59879624fdaa598e169e4);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000000100000000);
       end
       8'd55: begin
         vote_o         = vote_in_t'(144'h89e569124ee24667c8a209b7a8b103e6ddf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h80000003e80);
-        health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000001000000000);
       end
       8'd56: begin
         vote_o         = vote_in_t'(144'hb167472f6ec269c6e470f1766319c753a8e4);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000400000000000);
       end
       8'd57: begin
         vote_o         = vote_in_t'(144'hd40904c080344003113fe7f3b829800193e0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000000200000);
       end
       8'd58: begin
         vote_o         = vote_in_t'(144'hd64604a06335d41d925a721194ee25ffe490);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000000001000000);
+      end
+      8'd59: begin
+        vote_o         = vote_in_t'(144'hc2e206a957fd4d0bb7accde7fb74b627b6a8);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000000080000);
+      end
+      8'd60: begin
+        vote_o         = vote_in_t'(144'h22908897c2dbbfdfff9b89fffeb39bdfdea4);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000020000000);
+      end
+      8'd61: begin
+        vote_o         = vote_in_t'(144'hd555dcea9f23166afc0a03d98468dfaaf43c);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000080000000);
+      end
+      8'd62: begin
+        vote_o         = vote_in_t'(144'h20521c09233d15e4d6f95ab44c7a1d0db025);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000800000000);
+      end
+      8'd63: begin
+        vote_o         = vote_in_t'(144'ha557e93f939858d977d569cb0d88647d11ea);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000002000000000);
+      end
+      8'd64: begin
+        vote_o         = vote_in_t'(144'h8b486013f33238a05f4b78fcc71e38963312);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000000400000);
+      end
+      8'd65: begin
+        vote_o         = vote_in_t'(144'h9d76643e71c6baa27ae83b1f73acf5f10430);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000020000000000);
+      end
+      8'd66: begin
+        vote_o         = vote_in_t'(144'h86bbdf1efe9314025212920658100c045804);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000080000000000);
+      end
+      8'd67: begin
+        vote_o         = vote_in_t'(144'hb75dc900a76f7ae6d8f7b6fa546269a89c8a);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000200000000);
+      end
+      8'd68: begin
+        vote_o         = vote_in_t'(144'h8b787b690653efb3472a3fa69e51b9df436a);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000200000000000);
+      end
+      8'd69: begin
+        vote_o         = vote_in_t'(144'hbba6cb4f7c8083026abacffe7eecdff37cf2);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000008000000000);
+      end
+      8'd70: begin
+        vote_o         = vote_in_t'(144'hbd21ca4c012043402001c9882121438023e8);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000008000000);
+      end
+      8'd71: begin
+        vote_o         = vote_in_t'(144'h3a6caa478305a5713710e996144a173e6dec);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000800000000000);
+      end
+      8'd72: begin
+        vote_o         = vote_in_t'(144'hfd7b5b135b3713d5e08115651264811652b0);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000004000000);
+      end
+      8'd73: begin
+        vote_o         = vote_in_t'(144'hf77f7f0b4ba84bac90f8ec3b1be06ab5611c);
+        health_in_o    = health_in_t'(95'h0a8283e2da8c683c52017c20);
+        health_cfg_o   = health_cfg_t'(44'hd8ff207421d);
+        health_state_o = health_state_t'(113'h15a4020f7afce0c1c0000000418ef);
+      end
+      8'd74: begin
+        vote_o         = vote_in_t'(144'h90f476f0542189d12a4459440924d640ad4c);
+        health_in_o    = health_in_t'(95'h2137b424a6630c1cbd2d7801);
+        health_cfg_o   = health_cfg_t'(44'had937bcbf59);
+        health_state_o = health_state_t'(113'h04d9edfc3e0466b200000010119fb);
+      end
+      8'd75: begin
+        vote_o         = vote_in_t'(144'h9e7d1ff7fe000d920a25018203efaff7bae8);
+        health_in_o    = health_in_t'(95'h2804300445a661620e086808);
+        health_cfg_o   = health_cfg_t'(44'h3f82fbae9d7);
+        health_state_o = health_state_t'(113'h08a4063e7e02f7382000000020c01);
+      end
+      8'd76: begin
+        vote_o         = vote_in_t'(144'hc0162388160e1d26e1d3c84cf9f96673fb64);
+        health_in_o    = health_in_t'(95'h205f61661600240c2a805800);
+        health_cfg_o   = health_cfg_t'(44'h02256f61fa7);
+        health_state_o = health_state_t'(113'h153604001e06d621a000000020660);
+      end
+      8'd77: begin
+        vote_o         = vote_in_t'(144'hb05d12dfe013370e179cc1cbdd5e2f5b7948);
+        health_in_o    = health_in_t'(95'h280605aa0692b4043e49ff01);
+        health_cfg_o   = health_cfg_t'(44'h05f0ec32eca);
+        health_state_o = health_state_t'(113'h049bf5fc1e7ee6c020000001061f9);
+      end
+      8'd78: begin
+        vote_o         = vote_in_t'(144'hfa6faa384476e21cf954cb18fce04e5426a4);
+        health_in_o    = health_in_t'(95'h22460633aa4970089c103c01);
+        health_cfg_o   = health_cfg_t'(44'h8cb1b2e3471);
+        health_state_o = health_state_t'(113'h0ab63fffffff06360b803cd713300);
+      end
+      8'd79: begin
+        vote_o         = vote_in_t'(144'h66e7b23df64502381641101953fff77bf5f0);
+        health_in_o    = health_in_t'(95'h20931ae12b00243e1e042461);
+        health_cfg_o   = health_cfg_t'(44'hc6bac592ae7);
+        health_state_o = health_state_t'(113'h0aabf8fe1e04d6ba00004000090ae);
+      end
+      8'd80: begin
+        vote_o         = vote_in_t'(144'hc25163c7cbaffc98d2044059244aa64f172c);
+        health_in_o    = health_in_t'(95'h365200e084803e5c2e01c41a);
+        health_cfg_o   = health_cfg_t'(44'h03e9393e034);
+        health_state_o = health_state_t'(113'h111601fc1fe2f63e000000002aaf3);
+      end
+      8'd81: begin
+        vote_o         = vote_in_t'(144'he967df04e0b806cbda7f7b48e05aaf04c8e1);
+        health_in_o    = health_in_t'(95'h2c1b64311251611e1c10a800);
+        health_cfg_o   = health_cfg_t'(44'h033ed3af9a5);
+        health_state_o = health_state_t'(113'h16da4cf83ea0e605f7c629f5fa403);
+      end
+      8'd82: begin
+        vote_o         = vote_in_t'(144'hedf2869034a9931d2d54248e0825db1553c8);
+        health_in_o    = health_in_t'(95'h2032a62e22a0722052410003);
+        health_cfg_o   = health_cfg_t'(44'h0f4ba28fd27);
+        health_state_o = health_state_t'(113'h09b43e0ffc04a730000000004117f);
+      end
+      8'd83: begin
+        vote_o         = vote_in_t'(144'he0c2559127f0550f0df439a0d22e801549a4);
+        health_in_o    = health_in_t'(95'h34274464360ce9172e8c2400);
+        health_cfg_o   = health_cfg_t'(44'hff358433987);
+        health_state_o = health_state_t'(113'h0ec83ffe1ffeb8388010000004520);
+      end
+      8'd84: begin
+        vote_o         = vote_in_t'(144'h5277dd7aff3bcd72fffacf77fe22401219aa);
+        health_in_o    = health_in_t'(95'h205a08220210003c0e801000);
+        health_cfg_o   = health_cfg_t'(44'h29b62719f4c);
+        health_state_o = health_state_t'(113'h165a0f005a06e61e1483cb039a001);
+      end
+      8'd85: begin
+        vote_o         = vote_in_t'(144'hfb7699dde8008888abfce9fde930880c6b70);
+        health_in_o    = health_in_t'(95'h010021c20680580e0d015005);
+        health_cfg_o   = health_cfg_t'(44'h3f711c31b4c);
+        health_state_o = health_state_t'(113'h08a404081602a819a0000000158ec);
+      end
+      8'd86: begin
+        vote_o         = vote_in_t'(144'h980a14014a4a58044e6fdfdd5eeefd6f7f28);
+        health_in_o    = health_in_t'(95'h2803302b5301340816010c00);
+        health_cfg_o   = health_cfg_t'(44'h681cebf4d9e);
+        health_state_o = health_state_t'(113'h06a27e0605fe60c18000000081d28);
+      end
+      8'd87: begin
+        vote_o         = vote_in_t'(144'h9b9e734aa66888b97c2a5a8bdf5dbbf412ca);
+        health_in_o    = health_in_t'(95'h2002002043127c301a06cc01);
+        health_cfg_o   = health_cfg_t'(44'h7f2af4ef825);
+        health_state_o = health_state_t'(113'h04c5fe05fc6cc69e1ac19c1e282f2);
+      end
+      8'd88: begin
+        vote_o         = vote_in_t'(144'h96e8936cd2c8b90587a6d64a79bb3f10ffe8);
+        health_in_o    = health_in_t'(95'h296260201286102c1f603001);
+        health_cfg_o   = health_cfg_t'(44'h00fa6172cf9);
+        health_state_o = health_state_t'(113'h16581e0e020e5841e000002010001);
+      end
+      8'd89: begin
+        vote_o         = vote_in_t'(144'hc8f3f08e6ba3aadcc99bb2293d38057596f5);
+        health_in_o    = health_in_t'(95'h0282903022582c3c0e002808);
+        health_cfg_o   = health_cfg_t'(44'h27112594922);
+        health_state_o = health_state_t'(113'h1523440efffef7c20008000008e01);
+      end
+      8'd90: begin
+        vote_o         = vote_in_t'(144'hc17d0e154180ed5b00e590ee75b2c605ffe4);
+        health_in_o    = health_in_t'(95'h298e208043c6541c3601f060);
+        health_cfg_o   = health_cfg_t'(44'hcda70ed3fb3);
+        health_state_o = health_state_t'(113'h14921e01fe069339e05ba67fc2d0f);
+      end
+      8'd91: begin
+        vote_o         = vote_in_t'(144'h800ecd5f6a1eb856604f43999bbc963daec4);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a20000000000000000000018023);
+      end
+      8'd92: begin
+        vote_o         = vote_in_t'(144'hb82e5db2be6cd4db1b65dc9a3b43618c21ee);
+        health_in_o    = health_in_t'(95'h38823c24285800bc1f000800);
+        health_cfg_o   = health_cfg_t'(44'hd5876979a9a);
+        health_state_o = health_state_t'(113'h16da7e3e7ffc57b94010000000026);
+      end
+      8'd93: begin
+        vote_o         = vote_in_t'(144'hbd428a3bad436aa29510125ac7d38e3409e4);
+        health_in_o    = health_in_t'(95'h28475a29230ca0148e713800);
+        health_cfg_o   = health_cfg_t'(44'h0311f251e4d);
+        health_state_o = health_state_t'(113'h14b640380606d6b1a00000010140f);
+      end
+      8'd94: begin
+        vote_o         = vote_in_t'(144'hf7dbffdbee0204ca08880998420805da44ac);
+        health_in_o    = health_in_t'(95'h268252c44a030c3e1e218c20);
+        health_cfg_o   = health_cfg_t'(44'h0ff534214cd);
+        health_state_o = health_state_t'(113'h12b403fc1ffd0705c0004000103fe);
+      end
+      8'd95: begin
+        vote_o         = vote_in_t'(144'hddb29ee6afd7f20389f2c43479db669e89e4);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001c052);
+      end
+      8'd96: begin
+        vote_o         = vote_in_t'(144'h9f9959bc06b1ea72e9e7a1c4578dcc0281e4);
+        health_in_o    = health_in_t'(95'h25a22cf86f29b0210c80a401);
+        health_cfg_o   = health_cfg_t'(44'h00482ee4e89);
+        health_state_o = health_state_t'(113'h05140e067e7e559180000000060f4);
+      end
+      8'd97: begin
+        vote_o         = vote_in_t'(144'hdacc0cb842571cb5f1e0e350f8cbfc5a97f0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001f894);
+      end
+      8'd98: begin
+        vote_o         = vote_in_t'(144'h81126f993d4b376e78c9180ef36e1cfdb2d0);
+        health_in_o    = health_in_t'(95'h21908a20044030053e6bcc00);
+        health_cfg_o   = health_cfg_t'(44'h70bbfe867b1);
+        health_state_o = health_state_t'(113'h113800020406c731e0000000220f0);
+      end
+      8'd99: begin
+        vote_o         = vote_in_t'(144'he2028508439eb78ff40a050026009008e6ce);
+        health_in_o    = health_in_t'(95'h3003001003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000000000);
+        health_state_o = health_state_t'(113'h0d920000000000000000000000000);
+      end
+      8'd100: begin
+        vote_o         = vote_in_t'(144'hde310022c3f9c1736eb5f148cafc03b52e00);
+        health_in_o    = health_in_t'(95'h26c958297fc80a1556000c21);
+        health_cfg_o   = health_cfg_t'(44'h0589f37b5c6);
+        health_state_o = health_state_t'(113'h16d63e0e0e6d083d4c8f30a9720f4);
+      end
+      8'd101: begin
+        vote_o         = vote_in_t'(144'hb9c210060406902a21421022a480902ca250);
+        health_in_o    = health_in_t'(95'h35ae01b0360574389a240000);
+        health_cfg_o   = health_cfg_t'(44'h0171d37bbd6);
+        health_state_o = health_state_t'(113'h1148047e89ff03c081db9292860c9);
+      end
+      8'd102: begin
+        vote_o         = vote_in_t'(144'hde41420003ffdbff9a62410a93ffefffdde4);
+        health_in_o    = health_in_t'(95'h3233752202921c2cf6054801);
+        health_cfg_o   = health_cfg_t'(44'h84678f45bb3);
+        health_state_o = health_state_t'(113'h05947e04027ed8398040000001107);
+      end
+      8'd103: begin
+        vote_o         = vote_in_t'(144'hcb90408b778c21662ccfc5641293d7f104ca);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0492000000000000000000001ef1f);
+      end
+      8'd104: begin
+        vote_o         = vote_in_t'(144'hda8bac996acee0d30a17cfcf9553c3c99c30);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000000000000);
+      end
+      8'd105: begin
+        vote_o         = vote_in_t'(144'hca79e11a7d131fc325729ff4ee9420a09484);
+        health_in_o    = health_in_t'(95'h2952077ad38774389c0d8028);
+        health_cfg_o   = health_cfg_t'(44'h0284120dd41);
+        health_state_o = health_state_t'(113'h08b32e3efffe47413ffffffff290f);
+      end
+      8'd106: begin
+        vote_o         = vote_in_t'(144'ha03c3460e08e92abe3df3f016554795ed7e9);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0492000000000000000000001fb02);
+      end
+      8'd107: begin
+        vote_o         = vote_in_t'(144'hc862e3a70a5956fe3f8867ab0d34cb6fe7e0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0492000000000000000000001bb3f);
+      end
+      8'd108: begin
+        vote_o         = vote_in_t'(144'h84b598d3427553f7c1c7742f806e22876504);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001f080);
+      end
+      8'd109: begin
+        vote_o         = vote_in_t'(144'hdd9d5437982fa51ed5a2689543800c6141ec);
+        health_in_o    = health_in_t'(95'h328780b982d9e83494005401);
+        health_cfg_o   = health_cfg_t'(44'h056d984e39a);
+        health_state_o = health_state_t'(113'h0ad5e6078e3e47b580000000122ca);
+      end
+      8'd110: begin
+        vote_o         = vote_in_t'(144'h4e0f2d6019d30f28ba34c23e834a8d028de4);
+        health_in_o    = health_in_t'(95'h2d020b20b3e5147c5c028c00);
+        health_cfg_o   = health_cfg_t'(44'hd43e5557647);
+        health_state_o = health_state_t'(113'h0caa0004000ef830c8e8fead077f9);
+      end
+      8'd111: begin
+        vote_o         = vote_in_t'(144'hd8b521bb68a87fcd344a4c2b1454a82d13ed);
+        health_in_o    = health_in_t'(95'h2247503812505c243f035000);
+        health_cfg_o   = health_cfg_t'(44'h0f60ba01fda);
+        health_state_o = health_state_t'(113'h0e340201feff07bdc00040000047f);
+      end
+      8'd112: begin
+        vote_o         = vote_in_t'(144'h9ec99b62a93c08b37a9691988bf97f6eb030);
+        health_in_o    = health_in_t'(95'h201a02e242a854143284b801);
+        health_cfg_o   = health_cfg_t'(44'he603df5ddac);
+        health_state_o = health_state_t'(113'h04920ffe067f0809960aaee0c4c3f);
+      end
+      8'd113: begin
+        vote_o         = vote_in_t'(144'hc500220e9f8337a9a0d3c7028ae22ec3c524);
+        health_in_o    = health_in_t'(95'h26e70c28a2911e3c1a123c10);
+        health_cfg_o   = health_cfg_t'(44'ha2eca8c8988);
+        health_state_o = health_state_t'(113'h15c406d00602e3b99895a24924000);
+      end
+      8'd114: begin
+        vote_o         = vote_in_t'(144'he8177c23df349d204838f28ac0a1cd7c0350);
+        health_in_o    = health_in_t'(95'h24a6d230032a08082e422401);
+        health_cfg_o   = health_cfg_t'(44'h45585e5f51d);
+        health_state_o = health_state_t'(113'h05320ffc0746b73200000200118f8);
+      end
+      8'd115: begin
+        vote_o         = vote_in_t'(144'h79c615a843b5c32bdff60f8baa9d8d9300a9);
+        health_in_o    = health_in_t'(95'h1916b9202b361def1e247b09);
+        health_cfg_o   = health_cfg_t'(44'hcda9e1bef93);
+        health_state_o = health_state_t'(113'h08da0e7e0e0606c20080000019601);
+      end
+      8'd116: begin
+        vote_o         = vote_in_t'(144'hbc05d2a662bbe92fc28e606ddf87d92b4bf0);
+        health_in_o    = health_in_t'(95'h31820f365b9930341886ee02);
+        health_cfg_o   = health_cfg_t'(44'hfffada26da9);
+        health_state_o = health_state_t'(113'h1127f2fe043ee7a569978a410a123);
+      end
+      8'd117: begin
+        vote_o         = vote_in_t'(144'hd0ad031a69a04e11cd6101a2e82a89a1a093);
+        health_in_o    = health_in_t'(95'h21864631909a1c2c06412801);
+        health_cfg_o   = health_cfg_t'(44'h07ff116c524);
+        health_state_o = health_state_t'(113'h0cabfefe7e06e615c0001000044b4);
+      end
+      8'd118: begin
+        vote_o         = vote_in_t'(144'hf9426a20c6a36fb5a606eeaeb73c0ccf4fe4);
+        health_in_o    = health_in_t'(95'h028a80a6768b28341c01ec01);
+        health_cfg_o   = health_cfg_t'(44'h01f1a3170bc);
+        health_state_o = health_state_t'(113'h16ba3ffe0606c821dffffffff1807);
+      end
+      8'd119: begin
+        vote_o         = vote_in_t'(144'hbd1f44322e17dd39a13a23457e62f084ff0c);
+        health_in_o    = health_in_t'(95'h2a9a9ce52a10581c1111e800);
+        health_cfg_o   = health_cfg_t'(44'he39dfadb2af);
+        health_state_o = health_state_t'(113'h16531603fe3ee63e11ffc59c3a17f);
+      end
+      8'd120: begin
+        vote_o         = vote_in_t'(144'hd36dc60b1bb39517b7a6877dbf15d2bce8a4);
+        health_in_o    = health_in_t'(95'h2b964a31d5861c7593038c04);
+        health_cfg_o   = health_cfg_t'(44'h2b26507bd24);
+        health_state_o = health_state_t'(113'h10b9820e1fe087b9800000003a00f);
+      end
+      8'd121: begin
+        vote_o         = vote_in_t'(144'ha02dd1f3735f1866d1f664d056290de599d5);
+        health_in_o    = health_in_t'(95'h1a0bb074031018241e000c00);
+        health_cfg_o   = health_cfg_t'(44'h0bfb6385438);
+        health_state_o = health_state_t'(113'h165a3ffefe3f02387bc5366de1403);
+      end
+      8'd122: begin
+        vote_o         = vote_in_t'(144'haf7e7e7fffff7f33bd7ffe6fbceefee5fba4);
+        health_in_o    = health_in_t'(95'h301c40a2121048147c037000);
+        health_cfg_o   = health_cfg_t'(44'h0fc6ac07473);
+        health_state_o = health_state_t'(113'h04a2d7fc0400583e00000000415f4);
+      end
+      8'd123: begin
+        vote_o         = vote_in_t'(144'hb2728e52732d1bf25b540b9e8b47d1af47f0);
+        health_in_o    = health_in_t'(95'h39065c2817e44c041e00b480);
+        health_cfg_o   = health_cfg_t'(44'h433d589cbf7);
+        health_state_o = health_state_t'(113'h16580e03ac04e23a00000000270b7);
+      end
+      8'd124: begin
+        vote_o         = vote_in_t'(144'had348e2f87a6d250275f17621e496a925be8);
+        health_in_o    = health_in_t'(95'h2023c0248ab8163c1f602c00);
+        health_cfg_o   = health_cfg_t'(44'h00b479eedf7);
+        health_state_o = health_state_t'(113'h0ddb2e067eac3639c000002010254);
+      end
+      8'd125: begin
+        vote_o         = vote_in_t'(144'ha608084012201c0034201c4816081c0025e4);
+        health_in_o    = health_in_t'(95'h387045bb5bac282c5a041c00);
+        health_cfg_o   = health_cfg_t'(44'h01eb95b6f55);
+        health_state_o = health_state_t'(113'h0d98021afe02c631e080000002400);
+      end
+      8'd126: begin
+        vote_o         = vote_in_t'(144'h848125680800292418010c48040089041be8);
+        health_in_o    = health_in_t'(95'h25d032641010483e9c017c00);
+        health_cfg_o   = health_cfg_t'(44'h00914c93850);
+        health_state_o = health_state_t'(113'h16d60e00041ec2221d2418376801f);
+      end
+      8'd127: begin
+        vote_o         = vote_in_t'(144'h8a69d6c0645e90f94d32dbace7032d836dce);
+        health_in_o    = health_in_t'(95'h214b00270202040e3ec5b001);
+        health_cfg_o   = health_cfg_t'(44'h040def75c94);
+        health_state_o = health_state_t'(113'h153afe28061f0280e00000401903f);
+      end
+      8'd128: begin
+        vote_o         = vote_in_t'(144'hc840008243d7f69f7e45008002c5000350c9);
+        health_in_o    = health_in_t'(95'h214328a09a8ddc389a00e800);
+        health_cfg_o   = health_cfg_t'(44'h04c392e2ad5);
+        health_state_o = health_state_t'(113'h16da00fefe7ed625c000000102a89);
+      end
+      8'd129: begin
+        vote_o         = vote_in_t'(144'hf7683682194285b8cadb19494eee9eed02a8);
+        health_in_o    = health_in_t'(95'h35c3a0a018a2383a1c006c01);
+        health_cfg_o   = health_cfg_t'(44'hd511271eb3e);
+        health_state_o = health_state_t'(113'h16baae023fff0685000000003ca1f);
+      end
+      8'd130: begin
+        vote_o         = vote_in_t'(144'hf08ab2e1960ccea0e40345b674a4c14fe5a0);
+        health_in_o    = health_in_t'(95'h27ca2e688a4528bc07400c01);
+        health_cfg_o   = health_cfg_t'(44'h0533f54b562);
+        health_state_o = health_state_t'(113'h0553fe7e1e7eb1c1e000002000610);
+      end
+      8'd131: begin
+        vote_o         = vote_in_t'(144'hcb5c0d64790c7eb1d873238b1993f45439ea);
+        health_in_o    = health_in_t'(95'h228b01684738551e16262c15);
+        health_cfg_o   = health_cfg_t'(44'hd7b8de01be9);
+        health_state_o = health_state_t'(113'h09141ffe027ee829a0000000247df);
+      end
+      8'd132: begin
+        vote_o         = vote_in_t'(144'h94240486096dfef67c0580807beffee67e12);
+        health_in_o    = health_in_t'(95'h222b673add29183c18006428);
+        health_cfg_o   = health_cfg_t'(44'h04a25ec7091);
+        health_state_o = health_state_t'(113'h12a9fdfc067ec83800000002186a5);
+      end
+      8'd133: begin
+        vote_o         = vote_in_t'(144'hacfcca369b68eb28d5009791542b194b1de4);
+        health_in_o    = health_in_t'(95'h2a422022ca88101c9c214c01);
+        health_cfg_o   = health_cfg_t'(44'h73f15068590);
+        health_state_o = health_state_t'(113'h1158067e4a7ef7c19ffffffff610e);
+      end
+      8'd134: begin
+        vote_o         = vote_in_t'(144'h9701a8bbbd7b4d66e1a0049c40e11f42cdf0);
+        health_in_o    = health_in_t'(95'h3b52a0b12260c43cb7911400);
+        health_cfg_o   = health_cfg_t'(44'h01437f28c9f);
+        health_state_o = health_state_t'(113'h14d21e060598f038ffffffffe033f);
+      end
+      8'd135: begin
+        vote_o         = vote_in_t'(144'h52013a8cbd3716e4302a3b90103e6723cbee);
+        health_in_o    = health_in_t'(95'h0094846a00485c7d16001c51);
+        health_cfg_o   = health_cfg_t'(44'h0045a5723ed);
+        health_state_o = health_state_t'(113'h15aa061efef5063885edb82f600fa);
+      end
+      8'd136: begin
+        vote_o         = vote_in_t'(144'hb3edfffa79fddfd77c094800002188021050);
+        health_in_o    = health_in_t'(95'h200701241bc8a8000a114801);
+        health_cfg_o   = health_cfg_t'(44'h6b212d11699);
+        health_state_o = health_state_t'(113'h14ba02a8fe0ee705bc7dcc9aea501);
+      end
+      8'd137: begin
+        vote_o         = vote_in_t'(144'hc2c2266ad7eb71c5ff489178146153a58af0);
+        health_in_o    = health_in_t'(95'h218600a5e2f9b43b36004020);
+        health_cfg_o   = health_cfg_t'(44'hfe652eb1f16);
+        health_state_o = health_state_t'(113'h14d607dcffff07bc2a586c3410001);
+      end
+      8'd138: begin
+        vote_o         = vote_in_t'(144'ha6a2bb3d1925af34356c84d5da6cde589742);
+        health_in_o    = health_in_t'(95'h238621201201c42edc093d10);
+        health_cfg_o   = health_cfg_t'(44'hbb4365aa4b4);
+        health_state_o = health_state_t'(113'h0523fd2a1ffe663a0400000004954);
+      end
+      8'd139: begin
+        vote_o         = vote_in_t'(144'hd2c13dd5f68c1aeb340a4e3a59a0250501ec);
+        health_in_o    = health_in_t'(95'h240d142022a8003412010400);
+        health_cfg_o   = health_cfg_t'(44'hfee91f1fecc);
+        health_state_o = health_state_t'(113'h16b63e1ea8fe67080080000005303);
+      end
+      8'd140: begin
+        vote_o         = vote_in_t'(144'hddf0a4b636bc029496a39a27d8e996d20587);
+        health_in_o    = health_in_t'(95'h248a84ba0220340c06804c01);
+        health_cfg_o   = health_cfg_t'(44'h4970de5cec1);
+        health_state_o = health_state_t'(113'h161801fc0e06e0414000040010602);
+      end
+      8'd141: begin
+        vote_o         = vote_in_t'(144'hd0b15369ccdd88e19a53a050631d7fe8fda6);
+        health_in_o    = health_in_t'(95'h00421021038a081c0801f805);
+        health_cfg_o   = health_cfg_t'(44'h029acd58395);
+        health_state_o = health_state_t'(113'h0622047f3e00f7b84000000009afd);
+      end
+      8'd142: begin
+        vote_o         = vote_in_t'(144'hc56a3f16573f05ea6cfa4c58eb5cb9abafe4);
+        health_in_o    = health_in_t'(95'h21e20b22601a3c18ae0a2cb5);
+        health_cfg_o   = health_cfg_t'(44'hed21494f888);
+        health_state_o = health_state_t'(113'h0916000e7e00c6353c7c5d93000ed);
+      end
+      8'd143: begin
+        vote_o         = vote_in_t'(144'hfa2aed762c99895bf7c34f5f1615d9f1a3ac);
+        health_in_o    = health_in_t'(95'h241701228404202856201804);
+        health_cfg_o   = health_cfg_t'(44'h0199cea1cf4);
+        health_state_o = health_state_t'(113'h069a021efe1f053180080000021c0);
+      end
+      8'd144: begin
+        vote_o         = vote_in_t'(144'h8223104230cda81b817fde57f66ce7769fe4);
+        health_in_o    = health_in_t'(95'h2492fe2b4102041c0a20fc00);
+        health_cfg_o   = health_cfg_t'(44'h34a45615c22);
+        health_state_o = health_state_t'(113'h15a60e02fe06f809a000800005544);
+      end
+      8'd145: begin
+        vote_o         = vote_in_t'(144'hce4b129e0124e01174a0b04c640d9726c1fc);
+        health_in_o    = health_in_t'(95'h26d60566422568141b458100);
+        health_cfg_o   = health_cfg_t'(44'hc3099fccdb2);
+        health_state_o = health_state_t'(113'h049202fffe02d78600866747c02bf);
+      end
+      8'd146: begin
+        vote_o         = vote_in_t'(144'h6608e09895a38e053bce2e4e7abe6b2cef72);
+        health_in_o    = health_in_t'(95'h28464239ae00a05c1881f401);
+        health_cfg_o   = health_cfg_t'(44'ha3de8cffd2f);
+        health_state_o = health_state_t'(113'h0522060405fef7b18040000010600);
+      end
+      8'd147: begin
+        vote_o         = vote_in_t'(144'h525fa6337acb42f5110b93abdf742c8723e8);
+        health_in_o    = health_in_t'(95'h288201a05bd87c2296020081);
+        health_cfg_o   = health_cfg_t'(44'hff57c334c4c);
+        health_state_o = health_state_t'(113'h09d200063ffe862dfffffffff8aa8);
+      end
+      8'd148: begin
+        vote_o         = vote_in_t'(144'hf6b757656eee1dc6a171bdd94e027a41cc3a);
+        health_in_o    = health_in_t'(95'h010398a14e00082e1e10bc00);
+        health_cfg_o   = health_cfg_t'(44'h841ad112686);
+        health_state_o = health_state_t'(113'h125bfefe7e4c669920100000080fc);
+      end
+      8'd149: begin
+        vote_o         = vote_in_t'(144'he2fae7c0f4eedaba0cebe446aea81b0cdbec);
+        health_in_o    = health_in_t'(95'h2067d5600b2a303c34407000);
+        health_cfg_o   = health_cfg_t'(44'h1f8c0e9c443);
+        health_state_o = health_state_t'(113'h0e93fdfd6c1ef63da0000000209f8);
+      end
+      8'd150: begin
+        vote_o         = vote_in_t'(144'hbf7771e9075cd31431e5376134e426c3e3fc);
+        health_in_o    = health_in_t'(95'h25c2412462c4003c9e2d3003);
+        health_cfg_o   = health_cfg_t'(44'h19bfee2294d);
+        health_state_o = health_state_t'(113'h16b9fc3efe22e631a00000003c20b);
+      end
+      8'd151: begin
+        vote_o         = vote_in_t'(144'hcbceef3fdde8e7ffec00400f85dfd5ffdfd2);
+        health_in_o    = health_in_t'(95'h1e12586f2e20783eac028000);
+        health_cfg_o   = health_cfg_t'(44'hfe52dbf7518);
+        health_state_o = health_state_t'(113'h09220ed5ff56143980000080021fd);
+      end
+      8'd152: begin
+        vote_o         = vote_in_t'(144'hb00ef9a42ce57330166e9a5ef9ec35d24660);
+        health_in_o    = health_in_t'(95'h102601008e87d0000661e010);
+        health_cfg_o   = health_cfg_t'(44'h038801a6ec7);
+        health_state_o = health_state_t'(113'h16b204e5fc44d6c18000000000803);
+      end
+      8'd153: begin
+        vote_o         = vote_in_t'(144'h8fb0254fda1b5e19863f1be86999b407b9e4);
+        health_in_o    = health_in_t'(95'h053220e442341e189d02a400);
+        health_cfg_o   = health_cfg_t'(44'h01759c88b07);
+        health_state_o = health_state_t'(113'h0cbafff3fc3c1741baef745d024af);
+      end
+      8'd154: begin
+        vote_o         = vote_in_t'(144'hd2035f58a82467f251fc7888594347545cea);
+        health_in_o    = health_in_t'(95'h380a08a117a068268e013801);
+        health_cfg_o   = health_cfg_t'(44'h0177e86941b);
+        health_state_o = health_state_t'(113'h0ac20656040ee81541000000004cd);
+      end
+      8'd155: begin
+        vote_o         = vote_in_t'(144'hfef5ecc2909b72f140713d8c6a969dbc11f0);
+        health_in_o    = health_in_t'(95'h311e40218351095d38401c2b);
+        health_cfg_o   = health_cfg_t'(44'ha287b00f64d);
+        health_state_o = health_state_t'(113'h049804fffc94e3c1ff917781c1844);
+      end
+      8'd156: begin
+        vote_o         = vote_in_t'(144'hf778fdfffc00180e4327bffe6fb7ddee65ec);
+        health_in_o    = health_in_t'(95'h2a2259330276bc2c1b800000);
+        health_cfg_o   = health_cfg_t'(44'h059c8e7aeba);
+        health_state_o = health_state_t'(113'h08a27e047e0ef839c000000400703);
+      end
+      8'd157: begin
+        vote_o         = vote_in_t'(144'hc2439127d41fdfdc7916353e4fc46e155f12);
+        health_in_o    = health_in_t'(95'h20020c2210bc0f700b843c00);
+        health_cfg_o   = health_cfg_t'(44'h000f7e1e08d);
+        health_state_o = health_state_t'(113'h0eca8cfe0ffe53b46000001008600);
+      end
+      8'd158: begin
+        vote_o         = vote_in_t'(144'h86b072102f9058ad743ce5c82b765aca99f0);
+        health_in_o    = health_in_t'(95'h20c75038e60568380e096401);
+        health_cfg_o   = health_cfg_t'(44'h0150e0039f5);
+        health_state_o = health_state_t'(113'h11a80603fc0eb841800002000871f);
+      end
+      8'd159: begin
+        vote_o         = vote_in_t'(144'hccffdbfd7acff9fd7c0208a80236fafd7c6c);
+        health_in_o    = health_in_t'(95'h090e79a0882a5c5c16c2c800);
+        health_cfg_o   = health_cfg_t'(44'h053a1cef669);
+        health_state_o = health_state_t'(113'h061774047e1f06c1e020000015100);
+      end
+      8'd160: begin
+        vote_o         = vote_in_t'(144'h55cd7ce741d7d2d9b717dd41db3e6b3e2624);
+        health_in_o    = health_in_t'(95'h31022ee00a8b385c5a226011);
+        health_cfg_o   = health_cfg_t'(44'hb6e75b67825);
+        health_state_o = health_state_t'(113'h162629d5e43f02b9e45a9c395d453);
+      end
+      8'd161: begin
+        vote_o         = vote_in_t'(144'hf0102a118bf77ebffef77ffdfc210cb991ed);
+        health_in_o    = health_in_t'(95'h0202022017a67c3c14044400);
+        health_cfg_o   = health_cfg_t'(44'h517e98774b4);
+        health_state_o = health_state_t'(113'h14aa05fe0e0e3536089f72ecf5c1a);
+      end
+      8'd162: begin
+        vote_o         = vote_in_t'(144'h8cf07785810f9daadec56d3a573c8aea89e4);
+        health_in_o    = health_in_t'(95'h22a4c42084c220381401ca8e);
+        health_cfg_o   = health_cfg_t'(44'h84478fe6968);
+        health_state_o = health_state_t'(113'h0c940e0e06fe7789e0000100053ff);
+      end
+      8'd163: begin
+        vote_o         = vote_in_t'(144'hb33004d463a9805b8d2f85591985d7e6a6aa);
+        health_in_o    = health_in_t'(95'h2eaa916016c0043c92072800);
+        health_cfg_o   = health_cfg_t'(44'h03173458159);
+        health_state_o = health_state_t'(113'h08d4fe1e7e1ee63a04252a388c400);
+      end
+      8'd164: begin
+        vote_o         = vote_in_t'(144'h83f8fd7f1dfdfd5e9d10204618503c020a8e);
+        health_in_o    = health_in_t'(95'h34c200b21363000d1a009401);
+        health_cfg_o   = health_cfg_t'(44'h00ee743ff65);
+        health_state_o = health_state_t'(113'h0ea8fe1e007e37420000004007e50);
+      end
+      8'd165: begin
+        vote_o         = vote_in_t'(144'hb2efffefdca511c007ef5bff86ef53db86a0);
+        health_in_o    = health_in_t'(95'h21cad0293660382e1a02cc41);
+        health_cfg_o   = health_cfg_t'(44'h03aba3bba03);
+        health_state_o = health_state_t'(113'h12cbd0047eff03c1ca2d1a20e0af0);
+      end
+      8'd166: begin
+        vote_o         = vote_in_t'(144'h85cbbbcc977c35e42b537822d538e229c588);
+        health_in_o    = health_in_t'(95'h3030b661828b243058000440);
+        health_cfg_o   = health_cfg_t'(44'h3f439903529);
+        health_state_o = health_state_t'(113'h0ea201be0e0302c1eebf245cd087f);
+      end
+      8'd167: begin
+        vote_o         = vote_in_t'(144'h9210fa3259a3d87673c1599c9d59758a9085);
+        health_in_o    = health_in_t'(95'h20012430179b883e54134c09);
+        health_cfg_o   = health_cfg_t'(44'hb1a589c659d);
+        health_state_o = health_state_t'(113'h149a7e1c0204e6c18004000005cfe);
+      end
+      8'd168: begin
+        vote_o         = vote_in_t'(144'hef30c5d2059dc8bdf4f1f950ac0647fb6daa);
+        health_in_o    = health_in_t'(95'h3b13e4cc4483ec399e055000);
+        health_cfg_o   = health_cfg_t'(44'h00e3077bc03);
+        health_state_o = health_state_t'(113'h16da7f481eff06361f34c45bc0e02);
+      end
+      8'd169: begin
+        vote_o         = vote_in_t'(144'h8851f7f16384874e9ee14503fab8640a3df0);
+        health_in_o    = health_in_t'(95'h358c12a8b601b02c0e2c30b2);
+        health_cfg_o   = health_cfg_t'(44'h1fd6fece5ab);
+        health_state_o = health_state_t'(113'h059a023e0e04d6bc7a9b533b4047f);
+      end
+      8'd170: begin
+        vote_o         = vote_in_t'(144'hc8924b0678b90789a3ba3c84097aa4a227ec);
+        health_in_o    = health_in_t'(95'h208b452806109809cc001001);
+        health_cfg_o   = health_cfg_t'(44'h042b48affeb);
+        health_state_o = health_state_t'(113'h11c471fc8c00f8400000000020062);
+      end
+      8'd171: begin
+        vote_o         = vote_in_t'(144'h6da72402921f8b44ca23346ad3c6ff619fea);
+        health_in_o    = health_in_t'(95'h2c8610304f68249e1e214040);
+        health_cfg_o   = health_cfg_t'(44'h3fc95f8b3f9);
+        health_state_o = health_state_t'(113'h09140efe0404f02dbfffffffe22fe);
+      end
+      8'd172: begin
+        vote_o         = vote_in_t'(144'h8dd00f0a8bf6ae5529b82d7bc98964812044);
+        health_in_o    = health_in_t'(95'h28862420211cac1c3e619800);
+        health_cfg_o   = health_cfg_t'(44'h1f5b80856a6);
+        health_state_o = health_state_t'(113'h0a9202003f56b725e001000002002);
+      end
+      8'd173: begin
+        vote_o         = vote_in_t'(144'hd464881038802004c860200018e00010fac8);
+        health_in_o    = health_in_t'(95'h202a28753351002616080804);
+        health_cfg_o   = health_cfg_t'(44'h0347a66c819);
+        health_state_o = health_state_t'(113'h05b606ac7f44a83d40040000180fa);
+      end
+      8'd174: begin
+        vote_o         = vote_in_t'(144'h05e3d29dbfb5056687bc80db58a005521fe8);
+        health_in_o    = health_in_t'(95'h3c008f7c8200303dfe0d8c10);
+        health_cfg_o   = health_cfg_t'(44'h1893fabe02d);
+        health_state_o = health_state_t'(113'h165a00066e06c741d5077918ea523);
+      end
+      8'd175: begin
+        vote_o         = vote_in_t'(144'h8807fd7ab3ef15f55b3ed2c512960f7d7544);
+        health_in_o    = health_in_t'(95'h33599a2403a2c83c55001800);
+        health_cfg_o   = health_cfg_t'(44'h476b9dc5b2d);
+        health_state_o = health_state_t'(113'h16dbfc020e0ee7b18617bc06a04b3);
+      end
+      8'd176: begin
+        vote_o         = vote_in_t'(144'h8d7eb2fdc18fcd0bcc47d0c0f5eac37e4b40);
+        health_in_o    = health_in_t'(95'h260e4da48b2018122201f400);
+        health_cfg_o   = health_cfg_t'(44'h7f7fb677b5b);
+        health_state_o = health_state_t'(113'h069bfe1fe91ac7b18cde7704228d8);
+      end
+      8'd177: begin
+        vote_o         = vote_in_t'(144'hb29d28ac8ccd3e287b6b80098ca799dd9848);
+        health_in_o    = health_in_t'(95'h310202225b094c3d0c48e000);
+        health_cfg_o   = health_cfg_t'(44'hfa3f1c26182);
+        health_state_o = health_state_t'(113'h09d9fc00ffacd005e40000001b0d8);
+      end
+      8'd178: begin
+        vote_o         = vote_in_t'(144'hf5c60cab080411c4f42f9cc1922909512ff0);
+        health_in_o    = health_in_t'(95'h24234822068090388140ec01);
+        health_cfg_o   = health_cfg_t'(44'h606d7bd481e);
+        health_state_o = health_state_t'(113'h0a987fffa63ee615d2fc71c520007);
+      end
+      8'd179: begin
+        vote_o         = vote_in_t'(144'h84086eee619828e1df8beda857d417e6d782);
+        health_in_o    = health_in_t'(95'h184230a84351b49c9a12d405);
+        health_cfg_o   = health_cfg_t'(44'h6cca8c23727);
+        health_state_o = health_state_t'(113'h08a3fc1ffcfe883da000000018846);
+      end
+      8'd180: begin
+        vote_o         = vote_in_t'(144'hcd76cd8c01f4d30279303eb0d0011a46deb0);
+        health_in_o    = health_in_t'(95'h22a5093c0a8c2c017640cc00);
+        health_cfg_o   = health_cfg_t'(44'hd6a18695a64);
+        health_state_o = health_state_t'(113'h162a0e05fe3ee73e000000000153f);
+      end
+      8'd181: begin
+        vote_o         = vote_in_t'(144'hbffca961b36b9edacd4d3804ef47cd0217f0);
+        health_in_o    = health_in_t'(95'h21023462d66018200fd16c00);
+        health_cfg_o   = health_cfg_t'(44'h0292dda00a1);
+        health_state_o = health_state_t'(113'h0513fe3e0e04f331d000000011056);
+      end
+      8'd182: begin
+        vote_o         = vote_in_t'(144'h9653294050d560f8276f12910d5b2be83e24);
+        health_in_o    = health_in_t'(95'h246e902a7bd729349a00a009);
+        health_cfg_o   = health_cfg_t'(44'h00e4f9a2d94);
+        health_state_o = health_state_t'(113'h05237207fefef39db6d32a1a43006);
+      end
+      8'd183: begin
+        vote_o         = vote_in_t'(144'hfe0eae3692f68d60b89e437f58eb194e93ae);
+        health_in_o    = health_in_t'(95'h2c821328468a1c383a12e831);
+        health_cfg_o   = health_cfg_t'(44'h038cafc2e19);
+        health_state_o = health_state_t'(113'h08a50e04fe0702b420f5d03781841);
+      end
+      8'd184: begin
+        vote_o         = vote_in_t'(144'hc42b2979b27b6730ef066510c1cec596fc8e);
+        health_in_o    = health_in_t'(95'h3122e8608237380c164bf405);
+        health_cfg_o   = health_cfg_t'(44'h020165346d6);
+        health_state_o = health_state_t'(113'h0d147e047e0ec7b5600000003e1a8);
+      end
+      8'd185: begin
+        vote_o         = vote_in_t'(144'hd44407a14355f7ffc7550009015107b805e4);
+        health_in_o    = health_in_t'(95'h142208f10a2a002c4e0e6c00);
+        health_cfg_o   = health_cfg_t'(44'h05b27656178);
+        health_state_o = health_state_t'(113'h15581e053c3e77419fffffffe00fe);
+      end
+      8'd186: begin
+        vote_o         = vote_in_t'(144'h8b7d74a7f77f3ca7f4302007552820071580);
+        health_in_o    = health_in_t'(95'h311a83e18340a03a3aad4800);
+        health_cfg_o   = health_cfg_t'(44'h07877478b10);
+        health_state_o = health_state_t'(113'h165b1a021efed7bd90b0e1a7cd87c);
+      end
+      8'd187: begin
+        vote_o         = vote_in_t'(144'h9edbffdfafbb7fefec080906aefbefefef30);
+        health_in_o    = health_in_t'(95'h2342eca080009029d800980c);
+        health_cfg_o   = health_cfg_t'(44'h8833dd17bb4);
+        health_state_o = health_state_t'(113'h051a063e8c010541bed1365fcf2fa);
+      end
+      8'd188: begin
+        vote_o         = vote_in_t'(144'hb6fbff7fbbdffb79be0ac8081288ca2880d0);
+        health_in_o    = health_in_t'(95'h2a1680585e61083c1a507000);
+        health_cfg_o   = health_cfg_t'(44'h913d60fd536);
+        health_state_o = health_state_t'(113'h16580402020706bda00004000e124);
+      end
+      8'd189: begin
+        vote_o         = vote_in_t'(144'hc8c8a40d805c7b35532b3314e68b4e16fa84);
+        health_in_o    = health_in_t'(95'h2c022980d20124205a00ed00);
+        health_cfg_o   = health_cfg_t'(44'h02690664c8d);
+        health_state_o = health_state_t'(113'h0694fe040e00d7bce00000004101f);
+      end
+      8'd190: begin
+        vote_o         = vote_in_t'(144'hf46113590f3e90255f6daff97b8096ad4e08);
+        health_in_o    = health_in_t'(95'h328e1804430906141c817001);
+        health_cfg_o   = health_cfg_t'(44'h005ca1e1c72);
+        health_state_o = health_state_t'(113'h06d6000e7e066641d5cde2e248000);
+      end
+      8'd191: begin
+        vote_o         = vote_in_t'(144'hc31ad8d9d01c3ec10e0dd6a2de2c1d927b52);
+        health_in_o    = health_in_t'(95'h24a48141e2492c340c017803);
+        health_cfg_o   = health_cfg_t'(44'h82d815fe0c3);
+        health_state_o = health_state_t'(113'h08a3c60ffe7ed7a606bbc8e7c701e);
+      end
+      8'd192: begin
+        vote_o         = vote_in_t'(144'ha12f467b64a0e1fb7853093183e8298f9e92);
+        health_in_o    = health_in_t'(95'h361c3820720104b89a00a818);
+        health_cfg_o   = health_cfg_t'(44'h017c2b640e5);
+        health_state_o = health_state_t'(113'h061a065a7e3ef5c100000001034c1);
+      end
+      8'd193: begin
+        vote_o         = vote_in_t'(144'hb6b5a96d147f0b825ce1f0c9f159b4583fc8);
+        health_in_o    = health_in_t'(95'h29830660220914296a092400);
+        health_cfg_o   = health_cfg_t'(44'hf951c21f5c2);
+        health_state_o = health_state_t'(113'h14a3fdfe000e21c20e631403c39b0);
+      end
+      8'd194: begin
+        vote_o         = vote_in_t'(144'hf2dadbffb4fad3ffec5293bc25fedbfff6cc);
+        health_in_o    = health_in_t'(95'h308a04a6a74404184811c401);
+        health_cfg_o   = health_cfg_t'(44'h683b21bca5f);
+        health_state_o = health_state_t'(113'h09aa0006dcfef739c000000404ff8);
+      end
+      8'd195: begin
+        vote_o         = vote_in_t'(144'hd05bf2faa4edbca9d194f617293d591ca644);
+        health_in_o    = health_in_t'(95'h281a02279242ac1e5e208010);
+        health_cfg_o   = health_cfg_t'(44'h3f2dc8aba97);
+        health_state_o = health_state_t'(113'h16da9e06bc06d83d8000002004055);
+      end
+      8'd196: begin
+        vote_o         = vote_in_t'(144'hc0bc0ae4bd4e95ecdbc9862ba7520e8eb9ec);
+        health_in_o    = health_in_t'(95'h2d663028aba0c41f124a7000);
+        health_cfg_o   = health_cfg_t'(44'h071c8d132b1);
+        health_state_o = health_state_t'(113'h10a2047e3ffe3731c000000051897);
+      end
+      8'd197: begin
+        vote_o         = vote_in_t'(144'hf2b61771520602324224163550bc134503e4);
+        health_in_o    = health_in_t'(95'h29be60042a22b83cd4045628);
+        health_cfg_o   = health_cfg_t'(44'h755b2464abf);
+        health_state_o = health_state_t'(113'h0a15fc03fefed5308001000000c07);
+      end
+      8'd198: begin
+        vote_o         = vote_in_t'(144'h9b8ffcbf5bbff5577b9fdf77fb0414000be4);
+        health_in_o    = health_in_t'(95'h2422216827902834b6613c01);
+        health_cfg_o   = health_cfg_t'(44'h3fca36d1e16);
+        health_state_o = health_state_t'(113'h0543fc01fe0ee541bffffffff4981);
+      end
+      8'd199: begin
+        vote_o         = vote_in_t'(144'hf37098a55341c6c53e6a4d76c50f06dae3e8);
+        health_in_o    = health_in_t'(95'h238ef0258b82042a1aa00c00);
+        health_cfg_o   = health_cfg_t'(44'h318e72027d4);
+        health_state_o = health_state_t'(113'h05d60404fe06c834f2d51d29de2fc);
+      end
+      8'd200: begin
+        vote_o         = vote_in_t'(144'h813732beb9a541b2dbd272ec933459de23e9);
+        health_in_o    = health_in_t'(95'h2c2211279a8064065e287801);
+        health_cfg_o   = health_cfg_t'(44'h00471251b4c);
+        health_state_o = health_state_t'(113'h052bfcfe05445139e040000005a30);
+      end
+      8'd201: begin
+        vote_o         = vote_in_t'(144'h57f12ee03dbefa1bbbc8b92f575da8434904);
+        health_in_o    = health_in_t'(95'h03b220202a40603830105001);
+        health_cfg_o   = health_cfg_t'(44'hfef680aabf8);
+        health_state_o = health_state_t'(113'h08a5907e1e9871401aace94301a80);
+      end
+      8'd202: begin
+        vote_o         = vote_in_t'(144'hf670b6b0e7ed1c8d351d4433a620d4e3ff8c);
+        health_in_o    = health_in_t'(95'h20b78a240a80642c0784e401);
+        health_cfg_o   = health_cfg_t'(44'h05854d680e4);
+        health_state_o = health_state_t'(113'h04c403fe0004d836000000004658b);
+      end
+      8'd203: begin
+        vote_o         = vote_in_t'(144'h8ba9864ab92e8094235258898d9d0bbfc310);
+        health_in_o    = health_in_t'(95'h2986e4238722a61cde010000);
+        health_cfg_o   = health_cfg_t'(44'h0253694d44b);
+        health_state_o = health_state_t'(113'h16560202421f0641cbe0b466f46cf);
+      end
+      8'd204: begin
+        vote_o         = vote_in_t'(144'heb8a332c3cdd91b3ab70a0f6f0e394372504);
+        health_in_o    = health_in_t'(95'h251680309629a81c3c010c01);
+        health_cfg_o   = health_cfg_t'(44'h86406d705ce);
+        health_state_o = health_state_t'(113'h0ad81ffeedfce841bb33048e683f6);
+      end
+      8'd205: begin
+        vote_o         = vote_in_t'(144'hb6a6fe9d740452903404508906bc7ef9f780);
+        health_in_o    = health_in_t'(95'h2442743527306c2808279001);
+        health_cfg_o   = health_cfg_t'(44'h8012500ae72);
+        health_state_o = health_state_t'(113'h113204fe0696d135a4bd4b826ac3f);
+      end
+      8'd206: begin
+        vote_o         = vote_in_t'(144'hdc8f939423ad6ca258356570f8e9dfc4d1f0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000060800000000000000);
+      end
+      8'd207: begin
+        vote_o         = vote_in_t'(144'ha46c521a871b23f95f5de1db8e16902802b0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000081800000000000000);
+      end
+      8'd208: begin
+        vote_o         = vote_in_t'(144'h819baa470744f4be744a6b89c35c7143ef08);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000092000000000000000);
+      end
+      8'd209: begin
+        vote_o         = vote_in_t'(144'ha704a1678a7341012a2337a090c8fba2a8ee);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000a2800000000000000);
+      end
+      8'd210: begin
+        vote_o         = vote_in_t'(144'ha908df95264064389200bc508a5c19fa4cec);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000b3000000000000000);
+      end
+      8'd211: begin
+        vote_o         = vote_in_t'(144'hd616d9cbe4d41fe15e14cbc8ae61738d356a);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000d4000000000000000);
+      end
+      8'd212: begin
+        vote_o         = vote_in_t'(144'hf01617881b9e6a8111744fcbbb747bedcb84);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000e4800000000000000);
+      end
+      8'd213: begin
+        vote_o         = vote_in_t'(144'h070040660ce5ce2e452dac187b8fd83199e8);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000016800000000000000);
+      end
+      8'd214: begin
+        vote_o         = vote_in_t'(144'h9d37fbefe9e26b6d9d168cc4103b859ea5e0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000027000000000000000);
+      end
+      8'd215: begin
+        vote_o         = vote_in_t'(144'hb24696918add2717a2d7824f0420bcf935ee);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000037800000000000000);
+      end
+      8'd216: begin
+        vote_o         = vote_in_t'(144'hc6a44e9ff73ee923b307de57b008d6ae7304);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000060800000000000000);
+      end
+      8'd217: begin
+        vote_o         = vote_in_t'(144'h8891b0bc26dbd20be8be47a52b0c36cdddec);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000081800000000000000);
+      end
+      8'd218: begin
+        vote_o         = vote_in_t'(144'h09238794b62483e89ddaa31a703770dce1f0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000c3800000000000000);
+      end
+      8'd219: begin
+        vote_o         = vote_in_t'(144'h948e884cfef38c8ba451b594819e143b9a30);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h01000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
+      end
+      8'd220: begin
+        vote_o         = vote_in_t'(144'hc81f93c648c0d29a56bde2719b86b7d3cbe8);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h02000003e80);
+        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
+      end
+      8'd221: begin
+        vote_o         = vote_in_t'(144'hfd4317ac2e1676798735954ff42d1fbdd4c8);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
+      end
+      8'd222: begin
+        vote_o         = vote_in_t'(144'hd0f57c169128f36f1bde98750d2bbcfd630c);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
+      end
+      8'd223: begin
+        vote_o         = vote_in_t'(144'hd3fc1d9a8f20f3a3a5f2a30f9072a3e7442c);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
+      end
+      8'd224: begin
+        vote_o         = vote_in_t'(144'he7c3dc9bf4fd1a2fc51d6008feffdd70f4a4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
+      end
+      8'd225: begin
+        vote_o         = vote_in_t'(144'hbaaedb8526e055e979fdbed091cfb99c7de4);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
+      end
+      8'd226: begin
+        vote_o         = vote_in_t'(144'hb17a0da90fdc078c4edffcbc8566de2df7f8);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
+      end
+      8'd227: begin
+        vote_o         = vote_in_t'(144'hbbfb7efeeec1129643ebdbfee7ef5ffee7f0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
       end
-      8'd59: begin
-        vote_o         = vote_in_t'(144'hc2e206a957fd4d0bb7accde7fb74b627b6a8);
+      8'd228: begin
+        vote_o         = vote_in_t'(144'h71db9a2dad051b749ab5bf27db8da8466831);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
+      end
+      8'd229: begin
+        vote_o         = vote_in_t'(144'hf756cfe41237d58c32013734466f7debc30e);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
       end
-      8'd60: begin
-        vote_o         = vote_in_t'(144'h22908897c2dbbfdfff9b89fffeb39bdfdea4);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+      8'd230: begin
+        vote_o         = vote_in_t'(144'hc1997db65b0114b19ca7055a06f41c6f45f2);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
       end
-      8'd61: begin
-        vote_o         = vote_in_t'(144'hd555dcea9f23166afc0a03d98468dfaaf43c);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
+      8'd231: begin
+        vote_o         = vote_in_t'(144'h5d20b4cdc32ff6da45cab1a9e175e69f9560);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000000020000);
       end
-      8'd62: begin
-        vote_o         = vote_in_t'(144'h20521c09233d15e4d6f95ab44c7a1d0db025);
-        health_in_o    = health_in_t'(95'h3003003003003c3c9e000000);
-        health_cfg_o   = health_cfg_t'(44'h00000003e80);
-        health_state_o = health_state_t'(113'h04920000000000000000000000000);
+      8'd232: begin
+        vote_o         = vote_in_t'(144'hf2bc3a379ed9da2b342682b1deb6b8df208c);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000000040000);
       end
-      8'd63: begin
-        vote_o         = vote_in_t'(144'ha557e93f939858d977d569cb0d88647d11ea);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5e000000);
-        health_cfg_o   = health_cfg_t'(44'h01000003e80);
-        health_state_o = health_state_t'(113'h04920000000000000000000000000);
+      8'd233: begin
+        vote_o         = vote_in_t'(144'ha241fa16d247f08f20d01752810f2e76660c);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000000060000);
+      end
+      8'd234: begin
+        vote_o         = vote_in_t'(144'hf3cfe8f8156a704704fb68fbfc7b241283e8);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb600000000000000000000a0000);
+      end
+      8'd235: begin
+        vote_o         = vote_in_t'(144'h873cc5fa0328db7457c0fe19ab5507f95f88);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000000000120000);
+      end
+      8'd236: begin
+        vote_o         = vote_in_t'(144'h80245e2251737945fc004ba6e71c6023a804);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000000220000);
+      end
+      8'd237: begin
+        vote_o         = vote_in_t'(144'hf62027a96e38ecd62663efebf2bed86cdbf0);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000000420000);
+      end
+      8'd238: begin
+        vote_o         = vote_in_t'(144'heaee331e1ecf1af54e994c39f7abfdba896a);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000000820000);
+      end
+      8'd239: begin
+        vote_o         = vote_in_t'(144'hc23524e25f7ce0a3b5d6cb9109f9fcde6bc4);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000000001020000);
+      end
+      8'd240: begin
+        vote_o         = vote_in_t'(144'he9adcf92a7457c18bb74d3dd27620c0009ef);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000002020000);
+      end
+      8'd241: begin
+        vote_o         = vote_in_t'(144'hcec08125418003a12a8080652bf0bbedee24);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000008020000);
+      end
+      8'd242: begin
+        vote_o         = vote_in_t'(144'h921e7877de75c966ec94844811e942deada9);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000000010020000);
+      end
+      8'd243: begin
+        vote_o         = vote_in_t'(144'hef0e802057ffceab5fba882205fa060943fa);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000020020000);
+      end
+      8'd244: begin
+        vote_o         = vote_in_t'(144'hfa33641530c059df37c5e85acd05e39b63c4);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000040020000);
+      end
+      8'd245: begin
+        vote_o         = vote_in_t'(144'h055c2c8db91531610ccec0c95e341528d664);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000080020000);
+      end
+      8'd246: begin
+        vote_o         = vote_in_t'(144'hac58357f3728be8be8028e0e66146936c78c);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000000100020000);
+      end
+      8'd247: begin
+        vote_o         = vote_in_t'(144'h7ea22008717edfd87dccd890a59cce62ed7f);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000200020000);
+      end
+      8'd248: begin
+        vote_o         = vote_in_t'(144'h81c7d326c961c80dc007480782d01d39e7c8);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000400020000);
+      end
+      8'd249: begin
+        vote_o         = vote_in_t'(144'hdc41f437bb5ee9785c8a5e53665a44dc6fed);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000000800020000);
+      end
+      8'd250: begin
+        vote_o         = vote_in_t'(144'hb8103480081014a08fdbfff8bf5fbfbdde84);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000001000020000);
+      end
+      8'd251: begin
+        vote_o         = vote_in_t'(144'hc40d88bca44d2e4a629f8e1d2d1e9b39c1ec);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000002000020000);
+      end
+      8'd252: begin
+        vote_o         = vote_in_t'(144'hc4ee350c3717adc3f5d1ef875246c9cdcfe4);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000004000020000);
+      end
+      8'd253: begin
+        vote_o         = vote_in_t'(144'hc5d062327a6098f9cc789a5feb210c964c90);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000008000020000);
+      end
+      8'd254: begin
+        vote_o         = vote_in_t'(144'hebfcc67ef705a0c4f3aa32994761220b63e8);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000000010000020000);
+      end
+      8'd255: begin
+        vote_o         = vote_in_t'(144'h8e005008118074050795fdfd978effbdd718);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000020000020000);
       end
       default: ;
     endcase
