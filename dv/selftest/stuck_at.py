@@ -147,9 +147,10 @@ class Netlist:
         """Fault classes by site name for the faults that the test port cannot reach.
 
         An undriven input holds its live or configured value through the job, the reset
-        stays inactive, a gate that reads an undriven input is the multiplexer in front of
-        the unit's registers, whose live leg is closed while test_en is high, and a line
-        without a path to a compared output is seen by no comparison.
+        stays inactive, a gate that reads an undriven input or the state port is a test
+        multiplexer, whose live leg is closed while test_en is high, a tie cell holds its
+        net, and a line without a path to a compared output is seen by no comparison.
+        The classes name where a fault sits, they are not proofs that it is untestable.
         """
         undriven = tuple(UNDRIVEN[unit])
         mux_cells = set()
@@ -252,12 +253,10 @@ class Netlist:
     def q_net(flop, tlib):
         """Flop name and the net on its Q pin where the flop resets to 0, else None."""
         name = flop.name.strip()
-        if 'dfrbp' not in flop.kind:
+        outs = [line for line in flop.outs if line is not None]
+        if 'dfrbpq' not in flop.kind or len(outs) != 1:
             return name, None
-        for pin, line in enumerate(flop.outs):
-            if line is not None and tlib.pin_name(flop.kind, pin) == 'Q':
-                return name, line.reader.name.strip()
-        return name, None
+        return name, outs[0].reader.name.strip()
 
     def clock_outcomes(self, found):
         """Faults of the clock nets, which kyupy does not simulate, from their equivalents.

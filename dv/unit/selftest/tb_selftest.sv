@@ -431,7 +431,8 @@ module tb_selftest;
     force u_health_b.sample.cfg.auto_resync[2] = 1'b1;
     run_job("auto resync B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
     release u_health_b.sample.cfg.auto_resync[2];
-    clock(4);
+    // the released sample keeps the forced bit until a decision reloads it
+    live_decide();
 
     run_job("after the faults", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
 
