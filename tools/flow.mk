@@ -55,18 +55,23 @@ $(STUCK_AT_DIR)/ery_%.v: rtl/ery_pkg.sv rtl/ery_voter.sv rtl/ery_health.sv rtl/e
 	  > $(STUCK_AT_DIR)/ery_$*.log 2>&1 || { tail -n 20 $(STUCK_AT_DIR)/ery_$*.log; exit 1; }
 
 STUCK_AT_NETLISTS = $(foreach u,voter health,$(foreach c,a b,$(STUCK_AT_DIR)/ery_$(u)_$(c).v))
+STUCK_AT_RUNS = $(foreach u,voter health,stuck-at-pair-$(u) $(foreach c,a b,stuck-at-$(u)-$(c)))
 
-stuck-at: $(STUCK_AT_PY) $(STUCK_AT_NETLISTS)
-	@for unit in voter health; do \
-	  $(STUCK_AT_PY) dv/selftest/stuck_at.py --unit $$unit --netlist $(STUCK_AT_DIR)/ery_$${unit}_a.v \
-	    --pair $(STUCK_AT_DIR)/ery_$${unit}_b.v --liberty $(CELL_LIB) || exit 1; \
-	  for copy in a b; do \
-	    $(STUCK_AT_PY) dv/selftest/stuck_at.py --unit $$unit --copy $$copy \
-	      --netlist $(STUCK_AT_DIR)/ery_$${unit}_$$copy.v --liberty $(CELL_LIB) --jobs $(JOBS) \
-	      --json $(STUCK_AT_DIR)/$${unit}_$$copy.json \
-	      --undetected $(STUCK_AT_DIR)/$${unit}_$$copy.undetected || exit 1; \
-	  done; \
-	done
+.PHONY: $(STUCK_AT_RUNS)
+
+# each run is a target of its own, so that make -j runs them side by side
+stuck-at: $(STUCK_AT_RUNS)
+	@for f in $(foreach u,voter health,$(foreach c,a b,$(STUCK_AT_DIR)/$(u)_$(c).txt)); do cat $$f; done
+
+$(foreach u,voter health,stuck-at-pair-$(u)): stuck-at-pair-%: $(STUCK_AT_PY) $(STUCK_AT_DIR)/ery_%_a.v $(STUCK_AT_DIR)/ery_%_b.v
+	$(STUCK_AT_PY) dv/selftest/stuck_at.py --unit $* --netlist $(STUCK_AT_DIR)/ery_$*_a.v \
+	  --pair $(STUCK_AT_DIR)/ery_$*_b.v --liberty $(CELL_LIB)
+
+$(foreach u,voter health,$(foreach c,a b,stuck-at-$(u)-$(c))): stuck-at-%: $(STUCK_AT_PY) $(STUCK_AT_NETLISTS)
+	$(STUCK_AT_PY) dv/selftest/stuck_at.py --unit $(word 1,$(subst -, ,$*)) \
+	  --copy $(word 2,$(subst -, ,$*)) --netlist $(STUCK_AT_DIR)/ery_$(subst -,_,$*).v \
+	  --liberty $(CELL_LIB) --jobs $(JOBS) --json $(STUCK_AT_DIR)/$(subst -,_,$*).json \
+	  --undetected $(STUCK_AT_DIR)/$(subst -,_,$*).undetected > $(STUCK_AT_DIR)/$(subst -,_,$*).txt
 
 # fault-directed choice of the table rows on copy A of each unit
 selftest-table: $(STUCK_AT_PY) $(STUCK_AT_DIR)/ery_voter_a.v $(STUCK_AT_DIR)/ery_health_a.v
