@@ -1134,13 +1134,34 @@ arrives. A command whose frame is cut, or that is not taken before the
 next vote pass ends, is reported as not run. A software command in ``PULSE_CMD`` that is armed
 goes first, and the job is then reported as not run.
 
-Self-test. Each step applies one pattern to both voter copies, both
-health manager copies or both pairs, through their test inputs. Their
-live state holds, and their outputs go to the comparator only, which
-trips the system (``TC_DUP``) on any difference between the copies.
-The job fails when the comparator has seen a difference during the
-job. The patterns are a constant table chosen for the stuck-at coverage
-of the synthesized voter and health manager.
+Self-test. Each step applies one row of the pattern table to both
+voter copies, both health manager copies or both pairs, through their
+test ports. A voter row is a whole voter input word. A health row holds
+the inputs of one decision, the static inputs (persistence limit,
+degraded-timer setting, automatic resync) and the whole decision state:
+channel states, probation and persistence counts, degraded timer,
+pending records and dropped-record count. The rows load only the
+channel state codes 1 to 5, and the start mode of a decision follows
+from its channel states.
+
+While the test port is on, the health managers' live state and record
+registers hold and their outputs keep the live values. A test decision
+shows only on each copy's next-state vector, the value that every held
+register would load. The voters hold no state, and their results for a
+pattern are ignored by the output controller until two clocks after the
+test. While a test runs and for one clock after it, the SYNC builder,
+the resync engine, the safe-state cause check and the output controller
+read the health decision from registers that hold the last live result,
+and the recorder receives no health record. A test must not start while
+records of a live decision are pending. The comparator checks every
+output of both copies and both next-state vectors on every clock, and
+any difference trips the system (``TC_DUP``). The job fails when the
+comparator has seen a difference during the job.
+
+A step takes 3 clocks and starts only while at least 7 clocks of budget
+are left. After the last step the job drains for 3 clocks, so a job of
+N steps takes 3N + 3 clocks. The table holds 256 rows, and a job over
+the whole table takes 771 clocks and needs a budget of at least 772.
 
 March. Each run tests the next slice of the target RAM, wrapping at its
 end. A step tests one word: read it, write its complement, read it
