@@ -66,7 +66,8 @@ JTAG diagnostic port.
 | `make mutants-prove` | equivalence proofs of surviving planted faults (outside CI) |
 | `make test-long` | the 2,000-cycle fault campaign (outside CI) |
 | `make synth` | synthesis and timing estimate of the whole block (outside CI) |
-| `make stuck-at` | stuck-at coverage of the self-test patterns (outside CI) |
+| `make stuck-at` | stuck-at coverage of the self-test patterns on both copies (outside CI) |
+| `make selftest-table` | fault-directed choice of the self-test pattern table (outside CI) |
 | `make model` | protocol models (outside CI) |
 
 `.ci/run` installs what the checks need and runs lint, test, elab and
@@ -84,7 +85,7 @@ so `make stuck-at` installs 0.0.5.
 | faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses in 76 cycles with 5 faults; the 2,000-cycle run did not finish | `make test`, test `campaign` |
 | voted outputs against the fault-free vote | none changed | 0 of 25,600 outputs differ | `make test`, test `campaign` |
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later; 33,845 to 34,205 clocks in the unit test (5 seeds) | `make test`, tests `resync_full`, `resync` |
-| self-test stuck-at coverage | 90% | voter 78.33%, health manager 45.04% (copy A) | `make stuck-at` |
+| self-test stuck-at coverage | 90% | voter 79.98% (copy A), 81.59% (copy B); health manager not measured, see `doc/verification.rst` | `make stuck-at` |
 | synthesis estimate | 15.625 ns | 211,222 cells, 0.35 ns slack | `make synth` |
 | tests | all pass | 29 unit benches pass; of 85 top-level runs, those in `dv/known_issues.txt` do not pass yet | `make test` |
 | planted faults | all killed or proved equivalent | 47 rows: 40 killed, 2 waived, M005 proved equivalent, 4 survive (M040, M043, M044, M049) | `make mutants`, `make mutants-prove` |
