@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had
 only the requirements and the plan, and again later by a second reading
-of the plan against the requirements. Each finding below is a case that
+of the plan against the requirements, and the changes made after the
+second landing were read once more (DR-17 to DR-22). Each finding below is a case that
 failed on the plan, with its fix. The last column names the test that
 shows the case now passes, or says why there is none yet. Tests are in
 ``dv/top/tests*.list`` unless marked as unit tests. Whether each has
@@ -109,21 +110,25 @@ document.
      - The diagnostic port could supply a step of the trip acknowledge.
      - critical
      - Both steps are APB only, and port writes to them are refused.
-     - ``port_safety``, unit tests ``diag_port`` and ``regfile``
+     - ``port_safety`` (refused writes also recorded), unit tests
+       ``diag_port`` and ``regfile``
    * - DR-14
      - The keystream FIFO reused keystream across IV changes and
        one-sided resets.
      - major
      - Flush by handshake, hold empty while either side is in reset,
        and mark the first word of a new IV.
-     - ``port_trng``, ``port_reset``, unit test ``diag_port``
+     - ``port_trng``, ``port_reset``, ``port_reset_session`` (system
+       reset during an encrypted shift with frames in flight),
+       ``port_tap_reset_run``, ``port_power_up``, unit test ``diag_port``
    * - DR-15
      - A donor stalling mid-transfer left the rejoiner's link inside a
        frame.
      - major
      - A chunk is forwarded only once it has arrived whole with a good
        CRC.
-     - ``resync_donor_fail``, ``resync_cex``, unit test ``resync``
+     - ``resync_donor_fail`` (stall, CRC error and isolation of the
+       donor), ``resync_cex``, unit test ``resync``
    * - DR-16
      - A reset during the frame burst isolated every channel for good.
      - major
@@ -131,6 +136,51 @@ document.
        probation restarts instead of isolating, and software can
        restart while tripped.
      - ``reset_traffic``
+   * - DR-17
+     - A self-test running across the tick exposed pattern states to
+       the SYNC builder, the resync engine and the acknowledge.
+     - major
+     - While a test runs, and for one clock after, the live consumers
+       read the results latched at the decision, and a test result
+       never reaches the live outputs.
+     - ``dr17_selftest_tick``
+   * - DR-18
+     - A TAP reset in the clocks after the clk side took a write request
+       could change its payload or fire a phantom access.
+     - major
+     - A TCK-side reset clears control flops only, the clk end sees it
+       through a synchronizer, and the specification states which access
+       in flight completes.
+     - ``port_trst_sweep`` (TRST at each clk offset around a port
+       write), unit test ``diag_port``
+   * - DR-19
+     - Next-state logic behind registers held during self-test was
+       unobservable, so its stuck-at faults could not be detected.
+     - major
+     - The comparator also sees each copy's next-state vector.
+     - ``make stuck-at``, unit test ``selftest``
+   * - DR-20
+     - A pattern loading an unused state code could make two separately
+       synthesized copies differ and trip a fault-free chip.
+     - major
+     - One table for both copies, no don't-cares in the voter and
+       health manager, patterns on defined codes only.
+     - ``make stuck-at`` (fault-free simulation of both synthesized
+       copies over the whole table)
+   * - DR-21
+     - A system reset would have reset the TAP controller, so a probe's
+       TMS sequence lost its place.
+     - minor
+     - ``rst_ni`` resets only the TCK side of the port, and the TAP
+       controller and instruction register stay on ``trst_ni`` and TMS.
+     - ``port_idcode_reset``
+   * - DR-22
+     - A double-bit error in a buffered resync chunk only aborted the
+       resync, while every uncorrectable error must de-energize.
+     - minor
+     - It latches ``TC_ECC``, ends the resync with code 10, and the
+       forwarded frame ends with an inverted CRC.
+     - ``resync_buffer_ecc``, unit test ``resync``
    * - R-1
      - Leaving a demand dissenter out of the vote disabled 1oo2-trip
        groups and lost a valid 2oo4 trip (A and B demand output 5, A

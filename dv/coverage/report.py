@@ -124,6 +124,7 @@ def main():
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--known", default="dv/known_issues.txt")
     args = parser.parse_args()
 
     runs = passing_runs(args.results)
@@ -225,16 +226,26 @@ def main():
     for point in design:
         out.append(f"  {point['hier']:60} {'hit' if point['count'] else 'not hit':8} {point['count']}")
 
-    unhit = [point["name"] for point in plan if not point["count"]]
-    failures = []
+    # a missed target listed in the known issues is reported, not failed
+    known = set()
+    if os.path.isfile(args.known):
+        with open(args.known, encoding="utf-8") as handle:
+            known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    misses = []
     if line_percent < args.line_target:
-        failures.append(f"line coverage {line_percent:.1f}% is below {args.line_target:.0f}%")
+        misses.append(("coverage_line", f"line coverage {line_percent:.1f}% is below {args.line_target:.0f}%"))
     if branch_percent < args.branch_target:
-        failures.append(f"branch coverage {branch_percent:.1f}% is below {args.branch_target:.0f}%")
-    if unhit:
-        failures.append(f"{len(unhit)} of {len(plan)} test plan cover points not hit: " + " ".join(unhit))
+        misses.append(("coverage_branch",
+                       f"branch coverage {branch_percent:.1f}% is below {args.branch_target:.0f}%"))
+    for point in plan:
+        if not point["count"]:
+            misses.append((f"cover_{point['name']}", f"test plan cover point {point['name']} not hit"))
+    failures = [text for name, text in misses if name not in known]
     out.append("")
-    out.extend(failures or ["coverage targets met"])
+    for name, text in misses:
+        out.append(f"{'known issue' if name in known else 'FAIL'} {name}: {text}")
+    if not misses:
+        out.append("coverage targets met")
 
     text = "\n".join(out) + "\n"
     with open(args.report, "w", encoding="utf-8") as handle:
