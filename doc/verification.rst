@@ -1020,13 +1020,17 @@ measured, the checks not yet run and the weaknesses found so far.
        each unit showed no difference on any of the 771 clocks of the
        whole table (``make stuck-at-pair-voter stuck-at-pair-health``).
    * - 2,000-cycle fault campaign
-     - ``campaign_long`` (``make test-long``) with the independent output
-       check was started once, on the frame path as landed before this
-       round, and stopped unfinished after 85 minutes: at about 6 s of
-       simulation per cycle on the shared machine it needs more than
-       three hours, and it prints its figures only at the end, so there
-       is no figure. The CI campaign (``make test``, test ``campaign``)
-       runs with the same check
+     - ``campaign_long`` (``make test-long``) ran as eight parallel seeds
+       on the shared machine under heavy load and was stopped after about
+       30 minutes at 570 campaign cycles in all, about 71 per seed, far
+       short of 2,000. It injected 28 faults (6 CRC, 4 sequence, 6 late,
+       4 hash, 4 persistent demand and 4 persistent input
+       disagreements), with no isolation miss and no voted output that
+       differed from the fault-free vote. Of 29 resyncs, 16 committed.
+       The block's early resync commit puts the model one decision
+       behind at every rejoin, and in five seeds the block started the
+       next resync while the model still held the last result, so the
+       3,372 model errors of the run measure that fault and not the vote
    * - planted faults of the new units
      - M043 (recorder read-ahead, equivalent but not yet proved) and
        M049 (port write data reset value) survive their unit tests, so
