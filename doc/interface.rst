@@ -920,7 +920,8 @@ that is already present does not. A refused confirm leaves the
 trip latched and is shown in the acknowledge status, ``STATUS`` bits
 11:8: bit 8 armed, bit 9 last confirm refused for a present cause, bit
 10 refused because the trip frame was not accepted, bit 11 refused
-because the arm was missing or had expired. Bits 11:9 clear at the next
+because the arm was missing or had expired. A refused confirm sets the
+bit of every reason that holds at its clock. Bits 11:9 clear at the next
 arm. Both writes are accepted
 from APB alone; the diagnostic port is refused on both. On release the
 latched causes are cleared, and the outputs are enabled at the end of

@@ -681,13 +681,18 @@ module ery_tb_model
   // returns the refusal bit, or 0 when the trip is released
   function automatic int do_ack_confirm(longint unsigned when);
     int refusal = 0;
-    if (!ack_armed || when - ack_arm_time > cfg(CoreAckWindow)) refusal = 3;
-    else if (present_causes() != 0) refusal = 1;
-    else if (!trip_frame_accepted) refusal = 2;
+    logic [3:1] reasons;
+    reasons[3] = !ack_armed || when - ack_arm_time > cfg(CoreAckWindow);
+    reasons[1] = present_causes() != 0;
+    reasons[2] = !trip_frame_accepted;
+    if (reasons[3]) refusal = 3;
+    else if (reasons[1]) refusal = 1;
+    else if (reasons[2]) refusal = 2;
     ack_armed = 1'b0;
     ack_status[0] = 1'b0;
+    // every reason that holds is shown, the return value names the first
     if (refusal != 0) begin
-      ack_status[refusal] = 1'b1;
+      ack_status[3:1] |= reasons;
       return refusal;
     end
     trip_latched = '0;
