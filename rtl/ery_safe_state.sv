@@ -280,7 +280,7 @@ module ery_safe_state
       event_valid_q <= event_valid_d;
       event_q       <= event_d;
       if ((present & ~latched_q) != '0) begin
-        ev_causes_q <= latched_d;
+        ev_causes_q <= present & ~latched_q;
       end
       if (refuse_ack) begin
         ev_refusal_q <= refusal;

@@ -231,7 +231,7 @@ module tb_safe_state;
       end
       if (new_trip) begin
         ev_trip   = 1'b1;
-        ev_causes = latched_next;
+        ev_causes = present & ~latched_m;
       end
       if (release_now) begin
         ev_clear = 1'b1;
