@@ -686,6 +686,412 @@ load) and M040, M043, M044 and M049 survive. M005 is proved equivalent
 (48 minutes, ``make mutants-prove``), and M010 is killed by a test of
 the health manager's self-test port.
 
+Layout and gate level
+---------------------
+
+The block synthesizes to 210,943 cells (37,693 registers) and meets the
+64 MHz clock with 0.41 ns to spare by the estimate of synthesis
+(``make synth``). That is past the 40,000 cells up to which the block may
+be laid out whole, so it is placed and routed unit by unit. Every unit
+instantiated by ``ery_top`` is synthesized alone and taken through the
+OpenROAD flow on IHP SG13G2 from one config (``syn/config.mk``) and one
+SDC (``syn/ery.sdc``), which also serves ``make synth``. The tools behind
+each step are listed in ``tools/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Constraint
+     - Value
+   * - ``clk_i``
+     - 15.625 ns (64 MHz), uncertainty 0.25 ns
+   * - ``tck_i`` (units that have it)
+     - 125 ns (8 MHz), uncertainty 1 ns, asynchronous to ``clk_i``
+   * - inputs
+     - 30 % of the period at most and 5 % at least, against the clock of
+       their domain
+   * - outputs
+     - 30 % of the period at most; at least 0 on ``clk_i`` outputs and
+       -5 % of the period on ``tdo_o`` and ``tdo_oe_o``
+   * - false paths
+     - only from one clock into the first stage of a synchronizer, into
+       the clear pins of a reset synchronizer, and from the keystream
+       FIFO storage to ``tck_i``
+   * - corners
+     - slow (1.08 V, 125 C) and fast (1.32 V, -40 C), hold repaired with
+       a margin of 0.2 ns
+
+A unit passes when every net is routed, the router reports no DRC
+violation, the worst setup and hold slack are not negative at either
+corner, and the routed netlist is proved equal to the unit's RTL after
+reset. The units that own RAMs are placed with their SG13G2 SRAM macros,
+whose ``VDD!``, ``VDDARRAY!`` and ``VSS!`` straps on Metal4 are joined by
+Metal5 stripes to the TopMetal1 grid. ``xcheck`` and ``soe`` exceed
+40,000 cells alone and are laid out with ``NumInputs`` reduced to 1,024
+and ``SoeFifoDepth`` to 64 (``syn/reduced_units.txt``). Units are laid out
+with their default parameters.
+
+``make pnr`` runs every unit and ``make pnr-table`` prints the table from
+the reports. It fails on a missing report, an unparsed line or a unit
+that does not pass.
+
+All 24 units pass (``make pnr``, one unit at a time on 4 threads).
+Cells count every instance but fill cells, including taps and the
+buffers added by the flow, and the area is that of these cells and the
+macros. Slack is the worst of each corner in ns after routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup slow (ns)
+     - Hold slow (ns)
+     - Setup fast (ns)
+     - Hold fast (ns)
+     - DRC
+     - Unrouted
+     - Equivalent
+   * - ``dup_cmp``
+     - 498
+     - 0
+     - 4,928
+     - 0.35
+     - 8.928
+     - 0.807
+     - 9.976
+     - 0.239
+     - 0
+     - 0
+     - yes
+   * - ``sweep``
+     - 1,416
+     - 0
+     - 22,168
+     - 0.66
+     - 8.854
+     - 0.438
+     - 9.908
+     - 0.197
+     - 0
+     - 0
+     - yes
+   * - ``safe_state``
+     - 1,265
+     - 0
+     - 17,723
+     - 0.60
+     - 5.592
+     - 0.361
+     - 5.828
+     - 0.197
+     - 0
+     - 0
+     - yes
+   * - ``cfg_crc``
+     - 904
+     - 0
+     - 12,244
+     - 0.57
+     - 2.697
+     - 0.633
+     - 5.172
+     - 0.208
+     - 0
+     - 0
+     - yes
+   * - ``voter``
+     - 1,411
+     - 0
+     - 19,429
+     - 0.60
+     - 9.316
+     - 0.479
+     - 10.109
+     - 0.212
+     - 0
+     - 0
+     - yes
+   * - ``image_store``
+     - 1,775
+     - 2
+     - 159,167
+     - 0.31
+     - 2.044
+     - 0.228
+     - 5.793
+     - 0.199
+     - 0
+     - 0
+     - yes
+   * - ``chan_rx``
+     - 1,932
+     - 0
+     - 29,633
+     - 0.58
+     - 3.512
+     - 0.326
+     - 7.663
+     - 0.199
+     - 0
+     - 0
+     - yes
+   * - ``cycle_seq``
+     - 2,836
+     - 0
+     - 43,869
+     - 0.60
+     - 3.009
+     - 0.352
+     - 7.841
+     - 0.197
+     - 0
+     - 0
+     - yes
+   * - ``chan_tx``
+     - 2,978
+     - 0
+     - 44,876
+     - 0.60
+     - 3.590
+     - 0.373
+     - 5.620
+     - 0.189
+     - 0
+     - 0
+     - yes
+   * - ``selftest``
+     - 2,905
+     - 0
+     - 25,354
+     - 0.56
+     - 2.975
+     - 0.691
+     - 5.741
+     - 0.207
+     - 0
+     - 0
+     - yes
+   * - ``agreed_store``
+     - 4,354
+     - 2
+     - 481,232
+     - 0.31
+     - 0.680
+     - 0.337
+     - 5.468
+     - 0.134
+     - 0
+     - 0
+     - yes
+   * - ``health``
+     - 4,199
+     - 0
+     - 61,710
+     - 0.60
+     - 5.260
+     - 0.248
+     - 5.681
+     - 0.191
+     - 0
+     - 0
+     - yes
+   * - ``march``
+     - 4,420
+     - 0
+     - 52,730
+     - 0.62
+     - 7.808
+     - 0.481
+     - 9.482
+     - 0.193
+     - 0
+     - 0
+     - yes
+   * - ``loopback``
+     - 4,478
+     - 0
+     - 65,277
+     - 0.58
+     - 8.224
+     - 0.338
+     - 9.647
+     - 0.180
+     - 0
+     - 0
+     - yes
+   * - ``compare``
+     - 4,367
+     - 0
+     - 54,670
+     - 0.53
+     - 9.091
+     - 0.447
+     - 10.028
+     - 0.195
+     - 0
+     - 0
+     - yes
+   * - ``diag_port``
+     - 7,053
+     - 0
+     - 114,971
+     - 0.68
+     - 4.706
+     - 0.266
+     - 5.456
+     - 0.180
+     - 0
+     - 0
+     - yes
+   * - ``analog_sel``
+     - 11,462
+     - 2
+     - 373,209
+     - 0.33
+     - 3.003
+     - 0.262
+     - 5.414
+     - 0.181
+     - 0
+     - 0
+     - yes
+   * - ``resync``
+     - 12,922
+     - 2
+     - 392,556
+     - 0.34
+     - 1.185
+     - 0.148
+     - 4.787
+     - 0.179
+     - 0
+     - 0
+     - yes
+   * - ``out_ctrl``
+     - 13,385
+     - 0
+     - 202,413
+     - 0.56
+     - 2.311
+     - 0.296
+     - 5.443
+     - 0.181
+     - 0
+     - 0
+     - yes
+   * - ``proof_track``
+     - 14,406
+     - 2
+     - 408,411
+     - 0.34
+     - 2.115
+     - 0.283
+     - 4.529
+     - 0.180
+     - 0
+     - 0
+     - yes
+   * - ``diag_sched``
+     - 18,393
+     - 0
+     - 293,537
+     - 0.57
+     - 3.652
+     - 0.280
+     - 5.043
+     - 0.175
+     - 0
+     - 0
+     - yes
+   * - ``regfile``
+     - 27,554
+     - 12
+     - 1,017,520
+     - 0.24
+     - 0.716
+     - 0.365
+     - 4.413
+     - 0.185
+     - 0
+     - 0
+     - yes
+   * - ``soe``
+     - 34,519
+     - 3
+     - 1,653,420
+     - 0.32
+     - 0.668
+     - 0.241
+     - 4.593
+     - 0.197
+     - 0
+     - 0
+     - yes
+   * - ``xcheck``
+     - 37,657
+     - 0
+     - 623,883
+     - 0.56
+     - 5.143
+     - 0.303
+     - 5.758
+     - 0.180
+     - 0
+     - 0
+     - yes
+
+``xcheck`` and ``soe`` are laid out at the reduced size given above.
+Payload registers that cross between ``clk_i`` and ``tck_i`` under a
+handshake are not false paths. They are timed at the closest edges of
+the two clocks and meet them in ``diag_port`` (11.25 ns of setup slack
+into ``tck_i``, 13.99 ns into ``clk_i``). The glue logic of ``ery_top``
+and its reset synchronizer belong to no unit and are not laid out, and no
+KLayout DRC, LVS or antenna sign-off beyond the router's own checks was
+run.
+
+Gate-level tests
+~~~~~~~~~~~~~~~~
+
+``make gls`` runs ``smoke`` (seed 1) and ``trip_software`` (seed 0) on
+the netlist of ``make synth`` in the simulator, with the cell models of
+the PDK, no timing checks and every register starting unknown. A checker
+bound to ``ery_top`` (``dv/gls/ery_gls_known.sv``) fails the run if an
+enable, ``tready``, ``tvalid``, ``pready``, ``tdo_oe_o``,
+``trng_ready_o`` or ``irq_o`` is unknown from the fourth clock after
+``rst_ni`` is released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 20 50
+
+   * - Test
+     - Seed
+     - Test result
+     - Control outputs after reset
+   * - ``smoke``
+     - 1
+     - passed (969 s)
+     - ``trng_ready_o`` unknown
+   * - ``trip_software``
+     - 0
+     - passed (424 s)
+     - ``trng_ready_o`` unknown
+
+Both tests pass on the netlist, and both runs fail the checker on
+``trng_ready_o`` alone. ``ery_dap_bridge`` decides the state after
+``IV_CHECK`` from ``draw_q == iv_q``, and ``iv_q`` is not reset (the
+interface specification, section "Diagnostic access port", keeps the
+last IV through a reset). From an unknown start the compare is unknown in the
+netlist, so the IV state and ``trng_ready_o`` are too, while RTL
+simulation takes the unknown compare as no repeat. The case is listed in
+``dv/known_issues.txt`` as ``gls_smoke``. Every other control output is
+known from the fourth clock after reset.
+
 Known issues
 ------------
 
@@ -737,7 +1143,7 @@ measured, the checks not yet run and the weaknesses found so far.
        value) survive their unit tests, so ``march``, ``soe``,
        ``proof_track`` and ``diag_port`` stay out of ``make mutants-ci``
        until each gets a test or a proof
-   * - coverage, formal, layout
+   * - coverage
      - closure work not started
    * - Icarus Verilog
      - Icarus Verilog 13 runs 17 of the unit benches (``make test-one

@@ -32,7 +32,13 @@ else ifeq ($(UNIT_MACROS),)
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.65
 else
+# The twelve macros of the register file leave narrow channels along the core edge,
+# which global routing overfilled at 30%.
+ifeq ($(UNIT),ery_regfile)
+export CORE_UTILIZATION ?= 22
+else
 export CORE_UTILIZATION ?= 30
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 20 20
 endif
