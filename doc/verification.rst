@@ -1089,8 +1089,9 @@ interface specification, section "Diagnostic access port", keeps the
 last IV through a reset). From an unknown start the compare is unknown in the
 netlist, so the IV state and ``trng_ready_o`` are too, while RTL
 simulation takes the unknown compare as no repeat. The case is listed in
-``dv/known_issues.txt`` as ``gls_smoke``. Every other control output is
-known from the fourth clock after reset.
+``dv/known_issues.txt`` as ``gls_smoke``. Every other control output was
+known at that clock. The checker reports only the first clock with an
+unknown output, so the clocks after it were not checked.
 
 Known issues
 ------------
