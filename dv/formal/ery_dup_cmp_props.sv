@@ -13,6 +13,14 @@ module ery_dup_cmp_props
     input logic        [       31:0]      degraded_remaining_b_i,
     input logic                           decide_done_a_i,
     input logic                           decide_done_b_i,
+    input logic                           cmd_taken_a_i,
+    input logic                           cmd_taken_b_i,
+    input logic                           event_valid_a_i,
+    input logic                           event_valid_b_i,
+    input event_req_t                     event_a_i,
+    input event_req_t                     event_b_i,
+    input health_next_t                   health_next_a_i,
+    input health_next_t                   health_next_b_i,
     input logic                           vote_a_valid_i,
     input vote_out_t                      vote_a_i,
     input logic                           vote_b_valid_i,
@@ -20,11 +28,11 @@ module ery_dup_cmp_props
     input logic                           mismatch_o
 );
 
-  localparam int unsigned StateWidth = $bits(health_out_t) + NumChan * 13 + 32 + 2;
+  localparam int unsigned StateWidth = $bits(health_out_t) + NumChan * 13 + 32 + 4 +
+      $bits(event_req_t) + $bits(health_next_t) + $bits(vote_out_t);
 
   logic [StateWidth-1:0] state_a;
   logic [StateWidth-1:0] state_b;
-  logic                  vote_compared;
   logic                  differ;
   logic                  differ_q;
   logic                  running_q;
@@ -36,7 +44,12 @@ module ery_dup_cmp_props
     persist_count_a_i,
     degraded_remaining_a_i,
     decide_done_a_i,
-    vote_a_valid_i
+    cmd_taken_a_i,
+    event_valid_a_i,
+    event_a_i,
+    health_next_a_i,
+    vote_a_valid_i,
+    vote_a_i
   };
   assign state_b = ~{
     health_b_i,
@@ -44,10 +57,15 @@ module ery_dup_cmp_props
     persist_count_b_i,
     degraded_remaining_b_i,
     decide_done_b_i,
-    vote_b_valid_i
+    cmd_taken_b_i,
+    event_valid_b_i,
+    event_b_i,
+    health_next_b_i,
+    vote_b_valid_i,
+    vote_b_i
   };
-  assign vote_compared = vote_a_valid_i || !vote_b_valid_i;
-  assign differ = (state_a != state_b) || (vote_compared && (vote_a_i != ~vote_b_i));
+  // every output and the next-state vectors, votes whether valid or not
+  assign differ = state_a != state_b;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,6 +118,14 @@ bind ery_dup_cmp ery_dup_cmp_props u_dup_cmp_props (
     .degraded_remaining_b_i(degraded_remaining_b_i),
     .decide_done_a_i       (decide_done_a_i),
     .decide_done_b_i       (decide_done_b_i),
+    .cmd_taken_a_i         (cmd_taken_a_i),
+    .cmd_taken_b_i         (cmd_taken_b_i),
+    .event_valid_a_i       (event_valid_a_i),
+    .event_valid_b_i       (event_valid_b_i),
+    .event_a_i             (event_a_i),
+    .event_b_i             (event_b_i),
+    .health_next_a_i       (health_next_a_i),
+    .health_next_b_i       (health_next_b_i),
     .vote_a_valid_i        (vote_a_valid_i),
     .vote_a_i              (vote_a_i),
     .vote_b_valid_i        (vote_b_valid_i),

@@ -5,8 +5,8 @@ module ery_regfile_cfg_props (
     input logic [2:0] commit_start,
     input logic       analog_active_q,
     input logic       jobs_active_q,
-    input logic       a_we           [4],
-    input logic       j_we           [2]
+    input logic [3:0] a_we,
+    input logic [1:0] j_we
 );
 
   localparam int unsigned BankAnalog = 1;

@@ -3,6 +3,7 @@ module ery_soe_props
 (
     input logic                                clk_i,
     input logic                                rst_ni,
+    input logic                                no_voter_i,
     input logic       [   NumEventSources-1:0] event_valid_i,
     input event_req_t [   NumEventSources-1:0] event_i,
     input logic                                ring_write,
@@ -16,10 +17,28 @@ module ery_soe_props
   logic [31:0] offered_now;
   logic        accounted;
 
+  logic                     voted_q;
+  logic [NumTripCauses-1:0] reset_causes;
+
+  // trips of the causes latched by reset are left out of the ring by rule
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      voted_q <= 1'b0;
+    end else if (!no_voter_i) begin
+      voted_q <= 1'b1;
+    end
+  end
+
   always_comb begin
-    offered_now = '0;
+    reset_causes              = '0;
+    reset_causes[TC_RESET]    = 1'b1;
+    reset_causes[TC_NO_VOTER] = !voted_q;
+    offered_now               = '0;
     for (int s = 0; s < NumEventSources; s++) begin
-      offered_now = offered_now + 32'(event_valid_i[s]);
+      if (event_valid_i[s] && !(event_i[s].etype == EV_TRIP &&
+                                (event_i[s].data[NumTripCauses-1:0] & ~reset_causes) == '0)) begin
+        offered_now = offered_now + 1'b1;
+      end
     end
   end
 
@@ -69,6 +88,7 @@ endmodule
 bind ery_soe ery_soe_props u_soe_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .no_voter_i   (no_voter_i),
     .event_valid_i(event_valid_i),
     .event_i      (event_i),
     .ring_write   (ring_write),

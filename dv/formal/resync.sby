@@ -6,7 +6,7 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top ery_resync ery_ecc_pkg.sv ery_crc_pkg.sv ery_pkg.sv ery_crc64_model.sv ery_ram_1r1w_model.sv ery_resync_buffer.sv ery_resync_intake.sv ery_resync_regs.sv ery_resync.sv ery_resync_props.sv
+read_slang -DFORMAL --top ery_resync ery_ecc_pkg.sv ery_crc_pkg.sv ery_pkg.sv ery_crc64_model.sv ery_ram_1r1w_model.sv ery_resync_buffer.sv ery_resync_intake.sv ery_resync_regs.sv ery_resync_link.sv ery_resync_queue.sv ery_resync.sv ery_resync_props.sv
 prep -top ery_resync
 
 [files]
@@ -19,5 +19,7 @@ dv/formal/ery_ram_1r1w_model.sv
 rtl/ery_resync_buffer.sv
 rtl/ery_resync_intake.sv
 rtl/ery_resync_regs.sv
+rtl/ery_resync_link.sv
+rtl/ery_resync_queue.sv
 rtl/ery_resync.sv
 dv/formal/ery_resync_props.sv
