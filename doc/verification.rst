@@ -1370,44 +1370,6 @@ measured, the checks not yet run and the weaknesses found so far.
 
    * - Item
      - Reason
-   * - start-up with seed 3
-     - every top-level run with seed 3 (``rx_faults_a`` to ``c``,
-       ``cmp_faults``, ``xcheck_faults``, ``two_faults``, ``perf``,
-       ``perf_jobs``, ``resync_donor_fail``, ``resync_cex``,
-       ``resync_codes``) stops on ``ReadFill_A`` of the keystream FIFO at
-       the first TCK edge: with that random start state the TCK side's
-       reset synchronizer reads out of reset before any reset has
-       reached it. These runs passed before the port was wired, so this
-       is a regression of this landing, and the output latency has no
-       figure until it is fixed. ``port_power_up`` with seed 3, where
-       ``trst_ni`` is never asserted, stops on the same assertion at the
-       first TCK edge 8 us after reset
-       is a regression of this landing. ``campaign_long`` with seed 6
-       stops at the same clock on ``ReqOnlyWhenIdle_A`` of the TAP, so the
-       long campaign uses seeds 1, 2, 4, 5, 7, 8, 9 and 10
-   * - output latency
-     - measured with seed 1 until the seed-3 runs start: ``perf`` 442
-       clocks over 26 cycles and ``perf_jobs`` 442 clocks over 27 cycles,
-       both against 1,024 (``make test-one T=perf SEED=1``, ``T=perf_jobs
-       SEED=1``). The ``LATENCY`` register reads one clock less than the
-       model's count from evaluation start, a difference of counting
-       convention that the check does not use
-   * - resync results
-     - the block takes a commit at the decision of the snapshot cycle
-       when the transfer ended before that evaluation, one decision early,
-       and it forwards a buffer word that reads uncorrectable under a good
-       CRC without tripping. ``resync_donor_fail``, ``resync_cex``,
-       ``resync_codes``, ``resync_buffer_ecc`` and ``dr17_selftest_tick``
-       fail until the resync engine follows the interface specification
-   * - job dispatch after a commit
-     - in ``diag_overrun`` the block did not run a march job with
-       interval 1 at the first boundary after the one that swapped the
-       job table in, and ran it at the two boundaries after that
-   * - new top-level tests
-     - the tests of resync, diagnostics, the diagnostic port, the
-       recorder and the tracker ran at the top level for the first time
-       in this landing; those not yet seen passing are listed in
-       ``dv/known_issues.txt`` with their first failure
    * - self-test stuck-at coverage
      - target 90%, not reached. The voter reaches 79.98% of copy A
        (4,148 of 5,186 faults) and 81.59% of copy B (4,608 of 5,648),
@@ -1417,46 +1379,65 @@ measured, the checks not yet run and the weaknesses found so far.
        detected, and 6 of copy B are not. Those classes cannot be
        reached through the test port, so no pattern set brings the voter
        to 90% with the input multiplexer at full width. The health
-       manager was not measured by ``make stuck-at`` in this landing,
-       because its fault simulation over the 256-row table did not finish
-       on the shared machine. The selection's own single-pass simulation
-       left 4,503 of the 15,418 simulated faults of copy A undetected,
-       the 900 clock pin faults not counted. A second selection, with
-       drawn rows that spread the lowest pending record slot, was started
-       and stopped unfinished. The fault-free netlists of both copies of
+       manager has no figure from ``make stuck-at``, because its fault
+       simulation over the 256-row table did not finish on the shared
+       machine. The selection's own single-pass simulation left 4,503 of
+       the 15,418 simulated faults of copy A undetected, the 900 clock
+       pin faults not counted. The fault-free netlists of both copies of
        each unit showed no difference on any of the 771 clocks of the
        whole table (``make stuck-at-pair-voter stuck-at-pair-health``).
+       The planted stuck-at M052 in copy B is run against
+       ``diag_selftest`` by ``make mutants-ci``
    * - 2,000-cycle fault campaign
-     - ``campaign_long`` (``make test-long``) ran as eight parallel seeds
-       on the shared machine under heavy load and was stopped after about
-       30 minutes at 570 campaign cycles in all, about 71 per seed, far
-       short of 2,000. It injected 28 faults (6 CRC, 4 sequence, 6 late,
-       4 hash, 4 persistent demand and 4 persistent input
-       disagreements), with no isolation miss and no voted output that
-       differed from the fault-free vote. Of 29 resyncs, 16 committed.
-       The block's early resync commit puts the model one decision
-       behind at every rejoin, and in five seeds the block started the
-       next resync while the model still held the last result, so the
-       3,372 model errors of the run measure that fault and not the vote
-   * - planted faults of the new units
-     - M043 (recorder read-ahead, equivalent but not yet proved) and
-       M049 (port write data reset value) survive their unit tests, so
-       ``soe`` and ``diag_port`` stay out of ``make mutants-ci`` until
-       each gets a test or a proof
-   * - coverage, formal, layout
-     - closure work not started
+     - ``campaign_long`` (``make test-long``, eight seeds of 250 cycles)
+       ran once on the shared machine under heavy load, on a build that
+       still had the early resync commit, and was stopped after about 30
+       minutes at 570 campaign cycles in all. It injected 28 faults (6
+       CRC, 4 sequence, 6 late, 4 hash, 4 persistent demand and 4
+       persistent input disagreements), with no isolation miss and no
+       voted output that differed from the fault-free vote. The early
+       commit put the model one decision behind at every rejoin, so the
+       model errors of that run measure that fault. The campaign has not
+       been run since the fix, and the 2,000-cycle figure is still open.
+       Seeds 3 and 6 are left out of its list
+   * - output change records of a trip
+     - the output image is cleared by the first vote pass after a trip,
+       so the ``EV_OUT_CHANGE`` records of a trip carry the time of that
+       pass instead of the time of the trip frame. The outputs are
+       de-energized within 64 clocks by the enable pair and the all-zero
+       trip frame. ``soe_events`` and ``soe_wrap`` fail on this
+   * - previous IV at gate level
+     - the register that keeps the previous IV across a reset has no
+       reset, so that an IV repeated across resets is found. From an
+       all-unknown start, the netlist of ``make synth`` leaves
+       ``trng_ready_o`` unknown after reset (``make gls``), while every
+       other control output is known. ``smoke`` and ``trip_software``
+       print their pass at gate level but fail this check
+   * - planted fault M043
+     - M043 (recorder read-ahead) cannot change a result by reasoning,
+       but its eqy proof on ``ery_soe`` splits into 2,581 partitions and
+       did not finish, so ``soe`` stays out of ``make mutants-ci``
+   * - CI time
+     - ``.ci/run`` aims at half an hour and is kept under one hour. The
+       rehearsal of this landing is given under Coverage, Results
    * - Icarus Verilog
      - Icarus Verilog 13 runs 17 of the unit benches (``make test-one
        T=<bench> SIM=icarus``); the others, and the top-level
-       testbench, keep data in associative arrays, queues of queues or
-       queues of structs and return results through function output
-       arguments, which it does not support. ``ery_top`` elaborates
-       under it only with three rewrites of loop-indexed selections in
-       ``ery_top``, ``ery_soe`` and ``ery_proof_track`` that are not
-       yet applied. It also simulates the block at about 800 clocks per
-       second, so ``smoke`` would take about 30 minutes and
-       ``campaign`` about 1.7 hours. The top-level tests run under
-       Verilator only
+       testbench, use unpacked structs, associative arrays, queues of
+       queues, ``inside`` and function output arguments, which it does
+       not support, and ``ery_soe`` and ``ery_proof_track`` use
+       assignment patterns with field names, which it cannot parse. The
+       top-level tests run under Verilator only
+   * - Poppy on two unit benches
+     - the file lists of the ``trivium`` and ``diag_port`` benches name
+       ``dv/top/tb.vlt``, which the simulator of ``SIM=poppy`` rejects,
+       and the ``soe`` bench stops there at its first clock edge
+       (``formal_sim_soe``)
+   * - layout checks
+     - every unit is routed without router DRC violations and proved
+       equal to its RTL, but no DRC, LVS or antenna check beyond the
+       router's own was run, and the glue logic of ``ery_top`` is not
+       laid out
    * - dispatch timing
      - the job table sweep reads one entry at a time with one read
        outstanding, 1 to 3 clocks each, so a sweep of 128 entries takes
@@ -1465,7 +1446,8 @@ measured, the checks not yet run and the weaknesses found so far.
      - a new resync cannot start while a frame to an earlier donor is
        still held on the hub-to-donor link, and march steps on the chunk
        buffer wait for room in its write queue, so a march job on it can
-       overrun during a transfer
+       overrun during a transfer. The chunk buffer keeps its own march
+       grant instead of ``ery_ram_yield``
    * - recorder and tracker read-out
      - more than four ``SOE_DATA_LO`` reads inside one march step on the
        ring, or a ``PROOF_SEL`` write during a march step on the tracker,

@@ -61,6 +61,7 @@ JTAG diagnostic port.
 |---|---|
 | `make test` | unit and top-level tests under Verilator |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, from the runs of the last `make test` |
+| `make formal` | SymbiYosys proofs of the properties in `dv/formal`, after a simulator run of them on the unit benches |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants-ci` | planted-fault runs of the units listed in `dv/mutants/ci_units.txt` |
@@ -74,8 +75,8 @@ JTAG diagnostic port.
 | `make selftest-table` | fault-directed choice of the self-test pattern table (outside CI) |
 | `make model` | protocol models (outside CI) |
 
-`.ci/run` installs what the checks need and runs lint, test, elab and
-the mutants. The tools behind each step and their versions are listed in
+`.ci/run` installs what the checks need and runs lint, test, elab,
+coverage, the formal proofs and the mutants. The tools behind each step and their versions are listed in
 `tools/README.rst`. kyupy 0.0.6 is not served by the package index here,
 so `make stuck-at` installs 0.0.5.
 
