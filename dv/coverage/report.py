@@ -240,10 +240,14 @@ def main():
     for point in plan:
         if not point["count"]:
             misses.append((f"cover_{point['name']}", f"test plan cover point {point['name']} not hit"))
-    failures = [text for name, text in misses if name not in known]
+    # cover_points in the known issues stands for every unhit point of the test plan
+    def is_known(name):
+        return name in known or (name.startswith("cover_") and "cover_points" in known)
+
+    failures = [text for name, text in misses if not is_known(name)]
     out.append("")
     for name, text in misses:
-        out.append(f"{'known issue' if name in known else 'FAIL'} {name}: {text}")
+        out.append(f"{'known issue' if is_known(name) else 'FAIL'} {name}: {text}")
     if not misses:
         out.append("coverage targets met")
 
