@@ -379,38 +379,14 @@ Results
 ~~~~~~~
 
 No coverage figure of the whole suite and no CI time are given for this
-landing. ``.ci/run`` was rehearsed once on a clean clone, on the shared
-machine at a load of 50 to 70 on 8 cores with 20 of 23 GiB in use. The
-compiler building the top-level bench was stopped by a signal after
-about 50 minutes, so every top-level run ended as ``BUILD-FAIL`` and the
-cover points of the test plan have not yet been seen hit or missed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 60
-
-   * - Step
-     - Time
-     - Result
-   * - lint
-     - 6 s
-     - passed
-   * - test
-     - 94 min
-     - 29 passed, 35 failed, every failure a ``BUILD-FAIL``; the unit
-       benches took 2 to 35 minutes each to build and 0 to 51 s to run
-   * - elab
-     - under 1 s
-     - passed
-   * - coverage
-     - under 1 s
-     - failed on the failed tests
-   * - formal
-     - 1 s
-     - failed, the target does not exist yet
-   * - mutants-ci
-     - not run
-     - stopped at its start
+landing. ``.ci/run`` was rehearsed on a clean clone, on the shared
+machine with other work running beside it. Its lint step passed in 9 s,
+the top-level bench took 13 minutes to build beside the unit benches,
+and its runs took 3 to 6 minutes each under that load. The test step
+had not finished when the landing was made, so the coverage, formal and
+planted-fault steps of that rehearsal were not reached. ``make formal``
+and the planted fault M052 were run on their own on the same tree and
+passed.
 
 The report script was run over the 29 unit benches, which all passed.
 They reach every file of ``rtl/`` but ``ery_top``, and cover 4,794 of
