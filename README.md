@@ -91,7 +91,7 @@ lists.
 | figure | target | measured | by |
 |---|---|---|---|
 | output frame start after the last frame or window close | 1,024 clocks | 442 clocks, worst over the run (seed 3) | `make test`, test `perf` |
-| the same with a full 128-job table | 1,024 clocks | 442 clocks, worst over 27 cycles (seed 1) | `make test-one T=perf_jobs SEED=1` |
+| the same with a full 128-job table | 1,024 clocks | 442 clocks, worst over 27 cycles (seed 1), measured before the fixes of this landing were merged; seed 3 of the list not yet seen | `make test-one T=perf_jobs SEED=1` |
 | cause to both enables inactive | 64 clocks | 1 clock after the write takes effect, also with the output link held | `make test`, tests `trip_software`, `trip_hold` |
 | faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses in 58 cycles with 6 faults (`campaign`); 0 misses in 570 cycles with 28 faults in a longer run stopped short of 2,000 on an earlier build (see the known issues) | `make test`, `make test-long` |
 | voted outputs against the fault-free vote | none changed | none changed in the same runs | `make test-long`, `make test` |
