@@ -1445,25 +1445,46 @@ IV. The IV is drawn from three TRNG words: word 0 gives bits 31:0,
 word 1 bits 63:32 and bits 15:0 of word 2 bits 79:64. ``trng_ready_o``
 is high only while a draw is running. A word taken while
 ``trng_health_ok_i`` is low restarts the draw. An IV equal to the one
-before it, which reset does not clear, is discarded and drawn again. A
-new IV is drawn after every system reset, every reset of the TCK
-domain and every entry to Test-Logic-Reset. The IV is valid once it is
-drawn and ``otp_key_valid_i`` is high, and the keystream flows once the
-setup rounds are done. An IV change empties the keystream FIFO on both
+before it, which reset does not clear, is discarded and drawn again.
+The register that holds the previous IV has no reset, so the first IV
+after power-up is compared with an arbitrary value. A new IV is drawn
+after every system reset, every reset of the TCK domain and every
+entry to Test-Logic-Reset. The IV is valid once it is drawn and
+``otp_key_valid_i`` is high, and the keystream flows once the setup
+rounds are done. An IV change empties the keystream FIFO on both
 sides, and the TCK side takes no keystream until the first word of the
 new IV.
 
 Resets. The parts of the TCK domain that each reset clears are given
 in `Resets`_. A TAP reset by ``trst_ni`` alone puts the TAP in
 Test-Logic-Reset, ends the session and makes the clk side draw a new
-IV, while the safety function runs on. A system reset alone leaves the
-TAP controller and the instruction register as they are, so a probe
-keeps its place in the TMS sequence and the TAP answers IDCODE, BYPASS
-and GETIV through the reset, with the IV marked invalid until a new one
-is drawn. It ends the session: the keystream FIFO is held empty, and
-DIAG scans show 0 on TDO and are invalid until GETIV has shown the new
-IV. Entering Test-Logic-Reset through TMS ends the session and draws a
-new IV, but does not touch an access already passed on.
+IV, while the safety function runs on. The clk side catches ``trst_ni``
+asynchronously and holds it until the second rising edge of ``clk_i``
+after its release, so a pulse of any width draws a new IV, also while
+TCK is stopped. A system reset clears this catch too, so the clk side
+never reads the reset synchronizer of the TAP, which keeps its
+power-up state while ``trst_ni`` is tied high and TCK is stopped. A
+system reset alone leaves the TAP controller and the instruction
+register as they are, so a probe keeps its place in the TMS sequence
+and the TAP answers IDCODE, BYPASS and GETIV through the reset, with
+the IV marked invalid until a new one is drawn. It ends the session:
+the keystream FIFO is held empty, and DIAG scans show 0 on TDO and are
+invalid until GETIV has shown the new IV. Entering Test-Logic-Reset
+through TMS ends the session and draws a new IV, but does not touch an
+access already passed on.
+
+Start state. Once ``rst_ni`` has been asserted, ``trng_ready_o``,
+``dap_req_o``, ``event_valid_o`` and the window response depend on no
+start state from the second clock after ``rst_ni`` rises, with one
+exception: the compare of the first IV after power-up with the
+previous IV, whose register has no reset. A simulation that starts
+every register unknown therefore sees the IV state and
+``trng_ready_o`` unknown from the end of the first draw on. A reset of
+that register, or of a flag that marks it valid, would act at every
+later reset as well, and an IV repeated across a reset would no longer
+be found.
+``tdo_oe_o`` follows the TAP state, which is known once ``trst_ni``
+has been asserted or five TMS ones have been clocked.
 
 An access is passed to ``clk_i`` on the rising edge of ``tck_i`` that
 leaves Update-DR, called the update edge here. It is made on the

@@ -16,7 +16,7 @@ module ery_dap_bridge
     output logic                       ks_flush_o,
     output logic       [  IvWidth-1:0] iv_o,
     output logic                       iv_valid_o,
-    input  logic                       tap_rst_ni,
+    input  logic                       trst_ni,
     input  logic                       tck_rst_ni,
     input  logic                       ks_rst_ni,
     input  logic                       stale_i,
@@ -88,12 +88,23 @@ module ery_dap_bridge
   logic drop_prev_q;
   logic req_sync;
 
+  // TRST is caught on this side, held until the second clock after its release and then
+  // synchronized. The reset synchronizer of the TAP is not read, because with TRST tied high
+  // and TCK stopped it keeps its power-up state.
+  logic trst_caught_n;
+
+  ery_rst_sync u_trst_catch (
+      .clk_i (clk_i),
+      .rst_ni(trst_ni & rst_ni),
+      .rst_no(trst_caught_n)
+  );
+
   ery_sync_bit #(
       .ResetValue(1'b1)
-  ) u_tap_rst_sync (
+  ) u_trst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (!tap_rst_ni),
+      .d_i   (!trst_caught_n),
       .q_o   (tap_in_reset)
   );
 
@@ -186,8 +197,8 @@ module ery_dap_bridge
   assign renew = tap_reset_rise || stale_seen;
   assign flush_done = (flush_age_q == 2'(FlushWait)) && ks_in_reset;
   assign trng_take = (iv_state_q == IV_DRAW) && trng_valid_i;
-  // The previous IV is unknown after power-up, and a compare that cannot be decided counts
-  // as no repeat.
+  // The previous IV has no reset, so the first compare after power-up reads its arbitrary
+  // start value. RTL simulation takes an unknown compare as no repeat, the netlist does not.
   always_comb begin
     iv_repeat = 1'b0;
     if (draw_q == iv_q) begin

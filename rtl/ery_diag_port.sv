@@ -49,7 +49,6 @@ module ery_diag_port
   logic iv_valid;
 
   // TCK side
-  logic tap_rst_n;
   logic tck_rst_n;
   logic ks_rst_n;
   logic ks_rvalid;
@@ -111,7 +110,6 @@ module ery_diag_port
       .tdo_o        (tdo_o),
       .tdo_oe_o     (tdo_oe_o),
       .ks_flush_i   (ks_flush),
-      .tap_rst_no   (tap_rst_n),
       .tck_rst_no   (tck_rst_n),
       .ks_rst_no    (ks_rst_n),
       .iv_i         (iv),
@@ -147,7 +145,7 @@ module ery_diag_port
       .ks_flush_o      (ks_flush),
       .iv_o            (iv),
       .iv_valid_o      (iv_valid),
-      .tap_rst_ni      (tap_rst_n),
+      .trst_ni         (trst_ni),
       .tck_rst_ni      (tck_rst_n),
       .ks_rst_ni       (ks_rst_n),
       .stale_i         (stale),

@@ -11,7 +11,6 @@ module ery_tap
     output logic                        tdo_o,
     output logic                        tdo_oe_o,
     input  logic                        ks_flush_i,
-    output logic                        tap_rst_no,
     output logic                        tck_rst_no,
     output logic                        ks_rst_no,
     input  logic [         IvWidth-1:0] iv_i,
@@ -103,7 +102,6 @@ module ery_tap
       .rst_no(ks_rst_n)
   );
 
-  assign tap_rst_no = tap_rst_n;
   assign tck_rst_no = tck_rst_n;
   assign ks_rst_no  = ks_rst_n;
 
@@ -480,8 +478,9 @@ module ery_tap
       tck_i, ks_rst_n)
 `endif
 
-  `ERY_ASSERT_KNOWN(TapStateKnown_A, {tap_q, ir_q}, tck_i, tap_rst_n)
-  `ERY_ASSERT_KNOWN(TmsKnown_A, tms_i, tck_i, tap_rst_n)
+  // With TRST tied high the TAP reset is unknown until TCK has run twice, and so is the state.
+  `ERY_ASSERT(TapStateKnown_A, tap_rst_n === 1'b1 |-> !$isunknown({tap_q, ir_q}), tck_i, tap_rst_n)
+  `ERY_ASSERT(TmsKnown_A, tap_rst_n === 1'b1 |-> !$isunknown(tms_i), tck_i, tap_rst_n)
   `ERY_ASSERT(KeyedOnlyInSession_A, key_use |-> ks_state_q == KS_ACTIVE && ks_left_q != '0, tck_i,
               ks_rst_n)
   `ERY_ASSERT(PopOnlyLive_A, pop |-> ks_state_q inside {KS_WAIT, KS_ACTIVE}, tck_i, ks_rst_n)

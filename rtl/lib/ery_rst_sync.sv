@@ -21,6 +21,8 @@ module ery_rst_sync (
   // stages have seen a clock edge or an edge of their own reset.
   assign rst_no = stage_q[1] & rst_ni;
 
-  `ERY_ASSERT_KNOWN(OutputKnown_A, rst_no, clk_i, rst_ni)
+  // A synchronizer whose reset has not been asserted since power-up is known from the
+  // second clock on.
+  `ERY_ASSERT(OutputKnown_A, !$isunknown(stage_q[0]) |=> !$isunknown(rst_no), clk_i, rst_ni)
 
 endmodule

@@ -858,8 +858,30 @@ module tb_diag_port;
     check_counters("after system reset");
   endtask
 
+  // control outputs from the second clock after the first system reset, and TDO enable once
+  // the TAP has been through Test-Logic-Reset; a start from X fails here where a random start
+  // state would hide the unknown
+  bit controls_known = 1'b0;
+  bit oe_known = 1'b0;
+  int unsigned draws_started = 0;
+
+  always @(posedge clk) begin
+    if (controls_known && $isunknown({trng_ready, dap_req, event_valid, win_rsp.ready})) begin
+      fail($sformatf(
+           "unknown output: trng_ready %b dap_req %b event %b ready %b",
+           trng_ready,
+           dap_req,
+           event_valid,
+           win_rsp.ready
+           ));
+    end
+    if (oe_known && $isunknown(tdo_oe)) fail("tdo_oe_o unknown after Test-Logic-Reset");
+  end
+
+  always @(posedge trng_ready) draws_started++;
+
   // power-up from a random state with TRST high and TCK stopped: the system reset alone
-  // must clear the TCK side before TCK first runs
+  // must clear the TCK side before TCK first runs, and the draw of the first IV must run
   task automatic test_power_up();
     logic [31:0] status;
     logic [31:0] data;
@@ -870,8 +892,11 @@ module tb_diag_port;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    controls_known = 1'b1;
 
     repeat (PowerUpClocks) @(posedge clk);
+    if (draws_started == 0 || exp_drawn == 0) fail("no IV drawn after power-up with TCK stopped");
     win_read(6'd0, status, err);
     if (err || !status[4]) fail($sformatf("PORT_STATUS %08h before TCK ran", status));
     if (made != 0) fail("register access before TCK ran");
@@ -880,6 +905,7 @@ module tb_diag_port;
     oe_check = 1'b0;
     logic_reset();
     oe_check = 1'b1;
+    oe_known = 1'b1;
     port_open();
     data = $urandom();
     port_write(16'h0044, data, DS_DONE);
