@@ -26,9 +26,11 @@ synth: pdk-root
 	  > $(BUILD)/synth/$(TOP).log 2>&1 || { tail -n 20 $(BUILD)/synth/$(TOP).log; exit 1; }
 	@tail -n 20 $(BUILD)/synth/$(TOP).log
 
-# Poppy compiles on the first run of a bench and keeps the image in its cache.
-SIM_BUILD_poppy = poppy elab -f $(1) --top $(2)
-SIM_RUN_poppy = poppy sim --cache $(3)/cache -f $(1) --top $(2) --seed $(5) +test=$(4) +seed=$(5)
+# Poppy compiles on the first run of a bench and keeps the image in its cache. It reads
+# no Verilator control file, so the lists are flattened without them, as for Icarus.
+SIM_BUILD_poppy = $(call flatten,$(1)) > $(3)/files.f && poppy elab -f $(3)/files.f --top $(2)
+SIM_RUN_poppy = poppy sim --cache $(3)/cache -f $(3)/files.f --top $(2) --seed $(5) +test=$(4) \
+  +seed=$(5)
 
 # Stuck-at coverage of the self-test patterns: each copy of the voter and of the health
 # manager is synthesized alone and fault-simulated with kyupy, from a venv of its own.
@@ -193,13 +195,20 @@ GLS_DIR = $(BUILD)/gls
 
 .PHONY: gls
 
+# The flat netlist keeps only the macro instances of the RTL hierarchy, under escaped
+# names. The testbench's references to a macro model are renamed to them, and its cover
+# points, which probe RTL signals, are replaced by an empty module.
 gls: | pdk-root
 	@test -f $(BUILD)/synth/$(TOP).v || { echo "no netlist in $(BUILD)/synth, run make synth first"; exit 1; }
 	@mkdir -p $(GLS_DIR)
+	@sed 's/u_dut\.\(u_[A-Za-z0-9_.]*\[[^ ]*\.u_macro\)\.u_model/u_dut.\\\1 .u_model/g' \
+	  dv/top/tb_top.sv > $(GLS_DIR)/tb_top.sv
 	@{ echo "+incdir+rtl"; echo "+incdir+dv/top"; \
 	  grep -E 'pkg\.sv$$' $(TOP_FILES); \
 	  echo $(CELL_MODELS) $(SRAM_MODELS) $(BUILD)/synth/$(TOP).v dv/gls/ery_gls_known.sv | tr ' ' '\n'; \
-	  grep -vE '^(-f|\+incdir)|\.vlt$$' dv/top/tb.f; } > $(GLS_DIR)/files.f
+	  grep -vE '^(-f|\+incdir)|\.vlt$$' dv/top/tb.f | \
+	    sed 's|^dv/top/ery_tb_cover\.sv$$|dv/gls/ery_gls_cover.sv|; s|^dv/top/tb_top\.sv$$|$(GLS_DIR)/tb_top.sv|'; \
+	} > $(GLS_DIR)/files.f
 	@failed=0; for entry in $(GLS_TESTS); do test=$${entry%%:*}; seed=$${entry#*:}; \
 	  log=$(GLS_DIR)/$$test.$$seed.log; start=$$(date +%s); \
 	  timeout $(TEST_TIMEOUT) poppy sim -f $(GLS_DIR)/files.f --top tb_top --seed $$seed -nospecify \
