@@ -26,29 +26,28 @@ module ery_ram_1r1w
     output logic [ RawWidth-1:0] test_rdata_o
 );
 
-  // array cut out: free read data and ECC flags, ready one clock after reset
-  (* anyseq *)logic [DataWidth-1:0] any_rdata;
-  (* anyseq *)logic [ RawWidth-1:0] any_test_rdata;
-  (* anyseq *)logic                 any_corr;
-  (* anyseq *)logic                 any_uncorr;
-  logic                 init_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= 1'b1;
-    end
-  end
-
-  assign init_done_o  = init_done_q;
-  assign rdata_o      = any_rdata;
-  assign ecc_corr_o   = any_corr;
-  assign ecc_uncorr_o = any_uncorr && !any_corr;
-  assign test_rdata_o = any_test_rdata;
-
-  logic unused_inputs;
-  assign unused_inputs = ^{re_i, raddr_i, we_i, waddr_i, wdata_i, test_en_i, test_req_i, test_we_i,
-                           test_addr_i, test_wdata_i};
+  // the single-port model ignores its inputs, so both ports map onto its one port
+  ery_ram_sp #(
+      .Depth    (Depth),
+      .DataWidth(DataWidth),
+      .Ecc      (Ecc)
+  ) u_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_done_o (init_done_o),
+      .req_i       (re_i || we_i),
+      .we_i        (we_i),
+      .addr_i      (we_i ? waddr_i : raddr_i),
+      .wdata_i     (wdata_i),
+      .rdata_o     (rdata_o),
+      .ecc_corr_o  (ecc_corr_o),
+      .ecc_uncorr_o(ecc_uncorr_o),
+      .test_en_i   (test_en_i),
+      .test_req_i  (test_req_i),
+      .test_we_i   (test_we_i),
+      .test_addr_i (test_addr_i),
+      .test_wdata_i(test_wdata_i),
+      .test_rdata_o(test_rdata_o)
+  );
 
 endmodule
