@@ -1101,6 +1101,27 @@ module tb_diag_port;
     check_counters("after TRST following a system reset");
   endtask
 
+  // a TRST pulse between two clock edges, with TCK stopped, still draws one new IV
+  task automatic test_short_trst();
+    int unsigned drawn_before;
+    repeat (PowerUpClocks) @(posedge clk);
+    drawn_before = exp_drawn;
+    @(posedge clk);
+    #3;
+    trst_n = 1'b0;
+    tap_model = T_RESET;
+    #3;
+    trst_n = 1'b1;
+    repeat (PowerUpClocks) @(posedge clk);
+    if (exp_drawn != drawn_before + 1) fail("a TRST pulse shorter than a clock drew no new IV");
+    tck_move(1'b1);
+    tck_move(1'b1);
+    tck_move(1'b0);
+    port_open();
+    port_read(RegTrstTarget, regs[RegTrstTarget[7:2]], DS_DONE);
+    check_counters("after a short TRST pulse");
+  endtask
+
   // every kind of reset draws a new IV, some from repeated entropy
   task automatic test_many_resets();
     int unsigned repeats_start;
@@ -1177,6 +1198,8 @@ module tb_diag_port;
     $display("scans across system resets done");
     test_trst_after_sys_reset();
     $display("TRST after a system reset done");
+    test_short_trst();
+    $display("short TRST done");
     test_many_resets();
     $display("%0d resets done", ResetRounds);
     test_window();
