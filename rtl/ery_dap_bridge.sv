@@ -93,7 +93,7 @@ module ery_dap_bridge
   // and TCK stopped it keeps its power-up state.
   logic trst_caught_n;
 
-  ery_rst_sync u_trst_catch (
+  ery_rst_sync u_trst_rst_sync (
       .clk_i (clk_i),
       .rst_ni(trst_ni & rst_ni),
       .rst_no(trst_caught_n)
