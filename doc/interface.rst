@@ -960,6 +960,9 @@ compare. A readback frame with a bad CRC, a wrong type or length, or a
 cycle number other than that of the last frame sent whole is counted in
 ``READBACK_FAULTS`` and not compared. The pulse result of the answered
 frame goes into ``PULSE_RESULT`` when that frame carried a pulse test.
+A trip does not move this basis. The readback of a per-cycle frame sent
+whole before the trip is compared with the image of that frame, although
+the trip has already zeroed the outputs.
 
 Resync
 ------
@@ -1341,6 +1344,16 @@ Before the first record of each second the recorder writes an
      - diagnostic port
      - 1 safety gate, 2 APB only, 3 other error
      - [15:0] address
+
+Output changes. Output control offers ``EV_OUT_CHANGE`` for a group on
+the clock on which the vote pass stores a word of the group that differs
+from the image the outputs see. A trip zeroes that image at once, so
+every group whose word was not zero offers its record, with data 0,
+within 64 clocks of the cause and before the last beat of the trip
+frame. These records carry the time of the trip frame, and they follow
+the ``EV_TRIP`` record of the cause. The vote passes of the trip store
+zero words and offer no record. The first pass after the release offers
+a record for each word it stores that is not zero.
 
 Freeze. The record of a trip (``EV_TRIP``) arms the freeze. The
 causes latched by a reset (``TC_RESET``, and ``TC_NO_VOTER`` until the

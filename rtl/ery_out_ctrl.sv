@@ -91,6 +91,7 @@ module ery_out_ctrl
   word_t vote_word;
   logic [GroupWidth-1:0] store_group;
   logic store_change;
+  word_t recorded_word;
 
   assign store_group = stored_q[GroupWidth-1:0];
   assign vote_strobe = pass_active_q && (vote_a_valid_i || !vote_b_valid_i);
@@ -102,7 +103,7 @@ module ery_out_ctrl
       (vote_a_i.last == (32'(stored_q) == DemandWords - 1));
   assign pass_tripped = tripped_i || pass_tripped_q;
   assign vote_word = (vote_agree && !pass_tripped) ? (vote_a_i.energize & ~vote_b_i.energize) : '0;
-  assign store_change = vote_strobe && (vote_word != image_q[store_group]);
+  assign store_change = vote_strobe && (vote_word != recorded_word);
 
   always_comb begin
     stored_d       = stored_q;
@@ -144,6 +145,45 @@ module ery_out_ctrl
   end
 
   assign vote_done_o = vote_done_q;
+
+  // The records follow the image that the outputs see, which a trip zeroes at once. The image
+  // register keeps its words, because they are still the readback basis of the last frame, so
+  // the groups zeroed by the trip are held as a mask until a pass stores them again.
+  logic [DemandWords-1:0] zeroed_q;
+  logic [DemandWords-1:0] zeroed_d;
+  logic [DemandWords-1:0] recorded_set;
+  logic [DemandWords-1:0] trip_clear;
+
+  assign recorded_word = zeroed_q[store_group] ? '0 : image_q[store_group];
+
+  always_comb begin
+    for (int g = 0; g < DemandWords; g++) begin
+      recorded_set[g] = !zeroed_q[g] && (image_q[g] != '0);
+    end
+  end
+
+  // a group stored on the clock of the trip offers its own change
+  always_comb begin
+    trip_clear = '0;
+    if (tripped_i) begin
+      trip_clear = recorded_set;
+      if (vote_strobe) begin
+        trip_clear[store_group] = 1'b0;
+      end
+    end
+    zeroed_d = zeroed_q | trip_clear;
+    if (vote_strobe) begin
+      zeroed_d[store_group] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zeroed_q <= '0;
+    end else begin
+      zeroed_q <= zeroed_d;
+    end
+  end
 
   // frame generator
   gen_state_e gen_state_q;
@@ -667,7 +707,11 @@ module ery_out_ctrl
   assign job_pulse_done_o   = job_done_q;
   assign job_pulse_result_o = job_result_q;
 
-  // Output changes go out first because they cannot wait, readback events queue as a mask.
+  // Output changes of a pass go out first because they cannot wait. The changes of a trip and
+  // the readback events queue as masks, the trip first.
+  logic [DemandWords-1:0] trip_change_q;
+  logic [DemandWords-1:0] trip_change_d;
+  logic [GroupWidth-1:0] trip_group;
   logic [NumGroups-1:0] rb_pending_q;
   logic [NumGroups-1:0] rb_pending_d;
   logic [31:0] rb_cycle_q;
@@ -676,6 +720,15 @@ module ery_out_ctrl
   event_req_t event_q;
   event_req_t event_d;
   logic event_valid_d;
+
+  always_comb begin
+    trip_group = '0;
+    for (int g = DemandWords - 1; g >= 0; g--) begin
+      if (trip_change_q[g]) begin
+        trip_group = GroupWidth'(g);
+      end
+    end
+  end
 
   always_comb begin
     rb_group = '0;
@@ -687,6 +740,7 @@ module ery_out_ctrl
   end
 
   always_comb begin
+    trip_change_d = trip_change_q;
     rb_pending_d  = rb_pending_q;
     event_valid_d = 1'b0;
     event_d       = '0;
@@ -695,6 +749,11 @@ module ery_out_ctrl
       event_d.etype = EV_OUT_CHANGE;
       event_d.aux   = 6'(store_group);
       event_d.data  = vote_word;
+    end else if (trip_change_q != '0) begin
+      event_valid_d             = 1'b1;
+      event_d.etype             = EV_OUT_CHANGE;
+      event_d.aux               = 6'(trip_group);
+      trip_change_d[trip_group] = 1'b0;
     end else if (rb_pending_q != '0) begin
       event_valid_d          = 1'b1;
       event_d.etype          = EV_READBACK;
@@ -702,6 +761,7 @@ module ery_out_ctrl
       event_d.data           = rb_cycle_q;
       rb_pending_d[rb_group] = 1'b0;
     end
+    trip_change_d = trip_change_d | trip_clear;
     if (rx_good) begin
       rb_pending_d = rb_pending_d | rx_mismatch_q;
     end
@@ -709,11 +769,13 @@ module ery_out_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      trip_change_q <= '0;
       rb_pending_q  <= '0;
       rb_cycle_q    <= '0;
       event_valid_q <= 1'b0;
       event_q       <= '0;
     end else begin
+      trip_change_q <= trip_change_d;
       rb_pending_q  <= rb_pending_d;
       event_valid_q <= event_valid_d;
       event_q       <= event_d;
@@ -747,6 +809,12 @@ module ery_out_ctrl
               clk_i, rst_ni)
   `ERY_ASSERT(NoStartInPass_A, vote_start_i |-> !pass_active_q, clk_i, rst_ni)
   `ERY_ASSERT(StoredRange_A, 32'(stored_q) <= DemandWords, clk_i, rst_ni)
+
+  // trip changes
+  `ERY_ASSERT(TripClearsOnce_A, (trip_clear & trip_change_q) == '0, clk_i, rst_ni)
+  `ERY_ASSERT(TripChangeFirst_A, store_change |-> !trip_change_q[store_group], clk_i, rst_ni)
+  `ERY_ASSERT(TripChangeInTrip_A, trip_change_q != '0 |-> tripped_i, clk_i, rst_ni)
+  `ERY_ASSERT(TrippedRecordsZero_A, tripped_i |=> recorded_set == '0, clk_i, rst_ni)
 
   // readback and flags
   `ERY_ASSERT(RxReadyHeld_A, s_tready_o |=> s_tready_o, clk_i, rst_ni)

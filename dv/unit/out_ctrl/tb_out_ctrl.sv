@@ -140,8 +140,11 @@ module tb_out_ctrl;
   // --------------------------------------------------------------------------------------------
   // reference model, updated on every clock edge from the values seen before it
 
-  // vote pass
+  // vote pass, with the image as recorded, which a trip zeroes at once
   logic [31:0] image_m[NumGroups];
+  logic [31:0] recorded_m[NumGroups];
+  logic [NumGroups-1:0] trip_due_m;
+  longint unsigned trip_due_from;
   int store_index;
   bit pass_tripped;
   bit vote_done_due;
@@ -224,6 +227,7 @@ module tb_out_ctrl;
   int cut_frames;
   int trip_frames;
   int out_change_events;
+  int trip_change_events;
   int readback_events;
 
   // whole frames for the output module model, one entry per frame in each queue
@@ -234,8 +238,10 @@ module tb_out_ctrl;
   task automatic model_reset();
     for (int g = 0; g < NumGroups; g++) begin
       image_m[g]    = '0;
+      recorded_m[g] = '0;
       last_image[g] = '0;
     end
+    trip_due_m      = '0;
     store_index     = NumGroups;
     job_state       = JOB_IDLE;
     frame_job       = 1'b0;
@@ -445,7 +451,17 @@ module tb_out_ctrl;
           out_change_events++;
         end
       end else if (event_valid) begin
-        if (event_out.etype == EV_READBACK) begin
+        if (event_out.etype == EV_OUT_CHANGE) begin
+          if (event_out.aux[5] || !trip_due_m[event_out.aux[GroupWidth-1:0]] ||
+              event_out.data != '0) begin
+            fail($sformatf(
+                 "unexpected output change event group %0d data %08x", event_out.aux, event_out.data
+                 ));
+          end else begin
+            trip_due_m[event_out.aux[GroupWidth-1:0]] = 1'b0;
+            trip_change_events++;
+          end
+        end else if (event_out.etype == EV_READBACK) begin
           if (!rb_pending_m[event_out.aux[GroupWidth-1:0]] || event_out.aux[5] ||
               event_out.data != rb_cycle_m) begin
             fail($sformatf("unexpected readback event group %0d", event_out.aux));
@@ -673,17 +689,35 @@ module tb_out_ctrl;
         blocked = tripped || pass_tripped;
         store_value = (agree(vote_a_valid, vote_a, vote_b_valid, vote_b, store_index) && !blocked) ?
             (vote_a.energize & ~vote_b.energize) : '0;
-        if (store_value != image_m[store_index]) begin
+        if (store_value != recorded_m[store_index]) begin
           change_due  = 1'b1;
           change_aux  = 6'(store_index);
           change_data = store_value;
         end
         image_m[store_index] = store_value;
+        recorded_m[store_index] = store_value;
         store_index++;
         vote_done_due = store_index == NumGroups;
       end
       if (!vote_start) begin
         pass_tripped = pass_tripped || tripped;
+      end
+
+      // every group the trip zeroes offers its change within the trip limit
+      if (tripped) begin
+        for (int g = 0; g < NumGroups; g++) begin
+          if (recorded_m[g] != '0) begin
+            if (trip_due_m == '0) begin
+              trip_due_from = cycles;
+            end
+            trip_due_m[g] = 1'b1;
+            recorded_m[g] = '0;
+          end
+        end
+      end
+      if (trip_due_m != '0 && cycles - trip_due_from > longint'(TripLatencyLimit)) begin
+        fail($sformatf("trip changes of groups %08x not offered in time", trip_due_m));
+        trip_due_m = '0;
       end
 
       held = m_tvalid && !m_tready;
@@ -877,6 +911,69 @@ module tb_out_ctrl;
     vote_a <= '0;
     vote_b_valid <= 1'b1;
     vote_b <= '1;
+  endtask
+
+  // output change events with their clock, for the directed checks
+  typedef struct packed {
+    longint unsigned when;
+    logic [5:0]      group;
+    logic [31:0]     value;
+  } change_t;
+  change_t change_log[$];
+  longint unsigned trip_clock;
+
+  always @(posedge clk) begin
+    change_t item;
+    if (rst_n && event_valid && event_out.etype == EV_OUT_CHANGE) begin
+      item.when  = cycles;
+      item.group = event_out.aux;
+      item.value = event_out.data;
+      change_log.push_back(item);
+    end
+  end
+
+  // one change for each group, zero after a trip or the driven word after a release
+  task automatic check_changes(string what, bit zero, longint unsigned from,
+                               longint unsigned taken);
+    bit seen[NumGroups];
+    logic [31:0] expected;
+    int group;
+    foreach (seen[g]) seen[g] = 1'b0;
+    foreach (change_log[i]) begin
+      group = int'(change_log[i].group);
+      if (group >= NumGroups || seen[group]) begin
+        fail($sformatf("%s: output change of group %0d repeated or out of range", what, group));
+        continue;
+      end
+      seen[group] = 1'b1;
+      expected = zero ? '0 : energize_last[group];
+      if (change_log[i].value != expected) begin
+        fail($sformatf(
+             "%s: group %0d changed to %08x, expected %08x",
+             what,
+             group,
+             change_log[i].value,
+             expected
+             ));
+      end
+      if (zero && (change_log[i].when < from ||
+                   change_log[i].when - from > longint'(TripLatencyLimit) ||
+                   change_log[i].when > taken)) begin
+        fail($sformatf(
+             "%s: change of group %0d at clock %0d, trip at %0d, trip frame taken at %0d",
+             what,
+             group,
+             change_log[i].when,
+             from,
+             taken
+             ));
+      end
+    end
+    foreach (seen[g]) begin
+      if (!seen[g]) begin
+        fail($sformatf("%s: no output change of group %0d", what, g));
+      end
+    end
   endtask
 
   task automatic wait_idle(int limit = 5000);
@@ -1268,7 +1365,34 @@ module tb_out_ctrl;
     if (readback_faults != 16'hFFFF) begin
       fail("readback fault count did not saturate");
     end
-    answering = 1'b1;
+    answering  = 1'b1;
+
+    // the changes of a trip come at the trip, before the trip frame ends, and the passes of
+    // the trip repeat none of them
+    ready_mode = 0;
+    wait_idle();
+    clock(50);
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    clock(50);
+    change_log.delete();
+    trip_clock = cycles;
+    trip();
+    while (!trip_frame_accepted) clock();
+    check_changes("trip", 1'b1, trip_clock, cycles);
+    change_log.delete();
+    vote_pass();
+    wait_idle();
+    clock(50);
+    if (change_log.size() != 0) begin
+      fail($sformatf("pass of the trip offered %0d output changes", change_log.size()));
+    end
+    release_trip();
+    change_log.delete();
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    check_changes("release", 1'b0, 0, cycles);
+    clock(100);
 
     // random traffic with trips and pulses
     for (int i = 0; i < 300; i++) begin
@@ -1328,7 +1452,7 @@ module tb_out_ctrl;
       fail("readback events missing");
     end
     if (whole_frames < 400 || cut_frames < 8 || good_readbacks < 100 || bad_readbacks < 20 ||
-        out_change_events < 1000 || readback_events < 10) begin
+        out_change_events < 1000 || trip_change_events < 2 * NumGroups || readback_events < 10) begin
       fail($sformatf(
            "coverage short: %0d whole, %0d cut, %0d good, %0d bad readbacks",
            whole_frames,
@@ -1345,8 +1469,9 @@ module tb_out_ctrl;
     end
     $display("frames: %0d whole (%0d trip), %0d cut; readbacks: %0d good, %0d rejected",
              whole_frames, trip_frames, cut_frames, good_readbacks, bad_readbacks);
-    $display("events: %0d output change, %0d readback; trip frame offered within %0d clocks",
-             out_change_events, readback_events, trip_latency_max);
+    $display(
+        "events: %0d output change, %0d at trips, %0d readback; trip frame offered within %0d clocks",
+        out_change_events, trip_change_events, readback_events, trip_latency_max);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
