@@ -16,7 +16,7 @@ module tb_soe;
   localparam int unsigned RegEcc = 6;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = !clk;
 
@@ -718,6 +718,9 @@ module tb_soe;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+
+    // the registers need a falling edge of reset before the first clock edge
+    #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     // the safe state reports the reset trip while the ring is still being cleared
