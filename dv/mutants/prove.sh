@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/prove.sh id...
 # Proves a planted fault equivalent to the design with eqy. dv/mutants/prove/<id>.eqy
-# holds the proof: @read@ stands for reading the original (gold) or mutated (gate) tree.
+# holds the proof: @read@ stands for reading the original (gold) or mutated (gate) tree, and
+# a line "@reduce NAME FROM TO" sets a constant of rtl/ery_pkg.sv to a smaller value in both.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -25,6 +26,23 @@ for id in "$@"; do
   NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$file" > "$dir/gate/$file"
 
+  reduced=ok
+  while read -r _ name from to; do
+    for side in gold gate; do
+      pkg=$dir/$side/rtl/ery_pkg.sv
+      if ! grep -q "localparam int unsigned $name = $from;" "$pkg"; then
+        echo "FAIL $id: $name = $from not found in rtl/ery_pkg.sv"
+        reduced=failed
+        break 2
+      fi
+      sed -i "s/\(localparam int unsigned $name = \)$from;/\1$to;/" "$pkg"
+    done
+  done < <(grep '^@reduce ' "$spec")
+  if [ $reduced != ok ]; then
+    status=1
+    continue
+  fi
+
   # the macros are black boxes, compared at their pins
   for macro in rtl/lib/sram/RM_IHPSG13_*.sv; do
     awk 'BEGIN { print "(* blackbox *)" } { print } /^\);/ { print "endmodule"; exit }' \
@@ -40,6 +58,7 @@ for id in "$@"; do
   awk -v gold="$(cat "$dir/gold.read")" -v gate="$(cat "$dir/gate.read")" '
     /^\[/ { section = $0 }
     /^@read@$/ { print (section == "[gold]" ? gold : gate); next }
+    /^@reduce / { next }
     { print }' "$spec" > "$dir/proof.eqy"
 
   if (cd "$dir" && timeout 3600 eqy -f proof.eqy > eqy.log 2>&1) && grep -q 'DONE (PASS' "$dir/eqy.log"; then
