@@ -894,9 +894,9 @@ depth 8 and depth 10 over a minute more, and depth 28 of
 ``regfile_tables`` took 6 min 36 s against 13 s for depth 20.
 
 The bound properties pass on the ``lib_fifo``, ``safe_state``,
-``health``, ``regfile`` and ``resync`` unit benches (seed 1). The
-``soe`` bench fails in the simulator with or without them, at the first
-clock edge, and is listed in ``dv/known_issues.txt``.
+``health``, ``regfile`` and ``resync`` unit benches (seed 1), and on
+the ``soe`` bench (seeds 0 to 3), which drives a falling reset edge
+before its first clock.
 
 Planted faults
 --------------
@@ -914,16 +914,21 @@ The table holds 47 rows. Rows M006, M020 and M021 left it because the
 lines they were drawn on are gone, and M004 was moved to the same
 statement after a change of spacing. Of the 20 rows drawn for the new
 units, 17 were killed, M039 is waived (it changes a parity that has no
-load) and M043 and M049 survive. M040 is killed by the march bench
-check that a job takes exactly the steps its budget covers, and M044 by
-the tracker bench check that a write is answered with read data 0.
+load), M043 is proved equivalent and M049 survives. M040 is killed by
+the march bench check that a job takes exactly the steps its budget
+covers, and M044 by the tracker bench check that a write is answered
+with read data 0.
 M043 cannot change a result: an overwrite never meets an empty
-read-ahead with a fetch in flight, because that fetch then holds the
-ring port, and the read-ahead count never exceeds 4. Its eqy proof on
-``ery_soe`` splits into 2,581 partitions and did not finish on the
-shared machine, so ``soe`` stays out of ``make mutants-ci``. M005 is
-proved equivalent (48 minutes, ``make mutants-prove``), and M010 is
-killed by a test of the health manager's self-test port.
+read-ahead with a fetch in flight, because a full ring with nothing read
+ahead wants a fetch, which goes before the ring writer. The argument
+holds for any ring of two or more records, so eqy proves it with
+``SoeDepth`` reduced to 16, in 219 partitions (13 minutes on the shared
+machine, ``make mutants-prove``). The proof starts the read-ahead count,
+the unread count and the fetch flag from reset and proves them in one
+partition. With every row of the recorder killed or proved, ``soe`` runs
+in ``make mutants-ci``. M005 is proved equivalent (48 minutes, ``make
+mutants-prove``), and M010 is killed by a test of the health manager's
+self-test port.
 
 Layout and gate level
 ---------------------
@@ -1376,12 +1381,6 @@ measured, the checks not yet run and the weaknesses found so far.
        model errors of that run measure that fault. The campaign has not
        been run since the fix, and the 2,000-cycle figure is still open.
        Seeds 3 and 6 are left out of its list
-   * - output change records of a trip
-     - the output image is cleared by the first vote pass after a trip,
-       so the ``EV_OUT_CHANGE`` records of a trip carry the time of that
-       pass instead of the time of the trip frame. The outputs are
-       de-energized within 64 clocks by the enable pair and the all-zero
-       trip frame. ``soe_events`` and ``soe_wrap`` fail on this
    * - previous IV at gate level
      - the register that keeps the previous IV across a reset has no
        reset, so that an IV repeated across resets is found. From an
@@ -1389,10 +1388,6 @@ measured, the checks not yet run and the weaknesses found so far.
        ``trng_ready_o`` unknown after reset (``make gls``), while every
        other control output is known. ``smoke`` and ``trip_software``
        print their pass at gate level but fail this check
-   * - planted fault M043
-     - M043 (recorder read-ahead) cannot change a result by reasoning,
-       but its eqy proof on ``ery_soe`` splits into 2,581 partitions and
-       did not finish, so ``soe`` stays out of ``make mutants-ci``
    * - CI time
      - ``.ci/run`` aims at half an hour and is kept under one hour. The
        rehearsal of this landing is given under Coverage, Results
@@ -1406,9 +1401,7 @@ measured, the checks not yet run and the weaknesses found so far.
        top-level tests run under Verilator only
    * - Poppy on two unit benches
      - the file lists of the ``trivium`` and ``diag_port`` benches name
-       ``dv/top/tb.vlt``, which the simulator of ``SIM=poppy`` rejects,
-       and the ``soe`` bench stops there at its first clock edge
-       (``formal_sim_soe``)
+       ``dv/top/tb.vlt``, which the simulator of ``SIM=poppy`` rejects
    * - layout checks
      - every unit is routed without router DRC violations and proved
        equal to its RTL, but no DRC, LVS or antenna check beyond the
