@@ -910,13 +910,12 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 47 rows. Rows M006, M020 and M021 left it because the
-lines they were drawn on are gone, and M004 was moved to the same
+The table holds 46 rows. Rows M006, M020, M021 and M044 left it because
+the lines they were drawn on are gone, and M004 was moved to the same
 statement after a change of spacing. Of the 20 rows drawn for the new
-units, 17 were killed, M039 is waived (it changes a parity that has no
+units, 17 were killed (M044 among them, before it left the table), M039 is waived (it changes a parity that has no
 load) and M043 and M049 survive. M040 is killed by the march bench
-check that a job takes exactly the steps its budget covers, and M044 by
-the tracker bench check that a write is answered with read data 0.
+check that a job takes exactly the steps its budget covers.
 M043 cannot change a result: an overwrite never meets an empty
 read-ahead with a fetch in flight, because that fetch then holds the
 ring port, and the read-ahead count never exceeds 4. Its eqy proof on

@@ -150,19 +150,20 @@ module ery_proof_track
   logic         [ReportPtrWidth-1:0] report_rd_q;
   logic                              report_push;
   report_item_t                      report_head;
+  report_item_t                      report_item;
 
   // a not-run result changes nothing and is not queued
   assign report_push = job_report_i.valid && job_report_i.result != JR_NOT_RUN;
   assign report_head = report_q[report_rd_q];
 
+  assign report_item.job = job_report_i.job;
+  assign report_item.chan = job_report_i.chan;
+  assign report_item.fail = job_report_i.result != JR_PASS;
+  assign report_item.cycle = cycle_i;
+
   always_ff @(posedge clk_i) begin
     if (report_push) begin
-      report_q[report_wr_q] <= '{
-          job: job_report_i.job,
-          chan: job_report_i.chan,
-          fail: job_report_i.result != JR_PASS,
-          cycle: cycle_i
-      };
+      report_q[report_wr_q] <= report_item;
     end
   end
 
@@ -188,20 +189,21 @@ module ery_proof_track
   logic                          plan_push;
   logic                          plan_pop;
   plan_item_t                    plan_head;
+  plan_item_t                    plan_item;
 
   assign plan_push = job_plan_i.valid || plan_done_i;
   assign plan_head = plan_q[plan_rd_q];
 
+  assign plan_item.done = !job_plan_i.valid;
+  assign plan_item.job = job_plan_i.job;
+  assign plan_item.planned = job_plan_i.planned;
+  assign plan_item.weight = job_plan_i.weight;
+  assign plan_item.interval = job_plan_i.interval;
+  assign plan_item.home = job_plan_i.home;
+
   always_ff @(posedge clk_i) begin
     if (plan_push) begin
-      plan_q[plan_wr_q] <= '{
-          done: !job_plan_i.valid,
-          job: job_plan_i.job,
-          planned: job_plan_i.planned,
-          weight: job_plan_i.weight,
-          interval: job_plan_i.interval,
-          home: job_plan_i.home
-      };
+      plan_q[plan_wr_q] <= plan_item;
     end
   end
 
@@ -323,6 +325,7 @@ module ery_proof_track
   logic     [             31:0] interval_q;
   summary_t                     work_q;
   summary_t                     latest_q;
+  logic     [      NumJobs-1:0] latest_overdue;
   summary_t                     record_q;
   logic     [             31:0] latest_crc_q;
   logic     [             31:0] record_crc_q;
@@ -413,8 +416,11 @@ module ery_proof_track
           work_q.covered <= work_q.covered + 16'(home_weight_q);
         end
         if (overdue) begin
-          work_q.overdue[home_job_q] <= 1'b1;
-          work_q.overdue_count       <= work_q.overdue_count + 1'b1;
+          // Icarus cannot index a struct member on the left, so the whole field is written,
+          // cleared as the sweep start above clears it.
+          work_q.overdue <= ((plan_pop && state_q == SW_IDLE) ? '0 : work_q.overdue) |
+              (NumJobs'(1) << home_job_q);
+          work_q.overdue_count <= work_q.overdue_count + 1'b1;
         end
       end
 
@@ -571,6 +577,8 @@ module ery_proof_track
     end
   end
 
+  assign latest_overdue = latest_q.overdue;
+
   always_comb begin
     reg_rdata = '0;
     if (32'(index) >= RegRecord && 32'(index) < RegRecord + CrcWords) begin
@@ -578,7 +586,7 @@ module ery_proof_track
     end else if (32'(index) == RegRecord + CrcWords) begin
       reg_rdata = record_crc_q;
     end else if (32'(index) >= RegOverdue && 32'(index) < RegOverdue + OverdueWords) begin
-      reg_rdata = latest_q.overdue[32*(index-6'(RegOverdue))+:32];
+      reg_rdata = latest_overdue[32*(index-6'(RegOverdue))+:32];
     end else begin
       case (32'(index))
         RegStatus: reg_rdata = {29'd0, sweep_done_q, latest_q.overdue_count != '0, record_valid_q};
@@ -593,11 +601,9 @@ module ery_proof_track
     end
   end
 
-  assign win_rsp_o = '{
-          ready: win_req_i.valid && !entry_wait,
-          rdata: (access_err || win_req_i.write) ? '0 : reg_rdata,
-          err: access_err
-      };
+  assign win_rsp_o.ready = win_req_i.valid && !entry_wait;
+  assign win_rsp_o.rdata = (access_err || win_req_i.write) ? '0 : reg_rdata;
+  assign win_rsp_o.err = access_err;
 
   assign ecc_corr_o = ecc_corr_q;
   assign ecc_uncorr_o = ecc_uncorr_q;

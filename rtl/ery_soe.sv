@@ -95,7 +95,10 @@ module ery_soe
   assign marker_due = (|event_valid) && !frozen_q && (!marked_valid_q || sec_i != marked_sec_q);
   assign push_marker = marker_due && fifo_free >= FifoCountWidth'(2);
 
-  assign marker_record = '{etype: EV_SECOND, aux: '0, usec: usec_i, data: sec_i};
+  assign marker_record.etype = EV_SECOND;
+  assign marker_record.aux = '0;
+  assign marker_record.usec = usec_i;
+  assign marker_record.data = sec_i;
 
   // reset causes
   // A trip record that holds only the causes latched by reset is left out, so the ring is not
@@ -126,12 +129,10 @@ module ery_soe
   end
 
   for (genvar s = 0; s < NumEventSources; s++) begin : g_source_record
-    assign source_record[s] = '{
-            etype: event_i[s].etype,
-            aux: event_i[s].aux,
-            usec: usec_i,
-            data: event_i[s].data
-        };
+    assign source_record[s].etype = event_i[s].etype;
+    assign source_record[s].aux   = event_i[s].aux;
+    assign source_record[s].usec  = usec_i;
+    assign source_record[s].data  = event_i[s].data;
   end
 
   // A marker is pushed only together with the event that needs it, so a full fifo never holds
@@ -254,9 +255,10 @@ module ery_soe
   assign ring_wants = !fifo_empty && !frozen_q;
   assign ring_write = port_own && !mt_req_i && ring_wants && !fetch_issue;
   assign write_held = ring_write && held_valid_q && !head_marker;
-  assign ring_record = write_held ?
-      '{etype: EV_SECOND, aux: '0, usec: head.usec, data: held_sec_q}
-      : head;
+  assign ring_record.etype = write_held ? EV_SECOND : head.etype;
+  assign ring_record.aux = write_held ? '0 : head.aux;
+  assign ring_record.usec = head.usec;
+  assign ring_record.data = write_held ? held_sec_q : head.data;
   assign fifo_pop = (ring_write && !write_held) || (!fifo_empty && frozen_q);
   assign ring_drop = !fifo_empty && frozen_q && !head_marker;
   assign overwrite = ring_write && ring_full && !remove && !discard;
@@ -364,6 +366,7 @@ module ery_soe
   logic   [               63:0] ram_rdata;
   logic                         ram_corr;
   logic                         ram_uncorr;
+  ahead_t                       arrival;
 
   assign fetched = ahead_count_q + AheadCountWidth'(fetch_inflight_q);
   assign head_addr = ring_wr_q - RingAddrWidth'(unread_q);
@@ -379,6 +382,10 @@ module ery_soe
   assign ahead_pop = remove || overwrite;
   assign arrive_keep = fetch_inflight_q && !discard && !(ahead_pop && ahead_count_q == '0);
   assign ahead_base = ahead_count_q - AheadCountWidth'(ahead_pop && ahead_count_q != '0);
+
+  assign arrival.record = ram_rdata;
+  assign arrival.corrected = ram_corr;
+  assign arrival.uncorrectable = ram_uncorr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,11 +403,7 @@ module ery_soe
           end
         end
         if (arrive_keep) begin
-          ahead_q[ahead_base] <= '{
-              record: ram_rdata,
-              corrected: ram_corr,
-              uncorrectable: ram_uncorr
-          };
+          ahead_q[ahead_base] <= arrival;
         end
         ahead_count_q <= ahead_base + AheadCountWidth'(arrive_keep);
       end
@@ -486,11 +489,9 @@ module ery_soe
     endcase
   end
 
-  assign win_rsp_o = '{
-          ready: win_req_i.valid && !lo_wait,
-          rdata: access_err ? '0 : reg_rdata,
-          err: access_err || (remove && oldest.uncorrectable)
-      };
+  assign win_rsp_o.ready = win_req_i.valid && !lo_wait;
+  assign win_rsp_o.rdata = access_err ? '0 : reg_rdata;
+  assign win_rsp_o.err   = access_err || (remove && oldest.uncorrectable);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -177,6 +177,7 @@ module ery_top
   logic analog_agreed_valid;
   agreed_word_t analog_agreed;
   logic [NumGroups-1:0] group_trip;
+  logic [31:0] cfg_group_1oo2;
   logic xcheck_uncorr;
   logic analog_uncorr;
   logic xcheck_init_done;
@@ -380,12 +381,10 @@ module ery_top
   logic [NumIrq-1:0] unit_irq;
 
   // channel sets
-  always_comb begin
-    for (int c = 0; c < NumChan; c++) begin
-      frame_ok[c]  = rx_status[c].frame_ok;
-      probation[c] = health_a.state[c] == CH_PROBATION;
-      expected[c]  = health_a.voting[c] || probation[c];
-    end
+  for (genvar c = 0; c < NumChan; c++) begin : g_chan_sets
+    assign frame_ok[c]  = rx_status[c].frame_ok;
+    assign probation[c] = health_a.state[c] == CH_PROBATION;
+    assign expected[c]  = health_a.voting[c] || probation[c];
   end
 
   assign compare_set    = expected & frame_ok;
@@ -515,22 +514,19 @@ module ery_top
   end
 
   // command ports: resync engine first, loopback patterns second
-  always_comb begin
-    for (int c = 0; c < NumChan; c++) begin
-      cmd_valid[c][CmdPortResync]   = resync_cmd_valid[c];
-      cmd_hdr[c][CmdPortResync]     = resync_cmd_hdr[c];
-      cmd_data[c][CmdPortResync]    = resync_cmd_data[c];
-      cmd_last[c][CmdPortResync]    = resync_cmd_last[c];
-      cmd_bad[c]                    = '0;
-      cmd_bad[c][CmdPortResync]     = resync_cmd_bad[c];
-      cmd_valid[c][CmdPortLoopback] = loop_cmd_valid[c];
-      cmd_hdr[c][CmdPortLoopback]   = loop_cmd_hdr[c];
-      cmd_data[c][CmdPortLoopback]  = loop_cmd_data[c];
-      cmd_last[c][CmdPortLoopback]  = loop_cmd_last[c];
-      resync_cmd_ready[c]           = cmd_ready[c][CmdPortResync];
-      resync_cmd_sent[c]            = cmd_sent[c][CmdPortResync];
-      loop_cmd_ready[c]             = cmd_ready[c][CmdPortLoopback];
-    end
+  for (genvar c = 0; c < NumChan; c++) begin : g_cmd_ports
+    assign cmd_valid[c][CmdPortResync]   = resync_cmd_valid[c];
+    assign cmd_hdr[c][CmdPortResync]     = resync_cmd_hdr[c];
+    assign cmd_data[c][CmdPortResync]    = resync_cmd_data[c];
+    assign cmd_last[c][CmdPortResync]    = resync_cmd_last[c];
+    assign cmd_bad[c]                    = NumCmdPorts'(resync_cmd_bad[c]) << CmdPortResync;
+    assign cmd_valid[c][CmdPortLoopback] = loop_cmd_valid[c];
+    assign cmd_hdr[c][CmdPortLoopback]   = loop_cmd_hdr[c];
+    assign cmd_data[c][CmdPortLoopback]  = loop_cmd_data[c];
+    assign cmd_last[c][CmdPortLoopback]  = loop_cmd_last[c];
+    assign resync_cmd_ready[c]           = cmd_ready[c][CmdPortResync];
+    assign resync_cmd_sent[c]            = cmd_sent[c][CmdPortResync];
+    assign loop_cmd_ready[c]             = cmd_ready[c][CmdPortLoopback];
   end
 
   ery_sweep u_sweep (
@@ -769,6 +765,8 @@ module ery_top
   );
 
   // vote pass word with its group options
+  assign cfg_group_1oo2 = core_cfg.group_1oo2;
+
   always_comb begin
     vote_in                  = '0;
     vote_in.valid            = sweep_valid && (sweep_word.pass == PASS_VOTE);
@@ -777,7 +775,7 @@ module ery_top
     vote_in.word.last        = sweep_word.last;
     vote_in.voting           = health_a.voting;
     vote_in.mode             = health_a.mode;
-    vote_in.group_1oo2       = core_cfg.group_1oo2[sweep_word.addr[GroupWidth-1:0]];
+    vote_in.group_1oo2       = cfg_group_1oo2[sweep_word.addr[GroupWidth-1:0]];
     vote_in.group_trip       = group_trip[sweep_word.addr[GroupWidth-1:0]];
   end
 
