@@ -460,6 +460,7 @@ module ery_soe
   logic   [15:0] ecc_uncorr_q;
   logic   [31:0] reg_rdata;
   ahead_t        oldest;
+  logic   [63:0] oldest_record;
 
   assign oldest     = ahead_q[0];
   assign mapped     = 32'(win_req_i.index) <= RegEcc;
@@ -472,6 +473,10 @@ module ery_soe
   assign unfreeze   = access && win_req_i.write && win_req_i.wdata[CtrlUnfreeze];
   assign discard    = access && win_req_i.write && win_req_i.wdata[CtrlDiscard];
 
+  // Icarus ignores a part select of a struct member that is itself a struct, so the record is
+  // read as a plain vector.
+  always_comb oldest_record = oldest.record;
+
   always_comb begin
     reg_rdata = '0;
     case (32'(win_req_i.index))
@@ -480,7 +485,7 @@ module ery_soe
         reg_rdata[1]     = armed_q;
         reg_rdata[28:16] = unread_q;
       end
-      RegDataLo:      reg_rdata = remove ? oldest.record[31:0] : '0;
+      RegDataLo:      reg_rdata = remove ? oldest_record[31:0] : '0;
       RegDataHi:      reg_rdata = hi_q;
       RegDropped:     reg_rdata = dropped_q;
       RegOverwritten: reg_rdata = overwritten_q;
@@ -497,7 +502,7 @@ module ery_soe
     if (!rst_ni) begin
       hi_q <= '0;
     end else if (access && read_lo) begin
-      hi_q <= remove ? oldest.record[63:32] : '0;
+      hi_q <= remove ? oldest_record[63:32] : '0;
     end
   end
 
