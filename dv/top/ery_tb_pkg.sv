@@ -136,10 +136,21 @@ package ery_tb_pkg;
     $fflush();
   endfunction
 
+  // Icarus cannot select a member of a struct parameter, so the reset timing is read here
+  function automatic int unsigned reset_timing(int unsigned field);
+    core_cfg_t cfg;
+    cfg = CoreCfgReset;
+    case (field)
+      CorePeriod:  return cfg.period;
+      CoreWinOpen: return cfg.win_open;
+      default:     return cfg.win_close;
+    endcase
+  endfunction
+
   // window timing in use, written by the model
-  int unsigned cfg_period = CoreCfgReset.period;
-  int unsigned cfg_win_open = CoreCfgReset.win_open;
-  int unsigned cfg_win_close = CoreCfgReset.win_close;
+  int unsigned cfg_period = reset_timing(CorePeriod);
+  int unsigned cfg_win_open = reset_timing(CoreWinOpen);
+  int unsigned cfg_win_close = reset_timing(CoreWinClose);
 
   function automatic longint unsigned tick_clock(int unsigned cycle);
     return tick1_clock + longint'(cycle - 1) * cfg_period;
@@ -168,12 +179,16 @@ package ery_tb_pkg;
   logic [15:0] analog_base[NumAnalog];
   bit plant_inputs_static;
 
+  // The parts that only the top-level testbench uses are left out under Icarus, which takes
+  // no associative arrays, queues of structs or queue arguments.
+`ifndef __ICARUS__
   // demand of every channel before its own injected faults, by epoch, cycle and channel
   logic [NumOutputs-1:0] clean_demand[longint unsigned];
 
   function automatic longint unsigned clean_key(int unsigned cycle, int unsigned chan);
     return {16'(reset_epoch), 32'(cycle), 16'(chan)};
   endfunction
+`endif
 
   // application state size and resync behaviour of the channel models
   int unsigned state_words = 64;
@@ -209,6 +224,7 @@ package ery_tb_pkg;
 
   loop_mode_e loop_mode[NumChan];
 
+`ifndef __ICARUS__
   // frames from the hub other than SYNC, as the channels received them
   typedef struct {
     int unsigned     chan;
@@ -224,6 +240,7 @@ package ery_tb_pkg;
   } hub_cmd_t;
 
   hub_cmd_t hub_cmds[$];
+`endif
 
   // resync and loopback results seen by the channels
   int unsigned rejoin_starts[NumChan];
@@ -237,7 +254,9 @@ package ery_tb_pkg;
   int unsigned donor_late_credits[NumChan];
   int unsigned loop_patterns[NumChan];
   int unsigned loop_echoes[NumChan];
+`ifndef __ICARUS__
   logic [63:0] snapshot_crc[int unsigned];
+`endif
 
   // output module controls
   int unsigned om_ready_pct = 100;
@@ -245,6 +264,7 @@ package ery_tb_pkg;
   logic [NumOutputs-1:0] readback_flip;
   logic [31:0] pulse_fail_mask;
 
+`ifndef __ICARUS__
   // check codes, bit-serial and reflected
   function automatic logic [31:0] crc32c_bytes(logic [7:0] data[$]);
     logic [31:0] crc = 32'hFFFF_FFFF;
@@ -298,6 +318,8 @@ package ery_tb_pkg;
     foreach (payload[i]) frame.push_back(payload[i]);
     frame.push_back(crc32c_words(frame, frame.size()));
   endfunction
+
+`endif
 
   function automatic int unsigned mix32(int unsigned a, int unsigned b);
     int unsigned x = a * 32'h9E37_79B1 ^ (b + 32'h7F4A_7C15) * 32'h85EB_CA77;

@@ -17,33 +17,36 @@ module ery_tb_trivium;
   logic [79:0] iv_history[$];
   int unsigned reuse_errors;
 
-  function automatic logic round(inout logic [288:1] s);
+  // one round is the keystream bit of a state, then the advance of that state; two functions,
+  // since Icarus takes no function outputs
+  function automatic logic keystream(logic [288:1] s);
+    return s[66] ^ s[93] ^ s[162] ^ s[177] ^ s[243] ^ s[288];
+  endfunction
+
+  function automatic logic [288:1] advance(logic [288:1] s);
     logic t1;
     logic t2;
     logic t3;
-    logic z;
     t1 = s[66] ^ s[93];
     t2 = s[162] ^ s[177];
     t3 = s[243] ^ s[288];
-    z = t1 ^ t2 ^ t3;
     t1 = t1 ^ (s[91] & s[92]) ^ s[171];
     t2 = t2 ^ (s[175] & s[176]) ^ s[264];
     t3 = t3 ^ (s[286] & s[287]) ^ s[69];
     s[93:1] = {s[92:1], t3};
     s[177:94] = {s[176:94], t1};
     s[288:178] = {s[287:178], t2};
-    return z;
+    return s;
   endfunction
 
   // bit j-1 of key and iv is K(j) and IV(j)
   function automatic logic [288:1] setup(logic [79:0] key, logic [79:0] iv);
     logic [288:1] s;
-    logic unused;
     s = '0;
     s[80:1] = key;
     s[173:94] = iv;
     s[288:286] = 3'b111;
-    for (int i = 0; i < SetupRounds; i++) unused = round(s);
+    for (int i = 0; i < SetupRounds; i++) s = advance(s);
     return s;
   endfunction
 
@@ -64,8 +67,9 @@ module ery_tb_trivium;
     position = 0;
   endfunction
 
-  // z(2i+1) enciphers TDI and z(2i+2) deciphers TDO of shift i
-  function automatic void next_pair(output logic z_in, output logic z_out);
+  // z(2i+1) enciphers TDI and z(2i+2) deciphers TDO of shift i; tasks, since Icarus takes no
+  // function outputs
+  task automatic next_pair(output logic z_in, output logic z_out);
     int slot;
     if (!session_open) begin
       tb_fail("trivium: keystream taken with no session");
@@ -73,8 +77,10 @@ module ery_tb_trivium;
       z_out = 1'b0;
       return;
     end
-    z_in = round(state);
-    z_out = round(state);
+    z_in = keystream(state);
+    state = advance(state);
+    z_out = keystream(state);
+    state = advance(state);
     position += 2;
     slot = -1;
     foreach (used_ivs[i]) if (used_ivs[i] == session_iv) slot = i;
@@ -88,14 +94,19 @@ module ery_tb_trivium;
     end else begin
       used_upto[slot] = position;
     end
-  endfunction
+  endtask
 
-  function automatic void pairs(int unsigned count, output logic [127:0] z_in,
-                                output logic [127:0] z_out);
+  task automatic pairs(int unsigned count, output logic [127:0] z_in, output logic [127:0] z_out);
+    logic bit_in;
+    logic bit_out;
     z_in = '0;
     z_out = '0;
-    for (int i = 0; i < count; i++) next_pair(z_in[i], z_out[i]);
-  endfunction
+    for (int i = 0; i < count; i++) begin
+      next_pair(bit_in, bit_out);
+      z_in[i]  = bit_in;
+      z_out[i] = bit_out;
+    end
+  endtask
 
   // published vectors give key and IV as bytes whose little-endian value holds K80 at bit 0
   function automatic logic [79:0] from_vector(logic [79:0] text);
@@ -131,7 +142,8 @@ module ery_tb_trivium;
       s = setup(from_vector(key_text), from_vector(iv_text));
       for (int n = 0; n < 16; n++) begin
         for (int b = 0; b < 8; b++) begin
-          z = round(s);
+          z = keystream(s);
+          s = advance(s);
           if (z !== stream[127-8*n-7+b]) begin
             tb_fail($sformatf("trivium: vector %0d keystream bit %0d is %0b", checked, 8 * n + b,
                               z));

@@ -101,6 +101,12 @@ module tb_cycle_seq;
 
   // random helpers
   int unsigned seed_var;
+  longint unsigned idle_clock;
+  longint unsigned open_expected;
+  logic idle_armed;
+  logic win_active_prev;
+  int unsigned idle_checks;
+  logic [63:0] idle_config;
 
   function automatic longint unsigned pick(longint unsigned low, longint unsigned high);
     return low + longint'($urandom) % (high - low + 1);
@@ -578,12 +584,6 @@ module tb_cycle_seq;
   end
 
   // idle_left_o counts the clocks until the next window opens
-  longint unsigned idle_clock;
-  longint unsigned open_expected;
-  logic idle_armed;
-  logic win_active_prev;
-  int unsigned idle_checks;
-  logic [63:0] idle_config;
 
   always @(negedge rst_n) idle_armed = 1'b0;
 

@@ -471,7 +471,14 @@ module tb_diag_port;
     logic [127:0] dout;
     z_in  = '0;
     z_out = '0;
-    for (int i = 0; i < count; i++) u_model.next_pair(z_in[i], z_out[i]);
+    for (int i = 0; i < count; i++) begin
+      logic bit_in;
+      logic bit_out;
+      // Icarus crashes on an output argument that is a bit of a wide automatic vector
+      u_model.next_pair(bit_in, bit_out);
+      z_in[i]  = bit_in;
+      z_out[i] = bit_out;
+    end
     dr_scan(count, (128'(plain) ^ z_in), dout);
     raw = dout[63:0];
     captured = raw ^ z_out[63:0];

@@ -141,12 +141,37 @@ module tb_diag_sched;
   job_entry_t table_m[NumJobs];
   job_entry_t table_next[NumJobs];
 
+  function automatic job_entry_t job_entry(logic [3:0] weight, logic [11:0] budget,
+                                           logic [15:0] interval, logic [15:0] param,
+                                           logic [7:0] target, logic [3:0] reserved,
+                                           job_type_e jtype);
+    job_entry_t entry;
+    entry.weight   = weight;
+    entry.budget   = budget;
+    entry.interval = interval;
+    entry.param    = param;
+    entry.target   = target;
+    entry.reserved = reserved;
+    entry.jtype    = jtype;
+    return entry;
+  endfunction
+
   // cycles are counted in boundaries; reset counts as boundary 0
   int unsigned boundaries = 0;
   int unsigned dispatched_at[NumJobs];
 
   // due jobs of the current cycle, in table order, and the one being handled
   int due_queue[$];
+
+  // printed by hand, since Icarus cannot print a queue with %p
+  function automatic string due_list();
+    string text;
+    text = "'{";
+    for (int i = 0; i < due_queue.size(); i++) begin
+      text = {text, (i == 0) ? "" : ", ", $sformatf("%0d", due_queue[i])};
+    end
+    return {text, "}"};
+  endfunction
   bit head_fetched;
   int unsigned head_fetch_time;
   bit head_fetch_uncorr;
@@ -204,8 +229,28 @@ module tb_diag_sched;
   int unsigned read_answer_at;
   int sweep_count = 128;
 
-  // expected plan entries by sample
-  job_plan_t plan_expect[int unsigned];
+  // expected plan entries by sample, as a list of sample and entry pairs because Icarus has
+  // no associative arrays and no queues of structs
+  int unsigned plan_expect_at[$];
+  logic [$bits(job_plan_t)-1:0] plan_expect[$];
+
+  function automatic int plan_expect_find(int unsigned at);
+    for (int i = 0; i < plan_expect_at.size(); i++) begin
+      if (plan_expect_at[i] == at) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic plan_expect_put(int unsigned at, job_plan_t plan);
+    int index;
+    index = plan_expect_find(at);
+    if (index < 0) begin
+      plan_expect_at.push_back(at);
+      plan_expect.push_back(plan);
+    end else begin
+      plan_expect[index] = plan;
+    end
+  endtask
   int unsigned plan_done_expect = 0;
 
   // running executor of the bench
@@ -338,6 +383,8 @@ module tb_diag_sched;
   // --------------------------------------------------------------------------------------------
   // monitor and reactive drivers, sampled at every clock edge
 
+  int plan_index;
+
   always @(posedge clk) begin
     now++;
     if (!rst_n) begin
@@ -392,11 +439,13 @@ module tb_diag_sched;
       end
 
       // plan
-      if (plan_expect.exists(now)) begin
-        if (job_plan != plan_expect[now]) begin
-          fail($sformatf("plan %p, expected %p", job_plan, plan_expect[now]));
+      plan_index = plan_expect_find(now);
+      if (plan_index >= 0) begin
+        if (job_plan != job_plan_t'(plan_expect[plan_index])) begin
+          fail($sformatf("plan %p, expected %p", job_plan, job_plan_t'(plan_expect[plan_index])));
         end
-        plan_expect.delete(now);
+        plan_expect_at.delete(plan_index);
+        plan_expect.delete(plan_index);
       end else if (job_plan.valid) begin
         fail($sformatf("unexpected plan %p", job_plan));
       end
@@ -424,7 +473,7 @@ module tb_diag_sched;
           plan.weight        = entry.weight;
           plan.interval      = entry.interval;
           plan.home          = home(entry);
-          plan_expect[now+1] = plan;
+          plan_expect_put(now + 1, plan);
           if (read_addr == NumJobs - 1) begin
             plan_done_expect = now + 2;
           end
@@ -444,8 +493,8 @@ module tb_diag_sched;
         int job;
         job_entry_t entry;
         job_type_e seen;
-        seen = selftest_start ? JOB_SELFTEST : march_start ? JOB_MARCH : crc_start ? JOB_CFG_CRC :
-            loop_start ? JOB_LOOPBACK : JOB_PULSE;
+        seen = job_type_e'(selftest_start ? JOB_SELFTEST : march_start ? JOB_MARCH :
+            crc_start ? JOB_CFG_CRC : loop_start ? JOB_LOOPBACK : JOB_PULSE);
         if (due_queue.size() == 0 || !head_fetched || head_started) begin
           fail("start with no fetched due job");
         end else begin
@@ -491,13 +540,13 @@ module tb_diag_sched;
             exec_result_pick = JR_PASS;
             pulse_job_m = job;
             pulse_answer_pending = 1'b1;
-            pulse_answer_pick = ($urandom_range(2) == 0) ?
-                JR_PASS : ($urandom_range(1) == 0) ? JR_FAIL : JR_NOT_RUN;
+            pulse_answer_pick = job_result_e'(($urandom_range(2) == 0) ?
+                JR_PASS : ($urandom_range(1) == 0) ? JR_FAIL : JR_NOT_RUN);
             pulse_answer_at = ($urandom_range(99) < pulse_late_rate) ?
                 now + $urandom_range(2000, 5000) : now + $urandom_range(2, 300);
           end else if (seen == JOB_LOOPBACK) begin
             exec_done_at = now + 1;
-            exec_result_pick = (entry.budget == 0) ? JR_OVERRUN : JR_PASS;
+            exec_result_pick = job_result_e'((entry.budget == 0) ? JR_OVERRUN : JR_PASS);
           end else begin
             exec_done_at = now + $urandom_range(1, exec_budget + 1);
             exec_result_pick = pick_result();
@@ -525,7 +574,7 @@ module tb_diag_sched;
             c = int'(exec_chan);
             loop_queued[c] = 1'b1;
             loop_job_m[c] = job;
-            loop_final_pick[c] = ($urandom_range(2) == 0) ? JR_FAIL : JR_PASS;
+            loop_final_pick[c] = job_result_e'(($urandom_range(2) == 0) ? JR_FAIL : JR_PASS);
             loop_final_at[c] = ($urandom_range(99) < 15) ? now + $urandom_range(3000, 6000) :
                 now + $urandom_range(1, 600);
           end
@@ -619,9 +668,9 @@ module tb_diag_sched;
           read_sweep = 1'b0;
           if (due_queue.size() == 0 || int'(jtab_addr) != due_queue[0] || head_fetched) begin
             fail($sformatf(
-                 "fetch of job %0d out of order, due %p, fetched %0b",
+                 "fetch of job %0d out of order, due %s, fetched %0b",
                  jtab_addr,
-                 due_queue,
+                 due_list(),
                  head_fetched
                  ));
           end
@@ -748,8 +797,8 @@ module tb_diag_sched;
   function automatic job_entry_t random_job(int type_rate);
     job_entry_t entry;
     entry = '0;
-    entry.jtype = ($urandom_range(99) < type_rate) ? job_type_e'($urandom_range(1, 5)) :
-        job_type_e'($urandom_range(0, 15));
+    entry.jtype = job_type_e'(($urandom_range(99) < type_rate) ? $urandom_range(1, 5) :
+        $urandom_range(0, 15));
     entry.target = 8'($urandom);
     entry.param = 16'($urandom);
     entry.interval = ($urandom_range(9) == 0) ? 16'h0 : 16'($urandom_range(1, 4));
@@ -834,69 +883,13 @@ module tb_diag_sched;
     idle_lo = 1000;
     idle_hi = 1000;
     for (int j = 0; j < NumJobs; j++) table_next[j] = '0;
-    table_next[2] = '{
-        weight: 4'd3,
-        budget: 12'd600,
-        interval: 16'd1,
-        param: 16'h0,
-        target: 8'd0,
-        reserved: 4'h0,
-        jtype: JOB_SELFTEST
-    };
-    table_next[5] = '{
-        weight: 4'd1,
-        budget: 12'd600,
-        interval: 16'd1,
-        param: 16'h0,
-        target: 8'd4,
-        reserved: 4'h0,
-        jtype: JOB_MARCH
-    };
-    table_next[9] = '{
-        weight: 4'd2,
-        budget: 12'd200,
-        interval: 16'd2,
-        param: 16'h0,
-        target: 8'd1,
-        reserved: 4'h0,
-        jtype: JOB_CFG_CRC
-    };
-    table_next[17] = '{
-        weight: 4'd1,
-        budget: 12'd5,
-        interval: 16'd3,
-        param: 16'h0,
-        target: 8'd2,
-        reserved: 4'h0,
-        jtype: JOB_LOOPBACK
-    };
-    table_next[30] = '{
-        weight: 4'd1,
-        budget: 12'd1,
-        interval: 16'd1,
-        param: 16'hA5A5,
-        target: 8'h93,
-        reserved: 4'h0,
-        jtype: JOB_PULSE
-    };
-    table_next[40] = '{
-        weight: 4'd1,
-        budget: 12'd9,
-        interval: 16'd1,
-        param: 16'h0,
-        target: 8'd0,
-        reserved: 4'h0,
-        jtype: JOB_NONE
-    };
-    table_next[41] = '{
-        weight: 4'd1,
-        budget: 12'd9,
-        interval: 16'd1,
-        param: 16'h0,
-        target: 8'd0,
-        reserved: 4'h0,
-        jtype: job_type_e'(4'd9)
-    };
+    table_next[2] = job_entry(4'd3, 12'd600, 16'd1, 16'h0, 8'd0, 4'h0, JOB_SELFTEST);
+    table_next[5] = job_entry(4'd1, 12'd600, 16'd1, 16'h0, 8'd4, 4'h0, JOB_MARCH);
+    table_next[9] = job_entry(4'd2, 12'd200, 16'd2, 16'h0, 8'd1, 4'h0, JOB_CFG_CRC);
+    table_next[17] = job_entry(4'd1, 12'd5, 16'd3, 16'h0, 8'd2, 4'h0, JOB_LOOPBACK);
+    table_next[30] = job_entry(4'd1, 12'd1, 16'd1, 16'hA5A5, 8'h93, 4'h0, JOB_PULSE);
+    table_next[40] = job_entry(4'd1, 12'd9, 16'd1, 16'h0, 8'd0, 4'h0, JOB_NONE);
+    table_next[41] = job_entry(4'd1, 12'd9, 16'd1, 16'h0, 8'd0, 4'h0, job_type_e'(4'd9));
     commit_table();
     wait_cycles(12);
     check_registers();
@@ -907,15 +900,7 @@ module tb_diag_sched;
       int finals_before;
       pulse_late_rate = 0;
       for (int j = 0; j < NumJobs; j++) table_next[j] = '0;
-      table_next[0] = '{
-          weight: 4'd1,
-          budget: 12'd1,
-          interval: 16'd1,
-          param: 16'h00FF,
-          target: 8'h05,
-          reserved: 4'h0,
-          jtype: JOB_PULSE
-      };
+      table_next[0] = job_entry(4'd1, 12'd1, 16'd1, 16'h00FF, 8'h05, 4'h0, JOB_PULSE);
       commit_table();
       overruns_before = overrun_m;
       finals_before   = pulse_finals;

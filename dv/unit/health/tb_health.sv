@@ -307,8 +307,10 @@ module tb_health;
     logic [NumChan-1:0] resync_cmd;
     rx_status_t rx_one;
     sys_mode_e start_mode;
+    logic [NumChan-1:0] cfg_auto_resync;
 
     start_state = start.state;
+    cfg_auto_resync = cfg.auto_resync;
     start_probation = start.probation;
     start_persist = start.persist;
     rx_bits = x.rx_status;
@@ -409,7 +411,7 @@ module tb_health;
             if (resync_cmd[c]) begin
               new_state[c] = CH_RESYNC;
               rule_hits[RuleIsolatedResync]++;
-            end else if (cfg.auto_resync[c]) begin
+            end else if (cfg_auto_resync[c]) begin
               new_state[c] = CH_RESYNC;
               rule_hits[RuleIsolatedAuto]++;
             end else begin
@@ -845,6 +847,7 @@ module tb_health;
   task automatic directed();
     health_in_t x;
     health_state_t st;
+    health_cfg_t static_cfg;
     logic [2:0] unused_code;
 
     // start-up, every channel clean
@@ -1186,7 +1189,10 @@ module tb_health;
     x = clean_in();
     x.cmp.demand_attr[1] = 1'b1;
     test_cfg = '0;
-    test_decide(st, x, '{persist_limit: 8'd7, degraded_cycles: 32'd77, auto_resync: 4'b1000});
+    static_cfg.persist_limit = 8'd7;
+    static_cfg.degraded_cycles = 32'd77;
+    static_cfg.auto_resync = 4'b1000;
+    test_decide(st, x, static_cfg);
     check(test_result.health.state[1] == CH_ISOLATED && test_result.health.state[3] == CH_RESYNC,
           "model ignores the test port's static inputs");
 
@@ -1227,6 +1233,7 @@ module tb_health;
     logic [NumChan-1:0][4:0] probation;
     logic [NumChan-1:0] hash_major;
     chan_state_e [NumChan-1:0] states_out;
+    logic [NumChan-1:0][4:0] probation_out;
     sys_mode_e mode_after;
     logic [31:0] remaining_after;
 
@@ -1285,9 +1292,10 @@ module tb_health;
       test_decide(st, x, live_cfg());
 
       states_out = test_result.health.state;
+      probation_out = test_result.probation;
       for (int c = 0; c < NumChan; c++) begin
         if (states[c] == CH_PROBATION) begin
-          check(states_out[c] == CH_PROBATION && test_result.probation[c] == 5'(ProbationCycles),
+          check(states_out[c] == CH_PROBATION && probation_out[c] == 5'(ProbationCycles),
                 $sformatf("variant %0d: model moves probation channel %0d", variant, c));
         end
       end

@@ -19,7 +19,7 @@ module tb_loopback;
   logic report_ready = 1'b0;
   logic [NumChan-1:0] cmd_ready = '0;
   logic [NumChan-1:0] side_valid = '0;
-  frame_type_e [NumChan-1:0] side_type = '{default: FT_STATE};
+  frame_type_e [NumChan-1:0] side_type = {NumChan{FT_STATE}};
   logic [NumChan-1:0][31:0] side_data = '0;
   logic [NumChan-1:0] side_last = '0;
   logic [NumChan-1:0] side_ok = '0;
@@ -102,7 +102,39 @@ module tb_loopback;
   echo_e behaviour[NumChan];
   bit expect_pass[NumChan];
   bit resolved[NumChan];
-  logic [31:0] frame_words[NumChan][$];
+  // the words of every channel's frame in one list, each with its channel, because Icarus has
+  // no arrays of queues
+  typedef struct packed {
+    logic [7:0]  chan;
+    logic [31:0] word;
+  } frame_word_t;
+  logic [$bits(frame_word_t)-1:0] frame_words[$];
+
+  function automatic int frame_size(int chan);
+    frame_word_t entry;
+    int size;
+    size = 0;
+    for (int i = 0; i < frame_words.size(); i++) begin
+      entry = frame_words[i];
+      if (entry.chan == 8'(chan)) size++;
+    end
+    return size;
+  endfunction
+
+  function automatic void frame_push(int chan, logic [31:0] word);
+    frame_word_t entry;
+    entry.chan = 8'(chan);
+    entry.word = word;
+    frame_words.push_back(entry);
+  endfunction
+
+  function automatic void frame_clear(int chan);
+    frame_word_t entry;
+    for (int i = frame_words.size() - 1; i >= 0; i--) begin
+      entry = frame_words[i];
+      if (entry.chan == 8'(chan)) frame_words.delete(i);
+    end
+  endfunction
   bit frame_done[NumChan];
   int reports_seen = 0;
   int pass_seen = 0;
@@ -118,7 +150,7 @@ module tb_loopback;
             fail($sformatf("beat on channel %0d with no frame", c));
           end else begin
             int i;
-            i = frame_words[c].size();
+            i = frame_size(c);
             if (cmd_hdr[c].ftype != FT_LOOP_PAT || cmd_hdr[c].word1 != job_cycle[c] ||
                 cmd_hdr[c].word2 != 32'(job_length[c])) begin
               fail($sformatf("header %p on channel %0d", cmd_hdr[c], c));
@@ -129,7 +161,7 @@ module tb_loopback;
             if (cmd_last[c] != (i == job_length[c] - 1)) begin
               fail($sformatf("last flag on word %0d of %0d", i, job_length[c]));
             end
-            frame_words[c].push_back(cmd_data[c]);
+            frame_push(c, cmd_data[c]);
             if (cmd_last[c]) frame_done[c] = 1'b1;
           end
         end
@@ -157,16 +189,32 @@ module tb_loopback;
     #1;
   endtask
 
-  // side stream of one channel: header, payload and CRC beat
-  task automatic send_side(int c, frame_type_e ftype, logic [31:0] word1, int length,
-                           logic [31:0] payload[$], bit good);
+  // The echo is built from the channel's frame words with its change applied (a flipped bit in
+  // word flip_index, or an extra word), because Icarus crashes on queue arguments and on the
+  // size of an automatic queue.
+  task automatic send_side(int c, frame_type_e ftype, logic [31:0] word1, int flip_index,
+                           bit extra_word, bit good);
     logic [31:0] beats[$];
+    int length;
+    int total;
+    int index;
+    length = frame_size(c) + int'(extra_word);
     beats.push_back({ftype, 8'(c), 16'($urandom)});
     beats.push_back(word1);
     beats.push_back(32'(length));
-    foreach (payload[i]) beats.push_back(payload[i]);
+    index = 0;
+    for (int i = 0; i < frame_words.size(); i++) begin
+      frame_word_t entry;
+      entry = frame_words[i];
+      if (entry.chan == 8'(c)) begin
+        beats.push_back((index == flip_index) ? entry.word ^ 32'h0000_0100 : entry.word);
+        index++;
+      end
+    end
+    if (extra_word) beats.push_back(32'hDEAD_BEEF);
     beats.push_back($urandom);
-    foreach (beats[i]) begin
+    total = length + 4;
+    for (int i = 0; i < total; i++) begin
       while ($urandom_range(
           3
       ) == 0) begin
@@ -176,7 +224,7 @@ module tb_loopback;
       side_valid[c] = 1'b1;
       side_type[c]  = ftype;
       side_data[c]  = beats[i];
-      side_last[c]  = (i == beats.size() - 1);
+      side_last[c]  = (i == total - 1);
       side_ok[c]    = side_last[c] && good;
       clock();
     end
@@ -187,36 +235,46 @@ module tb_loopback;
 
   // channel model: echoes once the frame has arrived, as its behaviour says
   task automatic channel(int c, int unsigned boundary_time);
-    logic [31:0] payload[$];
     while (!frame_done[c]) clock();
     clock($urandom_range(0, 30));
-    payload = frame_words[c];
     case (behaviour[c])
       ECHO_GOOD: begin
         if ($urandom_range(1) == 0) begin
-          send_side(c, FT_STATE, job_cycle[c], payload.size(), payload, 1'b1);
+          send_side(c, FT_STATE, job_cycle[c], -1, 1'b0, 1'b1);
         end
-        send_side(c, FT_LOOPBACK, job_cycle[c], payload.size(), payload, 1'b1);
+        send_side(c, FT_LOOPBACK, job_cycle[c], -1, 1'b0, 1'b1);
         if (now <= boundary_time) expect_pass[c] = 1'b1;
       end
       ECHO_WORD: begin
-        payload[$urandom_range(payload.size()-1)] ^= 32'h0000_0100;
-        send_side(c, FT_LOOPBACK, job_cycle[c], payload.size(), payload, 1'b1);
+        send_side(c, FT_LOOPBACK, job_cycle[c], int'($urandom_range(frame_size(c) - 1)), 1'b0,
+                  1'b1);
       end
-      ECHO_LENGTH: begin
-        payload.push_back(32'hDEAD_BEEF);
-        send_side(c, FT_LOOPBACK, job_cycle[c], payload.size(), payload, 1'b1);
-      end
-      ECHO_CRC: send_side(c, FT_LOOPBACK, job_cycle[c], payload.size(), payload, 1'b0);
-      ECHO_CYCLE: send_side(c, FT_LOOPBACK, job_cycle[c] + 1, payload.size(), payload, 1'b1);
+      ECHO_LENGTH: send_side(c, FT_LOOPBACK, job_cycle[c], -1, 1'b1, 1'b1);
+      ECHO_CRC: send_side(c, FT_LOOPBACK, job_cycle[c], -1, 1'b0, 1'b0);
+      ECHO_CYCLE: send_side(c, FT_LOOPBACK, job_cycle[c] + 1, -1, 1'b0, 1'b1);
       ECHO_LATE: begin
         while (now <= boundary_time + 2) clock();
-        send_side(c, FT_LOOPBACK, job_cycle[c], payload.size(), payload, 1'b1);
+        send_side(c, FT_LOOPBACK, job_cycle[c], -1, 1'b0, 1'b1);
       end
-      ECHO_STATE: send_side(c, FT_STATE, job_cycle[c], payload.size(), payload, 1'b1);
+      ECHO_STATE: send_side(c, FT_STATE, job_cycle[c], -1, 1'b0, 1'b1);
       default: ;
     endcase
   endtask
+
+`ifdef __ICARUS__
+  // Icarus gives every forked call the channel number of the last one, so each channel model
+  // runs in a process of its own
+  logic [NumChan-1:0] channel_running = '0;
+  int unsigned channel_boundary[NumChan];
+
+  for (genvar g = 0; g < NumChan; g++) begin : g_channel
+    always begin
+      wait (channel_running[g]);
+      channel(g, channel_boundary[g]);
+      channel_running[g] = 1'b0;
+    end
+  end
+`endif
 
   task automatic start_job(int c, int job_budget, int length, output job_result_e answer);
     entry        = job_entry_t'({$urandom, $urandom});
@@ -278,7 +336,7 @@ module tb_loopback;
         if ($urandom_range(1) == 0) behaviour[c] = ECHO_GOOD;
         expect_pass[c] = 1'b0;
         frame_done[c]  = 1'b0;
-        frame_words[c].delete();
+        frame_clear(c);
 
         // a second job for a busy channel is not run
         if ($urandom_range(5) == 0) begin
@@ -287,6 +345,14 @@ module tb_loopback;
         end
       end
 
+`ifdef __ICARUS__
+      for (int c = 0; c < NumChan; c++) begin
+        if (queued[c]) begin
+          channel_boundary[c] = boundary_time;
+          channel_running[c]  = 1'b1;
+        end
+      end
+`else
       for (int c = 0; c < NumChan; c++) begin
         automatic int channel_index = c;
         if (queued[channel_index]) begin
@@ -295,12 +361,17 @@ module tb_loopback;
           join_none
         end
       end
+`endif
       while (now < boundary_time) clock();
       cfg_boundary = 1'b1;
       for (int c = 0; c < NumChan; c++) resolved[c] = queued[c];
       clock();
       cfg_boundary = 1'b0;
+`ifdef __ICARUS__
+      wait (channel_running == '0);
+`else
       wait fork;
+`endif
       for (int c = 0; c < NumChan; c++) begin
         if (queued[c] && !frame_done[c]) fail($sformatf("frame on channel %0d never sent", c));
       end

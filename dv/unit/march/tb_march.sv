@@ -135,6 +135,31 @@ module tb_march;
   int passes = 0;
   int overruns = 0;
   int fails = 0;
+  int previous_trips;
+
+`ifdef __ICARUS__
+  // Icarus can neither force one bit nor follow the right side of a force, so the whole read
+  // word is forced again, with the stuck bit replaced, whenever the RAM output changes.
+  logic kept_stuck = 1'b0;
+  logic kept_stuck_value;
+  logic erased_stuck = 1'b0;
+
+  always @(kept_stuck or g_owner[6].u_owner.g_1r1w.u_ram.array_rdata) begin
+    if (kept_stuck) begin
+      force g_owner[6].u_owner.g_1r1w.u_ram.test_rdata_o =
+          g_owner[6].u_owner.g_1r1w.u_ram.array_rdata ^
+          ((g_owner[6].u_owner.g_1r1w.u_ram.array_rdata[StuckKept] ^ kept_stuck_value) << StuckKept);
+    end
+  end
+
+  always @(erased_stuck or g_owner[1].u_owner.g_sp.u_ram.array_rdata) begin
+    if (erased_stuck) begin
+      force g_owner[1].u_owner.g_sp.u_ram.test_rdata_o =
+          g_owner[1].u_owner.g_sp.u_ram.array_rdata ^
+          ((g_owner[1].u_owner.g_sp.u_ram.array_rdata[StuckErased] ^ 1'b1) << StuckErased);
+    end
+  end
+`endif
   int trips = 0;
   bit running = 1'b0;
   bit expect_trip = 1'b0;
@@ -353,11 +378,21 @@ module tb_march;
     traffic_gap(20);
     word = g_owner[6].u_owner.pointer[0];
     stuck_value = g_owner[6].u_owner.raw_q[word][StuckKept];
+`ifdef __ICARUS__
+    kept_stuck_value = stuck_value;
+    kept_stuck = 1'b1;
+`else
     force g_owner[6].u_owner.g_1r1w.u_ram.test_rdata_o[StuckKept] = stuck_value;
+`endif
     expect_trip = 1'b1;
     previous_trips = trips;
     run_job(6, 8, 400, job_result, steps);
+`ifdef __ICARUS__
+    kept_stuck = 1'b0;
+    release g_owner[6].u_owner.g_1r1w.u_ram.test_rdata_o;
+`else
     release g_owner[6].u_owner.g_1r1w.u_ram.test_rdata_o[StuckKept];
+`endif
     if (job_result != JR_FAIL || steps != 1 || trips != previous_trips + 1) begin
       errors++;
       $error("stuck bit in a kept RAM: %s after %0d words, %0d trips", job_result.name(), steps,
@@ -367,10 +402,19 @@ module tb_march;
     // a stuck bit in the free image bank fails the job without a trip
     traffic_gap(20);
     eval_bank = 1'b0;
+`ifdef __ICARUS__
+    erased_stuck = 1'b1;
+`else
     force g_owner[1].u_owner.g_sp.u_ram.test_rdata_o[StuckErased] = 1'b1;
+`endif
     previous_trips = trips;
     run_job(1, 8, 400, job_result, steps);
+`ifdef __ICARUS__
+    erased_stuck = 1'b0;
+    release g_owner[1].u_owner.g_sp.u_ram.test_rdata_o;
+`else
     release g_owner[1].u_owner.g_sp.u_ram.test_rdata_o[StuckErased];
+`endif
     expect_trip = 1'b0;
     if (job_result != JR_FAIL || steps != 1 || trips != previous_trips) begin
       errors++;
@@ -402,8 +446,6 @@ module tb_march;
     else $display("TEST FAILED");
     $finish;
   end
-
-  int previous_trips;
 
   initial begin
     repeat (WatchdogClocks) @(posedge clk);

@@ -406,6 +406,7 @@ module tb_out_ctrl;
       bit new_beat;
       bit transfer;
       bit whole_end;
+      job_result_e result_seen;
       bit exp_taken;
       bit exp_job_taken;
       bit store_now;
@@ -537,12 +538,14 @@ module tb_out_ctrl;
       if (job_pulse_taken != exp_job_taken) begin
         fail($sformatf("job_pulse_taken %0b, expected %0b", job_pulse_taken, exp_job_taken));
       end
+      // a port-driven enum has no name() in Icarus
+      result_seen = job_pulse_result;
       if (job_pulse_done != job_done_now ||
           (job_done_now && job_pulse_result != job_result_now)) begin
         fail($sformatf(
              "job pulse answer %0b %s, expected %0b %s",
              job_pulse_done,
-             job_pulse_result.name(),
+             result_seen.name(),
              job_done_now,
              job_result_now.name()
              ));
@@ -587,7 +590,8 @@ module tb_out_ctrl;
           if (rb_good_now && job_state == JOB_READBACK) begin
             job_state       = JOB_IDLE;
             job_done_next   = 1'b1;
-            job_result_next = (rb_flags_now[1] && rb_flags_now[2]) ? JR_PASS : JR_FAIL;
+            if (rb_flags_now[1] && rb_flags_now[2]) job_result_next = JR_PASS;
+            else job_result_next = JR_FAIL;
           end
           rx_words.delete();
         end

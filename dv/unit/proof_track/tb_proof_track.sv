@@ -18,9 +18,13 @@ module tb_proof_track;
   localparam int unsigned RegRecord = 16;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = !clk;
+
+  // Reset falls before the first clock edge, so that the RAM requests are known at that edge in
+  // a simulator that starts every register unknown.
+  initial #1 rst_n = 1'b0;
 
   // stimulus
   logic [31:0] cycle = '0;
@@ -226,15 +230,13 @@ module tb_proof_track;
     int unsigned waited;
     waited = 0;
     next_clock();
-    win_req = '{
-        valid: 1'b1,
-        write: write,
-        index: WindowIndexWidth'(index),
-        wdata: wdata,
-        strb: strb,
-        safety_ok: safety_ok,
-        port: 1'b0
-    };
+    win_req.valid = 1'b1;
+    win_req.write = write;
+    win_req.index = WindowIndexWidth'(index);
+    win_req.wdata = wdata;
+    win_req.strb = strb;
+    win_req.safety_ok = safety_ok;
+    win_req.port = 1'b0;
     #1;
     while (!win_rsp.ready) begin
       waited++;
@@ -312,7 +314,10 @@ module tb_proof_track;
     win_read(RegStatus, value);
     check32({where, " record valid"}, value & 32'h1, 32'(swept_m));
     for (int w = 0; w < ProofRecordWords; w++) begin
-      win_read(RegRecord + w, words[w]);
+      // Icarus crashes on an output argument that is an element of an automatic array
+      logic [31:0] word;
+      win_read(RegRecord + w, word);
+      words[w] = word;
       check32($sformatf("%s PROOF_RECORD%0d", where, w), words[w], sweep_words[w]);
     end
     crc = 32'hFFFF_FFFF;
@@ -325,7 +330,10 @@ module tb_proof_track;
 
   task automatic report(logic [6:0] job, logic [1:0] chan, job_result_e result);
     next_clock();
-    job_report = '{valid: 1'b1, job: job, chan: chan, result: result};
+    job_report.valid = 1'b1;
+    job_report.job = job;
+    job_report.chan = chan;
+    job_report.result = result;
     apply_report(job, chan, result);
   endtask
 
@@ -370,14 +378,12 @@ module tb_proof_track;
     irq_before = irq_seen;
     for (int j = 0; j < NumJobs; j++) begin
       next_clock();
-      job_plan = '{
-          valid: 1'b1,
-          job: 7'(j),
-          planned: plan_planned[j],
-          weight: plan_weight[j],
-          interval: plan_interval[j],
-          home: plan_home[j]
-      };
+      job_plan.valid = 1'b1;
+      job_plan.job = 7'(j);
+      job_plan.planned = plan_planned[j];
+      job_plan.weight = plan_weight[j];
+      job_plan.interval = plan_interval[j];
+      job_plan.home = plan_home[j];
       if (!dense) next_clock();
     end
     next_clock();

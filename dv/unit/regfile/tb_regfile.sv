@@ -754,16 +754,19 @@ module tb_regfile;
 
   // unit window responders, with a random delay of 0 to 7 clocks before ready
   always @* begin
+    win_req_t request;
+    win_rsp_t response;
     for (int w = 0; w < NumWindows; w++) begin
-      win_rsp[w] = '0;
-      if (win_req[w].valid && win_elapsed[w] >= win_delay[w]) begin
-        win_rsp[w].ready = 1'b1;
-        win_rsp[w].err = win_refused(w, int'(win_req[w].index), win_req[w].write,
-                                     win_req[w].safety_ok);
-        if (!win_req[w].write && !win_rsp[w].err) begin
-          win_rsp[w].rdata = win_mem[w][win_req[w].index];
+      request  = win_req[w];
+      response = '0;
+      if (request.valid && win_elapsed[w] >= win_delay[w]) begin
+        response.ready = 1'b1;
+        response.err = win_refused(w, int'(request.index), request.write, request.safety_ok);
+        if (!request.write && !response.err) begin
+          response.rdata = win_mem[w][request.index];
         end
       end
+      win_rsp[w] = response;
     end
   end
 
@@ -811,9 +814,13 @@ module tb_regfile;
   end
 
   // one window valid at most, and only while an access needs it
+  // Icarus counts a concatenation of member selects wrongly, so the valid bits are gathered
+  // first
   always @(posedge clk) begin
-    if (rst_n && $countones({win_req[0].valid, win_req[1].valid, win_req[2].valid,
-                             win_req[3].valid, win_req[4].valid}) > 1) begin
+    logic [NumWindows-1:0] window_valid;
+    window_valid = {win_req[0].valid, win_req[1].valid, win_req[2].valid, win_req[3].valid,
+                    win_req[4].valid};
+    if (rst_n && $countones(window_valid) > 1) begin
       fail("two windows requested at once");
     end
   end

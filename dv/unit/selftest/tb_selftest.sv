@@ -288,11 +288,13 @@ module tb_selftest;
 
   // one live decision, every channel with a good frame that matches the majority
   task automatic live_decide();
+    logic [NumChan-1:0][RxStatusWidth-1:0] rx_status;
     live_health_in = '0;
     live_health_in.decide = 1'b1;
     for (int c = 0; c < NumChan; c++) begin
-      live_health_in.rx_status[c] = RxStatusWidth'(1) << (RxStatusWidth - 1);
+      rx_status[c] = RxStatusWidth'(1) << (RxStatusWidth - 1);
     end
+    live_health_in.rx_status = rx_status;
     live_health_in.cmp.hash_major   = '1;
     live_health_in.cmp.demand_major = '1;
     clock();
@@ -309,6 +311,18 @@ module tb_selftest;
 
   function automatic live_view_t live_view();
     return '{health_a, probation_a, persist_a, remaining_a};
+  endfunction
+
+  job_result_e last_result;
+
+  // string tolower() is missing in Icarus
+  function automatic string lower_case(string text);
+    string lowered;
+    lowered = text;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] >= "A" && text[i] <= "Z") lowered[i] = text[i] + 8'd32;
+    end
+    return lowered;
   endfunction
 
   // Runs one job and checks it against the rules of the job: a step of three clocks starts
@@ -367,11 +381,10 @@ module tb_selftest;
     if (vote_a_valid || voter_busy || health_busy) begin
       fail($sformatf("%s: not back to live outputs", name));
     end
-    $display("%s: %0d steps, %s after %0d clocks", name, steps, last_result.name().tolower(),
+    $display("%s: %0d steps, %s after %0d clocks", name, steps, lower_case(last_result.name()),
              job_clocks);
   endtask
 
-  job_result_e last_result;
   always @(posedge clk) if (done) last_result <= result;
 
   initial begin

@@ -16,9 +16,13 @@ module tb_soe;
   localparam int unsigned RegEcc = 6;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = !clk;
+
+  // Reset falls before the first clock edge, so that the RAM requests are known at that edge in
+  // a simulator that starts every register unknown.
+  initial #1 rst_n = 1'b0;
 
   // stimulus
   logic [NumEventSources-1:0] event_valid = '0;
@@ -259,15 +263,13 @@ module tb_soe;
     int unsigned waited;
     waited = 0;
     next_clock();
-    win_req = '{
-        valid: 1'b1,
-        write: write,
-        index: WindowIndexWidth'(index),
-        wdata: wdata,
-        strb: 4'hF,
-        safety_ok: 1'b0,
-        port: 1'b0
-    };
+    win_req.valid = 1'b1;
+    win_req.write = write;
+    win_req.index = WindowIndexWidth'(index);
+    win_req.wdata = wdata;
+    win_req.strb = 4'hF;
+    win_req.safety_ok = 1'b0;
+    win_req.port = 1'b0;
     #1;
     while (!win_rsp.ready) begin
       waited++;
@@ -402,15 +404,21 @@ module tb_soe;
 
   // a directed trip always holds a cause latched after reset
   task automatic one_event(int unsigned source, logic [5:0] etype);
+    event_req_t e;
     next_valid[source] = 1'b1;
-    next_event[source] = '{etype: event_type_e'(etype), aux: 6'($urandom), data: $urandom};
-    if (etype == EV_TRIP) next_event[source].data[TC_SOFTWARE] = 1'b1;
+    e.etype = event_type_e'(etype);
+    e.aux = 6'($urandom);
+    e.data = $urandom;
+    if (etype == EV_TRIP) e.data[TC_SOFTWARE] = 1'b1;
+    next_event[source] = e;
     next_clock();
   endtask
 
   task automatic trip_event(logic [NumTripCauses-1:0] causes);
     next_valid[ES_SAFE] = 1'b1;
-    next_event[ES_SAFE] = '{etype: EV_TRIP, aux: '0, data: 32'(causes)};
+    next_event[ES_SAFE].etype = EV_TRIP;
+    next_event[ES_SAFE].aux = '0;
+    next_event[ES_SAFE].data = 32'(causes);
     next_clock();
   endtask
 
@@ -629,9 +637,11 @@ module tb_soe;
       begin
         for (int i = 0; i < 7; i++) begin
           logic [31:0] lo;
+          logic [63:0] oldest;
           bit err;
           win_access(1'b0, RegDataLo, '0, lo, err);
-          check32($sformatf("busy record %0d", i), lo, ring_m[0][31:0]);
+          oldest = ring_m[0];
+          check32($sformatf("busy record %0d", i), lo, oldest[31:0]);
           void'(ring_m.pop_front());
         end
       end
@@ -722,7 +732,9 @@ module tb_soe;
     rst_n = 1'b1;
     // the safe state reports the reset trip while the ring is still being cleared
     next_valid[ES_SAFE] = 1'b1;
-    next_event[ES_SAFE] = '{etype: EV_TRIP, aux: '0, data: 32'(1) << TC_RESET};
+    next_event[ES_SAFE].etype = EV_TRIP;
+    next_event[ES_SAFE].aux = '0;
+    next_event[ES_SAFE].data = 32'(1) << TC_RESET;
     while (!init_done) next_clock();
     idle(4);
     check_status("reset");

@@ -47,7 +47,10 @@ module tb_trivium;
 
   function automatic logic [7:0] model_word();
     logic [7:0] word;
-    for (int b = 0; b < 8; b++) word[b] = u_model.round(model);
+    for (int b = 0; b < 8; b++) begin
+      word[b] = u_model.keystream(model);
+      model   = u_model.advance(model);
+    end
     return word;
   endfunction
 
