@@ -27,8 +27,8 @@ run_order = awk 'FILENAME == "$(RUN_TIMES)" { if ($$1 !~ /^\#/) time[$$2 ":" $$3
 TOP_TESTS := $(shell $(call run_order,$(TEST_LISTS)))
 LONG_TESTS := $(shell test -f $(LONG_LIST) && $(call run_order,$(LONG_LIST)))
 
-.PHONY: all lint test test-one test-long run-times coverage elab model mutants mutants-ci \
-  mutants-prove clean
+.PHONY: all lint test test-one test-long test-icarus tally run-times coverage elab model mutants \
+  mutants-ci mutants-prove clean
 .DEFAULT_GOAL := all
 .SECONDARY:
 
@@ -142,6 +142,18 @@ test-one:
 	  [ -n "$$runs" ] || { echo "no test named $(T)"; exit 2; }; \
 	  $(MAKE) --no-print-directory $$runs; fi
 	@! grep -L '^PASS' $(RESULT_DIR)/$(T).* | grep -q .
+
+# every unit bench and the first top-level tests under Icarus Verilog, outside CI
+ICARUS_TOP_TESTS := smoke:1 trip_software:0 two_faults:0 resync_full:1
+
+test-icarus:
+	@rm -rf $(BUILD)/results/icarus
+	@$(MAKE) --no-print-directory -k SIM=icarus $(addprefix run/unit/,$(UNIT_BENCHES)) \
+	  $(addprefix run/top/,$(ICARUS_TOP_TESTS)); \
+	  $(MAKE) --no-print-directory SIM=icarus tally
+
+tally:
+	@$(tally)
 
 # long scenarios, outside CI, with results of their own
 test-long:
