@@ -375,6 +375,63 @@ The 2,000-cycle campaign (``campaign_long``) is the only run outside CI,
 in ``dv/top/long_tests.list`` (``make test-long``), because it needs more
 than three hours. The 60-cycle ``campaign`` covers the same checks in CI.
 
+Icarus Verilog
+~~~~~~~~~~~~~~
+
+``make test-icarus`` builds every unit bench and the top-level testbench
+with Icarus Verilog 13 (``iverilog -g2012``) and runs each unit bench on
+seed 1 and the top-level tests ``smoke``, ``trip_software``,
+``two_faults`` (seed 0) and ``resync_full``. It is not part of CI.
+Icarus cannot run concurrent assertions, so ``ERY_ASSERT`` and
+``ERY_COVER`` are left out of these builds and only the procedural
+checks of the benches run. The results below were measured with
+``make -j3 test-icarus`` on the shared machine, beside a Verilator build
+of the top-level testbench. The whole target took 15.5 minutes of wall
+time, and every build took under 2 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Bench or test
+     - Result
+     - Wall time of the run
+   * - ``agreed_store``, ``cfg_crc``, ``health``, ``image_store``,
+       ``lib_crc``, ``lib_ecc``, ``lib_fifo``, ``lib_sync``,
+       ``loopback``, ``regfile``, ``safe_state``, ``selftest``,
+       ``trivium``
+     - pass
+     - 0 to 28 s each
+   * - ``diag_sched``, ``lib_ram``, ``out_ctrl``, ``sweep``, ``soe``,
+       ``proof_track``
+     - pass
+     - 46 to 110 s each
+   * - ``chan_rx``, ``compare``, ``cycle_seq``, ``march``, ``voter``,
+       ``xcheck``
+     - pass
+     - 144 to 532 s each
+   * - ``diag_port``
+     - fail
+     - 81 s, see ``icarus_diag_port`` in ``dv/known_issues.txt``
+   * - ``analog_sel``, ``chan_tx``, ``resync``
+     - build fails
+     - not run
+   * - ``smoke``, ``trip_software``, ``two_faults``, ``resync_full``
+     - build fails
+     - not run
+
+``ery_top`` elaborates under Icarus, but the top-level testbench does not
+build, so no top-level test has run under it. The benches were rewritten
+around these limits of Icarus 13, each seen on this tree: no unpacked
+structs, associative arrays, arrays of queues, queues of structs,
+function outputs or named assignment patterns; no variable index into a
+struct member; a crash on a queue argument and on the size of an
+automatic queue; a part select of a struct member that is itself a
+struct returns the whole member; a forked call in a loop sees the last
+loop value. Every register starts unknown under Icarus, so a bench whose
+RAM requests depend on registers gives reset a falling edge before the
+first clock.
+
 Results
 ~~~~~~~
 
@@ -913,12 +970,13 @@ in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 The table holds 46 rows. Rows M006, M020, M021 and M044 left it because
 the lines they were drawn on are gone, and M004 was moved to the same
 statement after a change of spacing. Of the 20 rows drawn for the new
-units, 17 were killed (M044 among them, before it left the table), M039 is waived (it changes a parity that has no
-load) and M043 and M049 survive. M040 is killed by the march bench
-check that a job takes exactly the steps its budget covers.
-M043 cannot change a result: an overwrite never meets an empty
-read-ahead with a fetch in flight, because that fetch then holds the
-ring port, and the read-ahead count never exceeds 4. Its eqy proof on
+units, 17 were killed (M044 among them, before it left the table), M039
+is waived (it changes a parity that has no load) and M043 and M049
+survive. M040 is killed by the march bench check that a job takes
+exactly the steps its budget covers. M043 cannot change a result: an
+overwrite never meets an empty read-ahead with a fetch in flight,
+because that fetch then holds the ring port, and the read-ahead count
+never exceeds 4. Its eqy proof on
 ``ery_soe`` splits into 2,581 partitions and did not finish on the
 shared machine, so ``soe`` stays out of ``make mutants-ci``. M005 is
 proved equivalent (48 minutes, ``make mutants-prove``), and M010 is
@@ -1396,13 +1454,13 @@ measured, the checks not yet run and the weaknesses found so far.
      - ``.ci/run`` aims at half an hour and is kept under one hour. The
        rehearsal of this landing is given under Coverage, Results
    * - Icarus Verilog
-     - Icarus Verilog 13 runs 17 of the unit benches (``make test-one
-       T=<bench> SIM=icarus``); the others, and the top-level
-       testbench, use unpacked structs, associative arrays, queues of
-       queues, ``inside`` and function output arguments, which it does
-       not support, and ``ery_soe`` and ``ery_proof_track`` use
-       assignment patterns with field names, which it cannot parse. The
-       top-level tests run under Verilator only
+     - ``make test-icarus`` passes 25 of the 29 unit benches under
+       Icarus Verilog 13, with the concurrent assertions left out.
+       ``analog_sel``, ``chan_tx`` and ``resync`` do not build
+       (``icarus_benches``), ``diag_port`` fails from its unknown start
+       (``icarus_diag_port``), and the top-level testbench does not
+       build (``icarus_top``), so the top-level tests run under
+       Verilator only. Results are given under Run time, Icarus Verilog
    * - Poppy on two unit benches
      - the file lists of the ``trivium`` and ``diag_port`` benches name
        ``dv/top/tb.vlt``, which the simulator of ``SIM=poppy`` rejects,
