@@ -151,10 +151,65 @@ module tb_chan_tx;
   int cmd_frames;
   int last_sync_start;
 
-  // command frames of each port in production order, header words 1 and 2 first
-  logic [31:0] cmd_expect[NumCmdPorts][$];
-  int cmd_expect_len[NumCmdPorts][$];
-  logic [7:0] cmd_expect_type[NumCmdPorts][$];
+  // Command frames of each port in production order, header words 1 and 2 first. The frames
+  // and words of both ports share one list each, every entry with its port, because Icarus
+  // has no arrays of queues.
+  typedef struct packed {
+    logic [7:0]  port;
+    logic [7:0]  ftype;
+    logic [31:0] len;
+  } expect_frame_t;
+  typedef struct packed {
+    logic [7:0]  port;
+    logic [31:0] word;
+  } expect_word_t;
+  logic [$bits(expect_frame_t)-1:0] cmd_expect_frames[$];
+  logic [ $bits(expect_word_t)-1:0] cmd_expect_words [$];
+
+  // first expected frame of a port, or -1
+  function automatic int expect_frame_of(int port);
+    expect_frame_t entry;
+    for (int i = 0; i < cmd_expect_frames.size(); i++) begin
+      entry = cmd_expect_frames[i];
+      if (entry.port == 8'(port)) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [31:0] expect_word_of(int port, int index);
+    expect_word_t entry;
+    int seen;
+    seen = 0;
+    for (int i = 0; i < cmd_expect_words.size(); i++) begin
+      entry = cmd_expect_words[i];
+      if (entry.port == 8'(port)) begin
+        if (seen == index) return entry.word;
+        seen++;
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic void expect_words_drop(int port, int count);
+    expect_word_t entry;
+    int dropped;
+    dropped = 0;
+    for (int i = 0; i < cmd_expect_words.size() && dropped < count; i++) begin
+      entry = cmd_expect_words[i];
+      if (entry.port == 8'(port)) begin
+        cmd_expect_words.delete(i);
+        i--;
+        dropped++;
+      end
+    end
+  endfunction
+
+  function automatic void expect_push(int port, logic [31:0] word);
+    expect_word_t entry;
+    entry.port = 8'(port);
+    entry.word = word;
+    cmd_expect_words.push_back(entry);
+  endfunction
   int port_frames[NumCmdPorts];
   int alternations;
   int previous_port;
@@ -210,6 +265,8 @@ module tb_chan_tx;
   function automatic void check_command(input logic [NumCmdPorts-1:0] sent);
     int len;
     int port;
+    int frame_index;
+    expect_frame_t expected_frame;
     logic [31:0] header;
     logic [31:0] first;
     first = frame[0];
@@ -220,29 +277,30 @@ module tb_chan_tx;
       $error("command frame of port %0d ended with sent flags %b", port, sent);
     end
     checks++;
-    if (cmd_expect_len[port].size() == 0) begin
+    frame_index = expect_frame_of(port);
+    if (frame_index < 0) begin
       errors++;
       $error("command frame on port %0d that was never produced", port);
       return;
     end
-    len = cmd_expect_len[port][0];
-    header = {cmd_expect_type[port][0], 8'(ChanId), first[15:0]};
+    expected_frame = cmd_expect_frames[frame_index];
+    len = int'(expected_frame.len);
+    header = {expected_frame.ftype, 8'(ChanId), first[15:0]};
     if (frame.size() != len + 1 || frame[0] !== header) begin
       errors++;
       $error("command frame of %0d words, header %h, expected %0d words, header %h", frame.size(),
              frame[0], len + 1, header);
     end else begin
       for (int i = 0; i < len; i++) begin
-        if (frame[1+i] !== cmd_expect[port][i]) begin
+        if (frame[1+i] !== expect_word_of(port, i)) begin
           errors++;
-          $error("command word %0d is %h, expected %h", i + 1, frame[1+i], cmd_expect[port][i]);
+          $error("command word %0d is %h, expected %h", i + 1, frame[1+i], expect_word_of(port, i));
           break;
         end
       end
     end
-    for (int i = 0; i < len; i++) void'(cmd_expect[port].pop_front());
-    void'(cmd_expect_len[port].pop_front());
-    void'(cmd_expect_type[port].pop_front());
+    expect_words_drop(port, len);
+    cmd_expect_frames.delete(frame_index);
     if (previous_port >= 0 && previous_port != port) alternations++;
     previous_port = port;
     port_frames[port]++;
@@ -250,10 +308,7 @@ module tb_chan_tx;
   endfunction
 
   function automatic int commands_left();
-    int left;
-    left = 0;
-    for (int p = 0; p < int'(NumCmdPorts); p++) left += cmd_expect_len[p].size();
-    return left;
+    return cmd_expect_frames.size();
   endfunction
 
   always @(posedge clk) begin
@@ -398,9 +453,24 @@ module tb_chan_tx;
 
   // command producers, one per port
   logic [NumCmdPorts-1:0] cmd_ready_seen;
-  logic [31:0] produce_words[NumCmdPorts][$];
-  bit produce_last[NumCmdPorts][$];
-  cmd_hdr_t produce_hdr[NumCmdPorts][$];
+  // the beats still to offer on both ports, each with its port
+  typedef struct packed {
+    logic [7:0]  port;
+    logic        last;
+    cmd_hdr_t    hdr;
+    logic [31:0] word;
+  } produce_beat_t;
+  logic [$bits(produce_beat_t)-1:0] produce_beats[$];
+
+  // first beat still to offer on a port, or -1
+  function automatic int produce_beat_of(int port);
+    produce_beat_t beat;
+    for (int i = 0; i < produce_beats.size(); i++) begin
+      beat = produce_beats[i];
+      if (beat.port == 8'(port)) return i;
+    end
+    return -1;
+  endfunction
   int produce_gap;
 
   task automatic queue_command(input int port);
@@ -408,6 +478,8 @@ module tb_chan_tx;
     frame_type_e ftype;
     cmd_hdr_t hdr;
     logic [31:0] word;
+    expect_frame_t frame;
+    produce_beat_t beat;
     if (port == 1) begin
       ftype = FT_LOOP_PAT;
     end else begin
@@ -427,40 +499,50 @@ module tb_chan_tx;
     hdr.word2.length = 16'(len);
     hdr.word2.chunk_index = 8'($urandom);
     hdr.word2.last_chunk = 1'($urandom);
-    cmd_expect_len[port].push_back(len + 2);
-    cmd_expect_type[port].push_back(ftype);
-    cmd_expect[port].push_back(hdr.word1);
-    cmd_expect[port].push_back(hdr.word2);
+    frame.port = 8'(port);
+    frame.ftype = ftype;
+    frame.len = 32'(len + 2);
+    cmd_expect_frames.push_back(frame);
+    expect_push(port, hdr.word1);
+    expect_push(port, hdr.word2);
     for (int i = 0; i < len; i++) begin
       word = $urandom;
-      cmd_expect[port].push_back(word);
-      produce_words[port].push_back(word);
-      produce_last[port].push_back(i == len - 1);
-      produce_hdr[port].push_back(hdr);
+      expect_push(port, word);
+      beat.port = 8'(port);
+      beat.last = (i == len - 1);
+      beat.hdr  = hdr;
+      beat.word = word;
+      produce_beats.push_back(beat);
     end
   endtask
 
   // the header stays put from the first offered beat to the last taken one
   for (genvar p = 0; p < NumCmdPorts; p++) begin : g_producer
     always @(negedge clk) begin
+      produce_beat_t beat;
+      int index;
       if (!rst_n) begin
         cmd_valid[p] <= 1'b0;
       end else begin
-        if (cmd_valid[p] && cmd_ready_seen[p]) begin
-          void'(produce_words[p].pop_front());
-          void'(produce_last[p].pop_front());
-          void'(produce_hdr[p].pop_front());
+        index = produce_beat_of(p);
+        if (cmd_valid[p] && cmd_ready_seen[p] && index >= 0) begin
+          produce_beats.delete(index);
+          index = produce_beat_of(p);
         end
-        if (produce_words[p].size() != 0 && (cmd_valid[p] && !cmd_ready_seen[p] || rand_range(
+        if (index >= 0 && (cmd_valid[p] && !cmd_ready_seen[p] || rand_range(
                 1, 100
             ) > produce_gap)) begin
+          beat = produce_beats[index];
           cmd_valid[p] <= 1'b1;
-          cmd_data[p]  <= produce_words[p][0];
-          cmd_last[p]  <= produce_last[p][0];
-          cmd_hdr[p]   <= produce_hdr[p][0];
+          cmd_data[p]  <= beat.word;
+          cmd_last[p]  <= beat.last;
+          cmd_hdr[p]   <= beat.hdr;
         end else begin
           cmd_valid[p] <= 1'b0;
-          if (produce_words[p].size() != 0) cmd_hdr[p] <= produce_hdr[p][0];
+          if (index >= 0) begin
+            beat = produce_beats[index];
+            cmd_hdr[p] <= beat.hdr;
+          end
         end
       end
     end
@@ -550,14 +632,9 @@ module tb_chan_tx;
     rec_valid.delete();
     rec_idle.delete();
     rec_clock.delete();
-    for (int p = 0; p < int'(NumCmdPorts); p++) begin
-      cmd_expect[p].delete();
-      cmd_expect_len[p].delete();
-      cmd_expect_type[p].delete();
-      produce_words[p].delete();
-      produce_last[p].delete();
-      produce_hdr[p].delete();
-    end
+    cmd_expect_frames.delete();
+    cmd_expect_words.delete();
+    produce_beats.delete();
     previous_port = -1;
     expect_seq = 0;
     skipped_ticks = 0;

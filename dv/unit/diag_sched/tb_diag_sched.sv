@@ -141,10 +141,9 @@ module tb_diag_sched;
   job_entry_t table_m[NumJobs];
   job_entry_t table_next[NumJobs];
 
-  function automatic job_entry_t job_entry(logic [3:0] weight, logic [11:0] budget,
-                                           logic [15:0] interval, logic [15:0] param,
-                                           logic [7:0] target, logic [3:0] reserved,
-                                           job_type_e jtype);
+  function automatic job_entry_t job_entry(
+      logic [3:0] weight, logic [11:0] budget, logic [15:0] interval, logic [15:0] param,
+      logic [7:0] target, logic [3:0] reserved, job_type_e jtype);
     job_entry_t entry;
     entry.weight   = weight;
     entry.budget   = budget;
@@ -466,13 +465,13 @@ module tb_diag_sched;
                   boundaries - dispatched_at[read_addr] >= entry.interval) begin
             due_queue.push_back(read_addr);
           end
-          plan               = '0;
-          plan.valid         = 1'b1;
-          plan.job           = 7'(read_addr);
-          plan.planned       = !jtab_uncorr && entry.interval != 0 && entry.weight != 0;
-          plan.weight        = entry.weight;
-          plan.interval      = entry.interval;
-          plan.home          = home(entry);
+          plan          = '0;
+          plan.valid    = 1'b1;
+          plan.job      = 7'(read_addr);
+          plan.planned  = !jtab_uncorr && entry.interval != 0 && entry.weight != 0;
+          plan.weight   = entry.weight;
+          plan.interval = entry.interval;
+          plan.home     = home(entry);
           plan_expect_put(now + 1, plan);
           if (read_addr == NumJobs - 1) begin
             plan_done_expect = now + 2;
@@ -540,8 +539,8 @@ module tb_diag_sched;
             exec_result_pick = JR_PASS;
             pulse_job_m = job;
             pulse_answer_pending = 1'b1;
-            pulse_answer_pick = job_result_e'(($urandom_range(2) == 0) ?
-                JR_PASS : ($urandom_range(1) == 0) ? JR_FAIL : JR_NOT_RUN);
+            pulse_answer_pick = job_result_e'(($urandom_range(2) == 0) ? JR_PASS :
+                                              ($urandom_range(1) == 0) ? JR_FAIL : JR_NOT_RUN);
             pulse_answer_at = ($urandom_range(99) < pulse_late_rate) ?
                 now + $urandom_range(2000, 5000) : now + $urandom_range(2, 300);
           end else if (seen == JOB_LOOPBACK) begin
@@ -797,8 +796,8 @@ module tb_diag_sched;
   function automatic job_entry_t random_job(int type_rate);
     job_entry_t entry;
     entry = '0;
-    entry.jtype = job_type_e'(($urandom_range(99) < type_rate) ? $urandom_range(1, 5) :
-        $urandom_range(0, 15));
+    entry.jtype = job_type_e
+        '(($urandom_range(99) < type_rate) ? $urandom_range(1, 5) : $urandom_range(0, 15));
     entry.target = 8'($urandom);
     entry.param = 16'($urandom);
     entry.interval = ($urandom_range(9) == 0) ? 16'h0 : 16'($urandom_range(1, 4));
@@ -883,9 +882,9 @@ module tb_diag_sched;
     idle_lo = 1000;
     idle_hi = 1000;
     for (int j = 0; j < NumJobs; j++) table_next[j] = '0;
-    table_next[2] = job_entry(4'd3, 12'd600, 16'd1, 16'h0, 8'd0, 4'h0, JOB_SELFTEST);
-    table_next[5] = job_entry(4'd1, 12'd600, 16'd1, 16'h0, 8'd4, 4'h0, JOB_MARCH);
-    table_next[9] = job_entry(4'd2, 12'd200, 16'd2, 16'h0, 8'd1, 4'h0, JOB_CFG_CRC);
+    table_next[2]  = job_entry(4'd3, 12'd600, 16'd1, 16'h0, 8'd0, 4'h0, JOB_SELFTEST);
+    table_next[5]  = job_entry(4'd1, 12'd600, 16'd1, 16'h0, 8'd4, 4'h0, JOB_MARCH);
+    table_next[9]  = job_entry(4'd2, 12'd200, 16'd2, 16'h0, 8'd1, 4'h0, JOB_CFG_CRC);
     table_next[17] = job_entry(4'd1, 12'd5, 16'd3, 16'h0, 8'd2, 4'h0, JOB_LOOPBACK);
     table_next[30] = job_entry(4'd1, 12'd1, 16'd1, 16'hA5A5, 8'h93, 4'h0, JOB_PULSE);
     table_next[40] = job_entry(4'd1, 12'd9, 16'd1, 16'h0, 8'd0, 4'h0, JOB_NONE);

@@ -588,8 +588,8 @@ module tb_out_ctrl;
         if (s_tlast) begin
           judge_readback();
           if (rb_good_now && job_state == JOB_READBACK) begin
-            job_state       = JOB_IDLE;
-            job_done_next   = 1'b1;
+            job_state     = JOB_IDLE;
+            job_done_next = 1'b1;
             if (rb_flags_now[1] && rb_flags_now[2]) job_result_next = JR_PASS;
             else job_result_next = JR_FAIL;
           end

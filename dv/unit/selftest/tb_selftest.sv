@@ -295,7 +295,7 @@ module tb_selftest;
       rx_status[c] = RxStatusWidth'(1) << (RxStatusWidth - 1);
     end
     live_health_in.rx_status = rx_status;
-    live_health_in.cmp.hash_major   = '1;
+    live_health_in.cmp.hash_major = '1;
     live_health_in.cmp.demand_major = '1;
     clock();
     live_health_in.decide = 1'b0;
