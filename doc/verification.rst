@@ -387,7 +387,8 @@ Icarus cannot run concurrent assertions, so ``ERY_ASSERT`` and
 checks of the benches run. The results below were measured with
 ``make -j3 test-icarus`` on the shared machine, beside a Verilator build
 of the top-level testbench. The whole target took 15.5 minutes of wall
-time, and every build took under 2 s.
+time, and every build took under 2 s. ``chan_tx`` was rewritten after
+that run and was run alone (``make test-one T=chan_tx SIM=icarus``).
 
 .. list-table::
    :header-rows: 1
@@ -396,10 +397,10 @@ time, and every build took under 2 s.
    * - Bench or test
      - Result
      - Wall time of the run
-   * - ``agreed_store``, ``cfg_crc``, ``health``, ``image_store``,
-       ``lib_crc``, ``lib_ecc``, ``lib_fifo``, ``lib_sync``,
-       ``loopback``, ``regfile``, ``safe_state``, ``selftest``,
-       ``trivium``
+   * - ``agreed_store``, ``cfg_crc``, ``chan_tx``, ``health``,
+       ``image_store``, ``lib_crc``, ``lib_ecc``, ``lib_fifo``,
+       ``lib_sync``, ``loopback``, ``regfile``, ``safe_state``,
+       ``selftest``, ``trivium``
      - pass
      - 0 to 28 s each
    * - ``diag_sched``, ``lib_ram``, ``out_ctrl``, ``sweep``, ``soe``,
@@ -413,7 +414,7 @@ time, and every build took under 2 s.
    * - ``diag_port``
      - fail
      - 81 s, see ``icarus_diag_port`` in ``dv/known_issues.txt``
-   * - ``analog_sel``, ``chan_tx``, ``resync``
+   * - ``analog_sel``, ``resync``
      - build fails
      - not run
    * - ``smoke``, ``trip_software``, ``two_faults``, ``resync_full``
@@ -1454,9 +1455,9 @@ measured, the checks not yet run and the weaknesses found so far.
      - ``.ci/run`` aims at half an hour and is kept under one hour. The
        rehearsal of this landing is given under Coverage, Results
    * - Icarus Verilog
-     - ``make test-icarus`` passes 25 of the 29 unit benches under
+     - ``make test-icarus`` passes 26 of the 29 unit benches under
        Icarus Verilog 13, with the concurrent assertions left out.
-       ``analog_sel``, ``chan_tx`` and ``resync`` do not build
+       ``analog_sel`` and ``resync`` do not build
        (``icarus_benches``), ``diag_port`` fails from its unknown start
        (``icarus_diag_port``), and the top-level testbench does not
        build (``icarus_top``), so the top-level tests run under

@@ -67,7 +67,7 @@ JTAG diagnostic port.
 | `make mutants-ci` | planted-fault runs of the units listed in `dv/mutants/ci_units.txt` |
 | `make mutants-prove` | equivalence proofs of surviving planted faults (outside CI) |
 | `make test-long` | the 2,000-cycle fault campaign (outside CI) |
-| `make test-icarus` | every unit bench and `smoke`, `trip_software`, `two_faults` (seed 0) and `resync_full` under Icarus Verilog, without the concurrent assertions (outside CI); 25 of the 29 unit benches pass and the top-level testbench does not build yet, see the Icarus Verilog results in `doc/verification.rst` |
+| `make test-icarus` | every unit bench and `smoke`, `trip_software`, `two_faults` (seed 0) and `resync_full` under Icarus Verilog, without the concurrent assertions (outside CI); 26 of the 29 unit benches pass and the top-level testbench does not build yet, see the Icarus Verilog results in `doc/verification.rst` |
 | `make run-times` | records the run times of the last `make test` in `dv/top/run_times.txt`, which orders the top-level runs |
 | `make synth` | synthesis and timing estimate of the whole block (outside CI) |
 | `make pnr` | layout, report table and equivalence proof of every unit (outside CI) |
