@@ -51,6 +51,11 @@ if {$has_tck} {
     set_false_path -from [get_clocks $launch] -to $sync_clears
   }
 
+  # TRST is timed against TCK and the system reset against clk. Each reaches the other
+  # domain's flops only as the asynchronous assertion of a reset synchronizer, whose
+  # release leaves from the synchronizer's last stage and is timed there.
+  set_false_path -from [get_ports -quiet trst_ni] -to [get_clocks clk]
+  set_false_path -from [get_ports -quiet rst_ni] -to [get_clocks tck]
   # The FIFO storage is read on TCK only once its write pointer has passed the gray
   # synchronizer, so the word is stable for two TCK periods by then.
   set_false_path -from [get_cells -quiet {*_fifo.storage_q*}] -to [get_clocks tck]
