@@ -73,15 +73,6 @@ module ery_health
   localparam pipe_t PipeFlip = pipe_t'({$bits(pipe_t) {Complement}});
   localparam events_t EventsFlip = events_t'({$bits(events_t) {Complement}});
 
-  function automatic logic [CountWidth-1:0] count_chan(logic [NumChan-1:0] mask);
-    logic [CountWidth-1:0] count;
-    count = '0;
-    for (int c = 0; c < NumChan; c++) begin
-      count = count + CountWidth'(mask[c]);
-    end
-    return count;
-  endfunction
-
   function automatic logic [EventCountWidth-1:0] count_events(logic [NumEvents-1:0] mask);
     logic [EventCountWidth-1:0] count;
     count = '0;

@@ -573,4 +573,16 @@ package ery_pkg;
     logic [31:0]                   output_frames;
   } status_t;
 
+  // channel sets
+  localparam int unsigned ChanCountWidth = $clog2(NumChan + 1);
+
+  function automatic logic [ChanCountWidth-1:0] count_chan(logic [NumChan-1:0] mask);
+    logic [ChanCountWidth-1:0] count;
+    count = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      count = count + ChanCountWidth'(mask[c]);
+    end
+    return count;
+  endfunction
+
 endpackage

@@ -70,7 +70,6 @@ module ery_resync
   localparam int unsigned IndexWidth = $clog2(SnapshotMaxChunks + 1);
   localparam int unsigned CreditWidth = 2;
   localparam int unsigned TickWidth = 32;
-  localparam int unsigned CountWidth = $clog2(NumChan + 1);
   localparam int unsigned NumSlots = 2;
   localparam logic [IndexWidth-1:0] IndexLimit = IndexWidth'(SnapshotMaxChunks);
 
@@ -86,15 +85,6 @@ module ery_resync
     logic [7:0]            index;
     logic                  last;
   } slot_t;
-
-  function automatic logic [CountWidth-1:0] count_chan(logic [NumChan-1:0] mask);
-    logic [CountWidth-1:0] count;
-    count = '0;
-    for (int c = 0; c < NumChan; c++) begin
-      count = count + CountWidth'(mask[c]);
-    end
-    return count;
-  endfunction
 
   function automatic resync_code_e lower(resync_code_e held, resync_code_e code);
     if (held == RS_COMMIT || code < held) begin
@@ -202,7 +192,9 @@ module ery_resync
   // Pair hashes of the snapshot cycle, reported by its decision. Only a difference is taken at
   // that decision. A finished transfer whose hashes agree waits in HOLD for the next decision.
   assign hash_due = phase_q == PH_RUN && !hash_known_q && eval_cycle_i == cycle_q;
-  assign pair_agree = hash_major[donor_q] && (count_chan(hash_major & voting_q) >= CountWidth'(2));
+  assign pair_agree = hash_major[donor_q] && (count_chan(
+      hash_major & voting_q
+  ) >= ChanCountWidth'(2));
   assign crc_match = snapshot_crc == donor_hash_q;
   assign abort_now = hash_due && !pair_agree;
 
@@ -227,7 +219,7 @@ module ery_resync
   // outcome of a decision, read from the states it wrote
   assign ended = sample_live_q && chan_state[chan_q] != CH_RESYNC;
   assign donor_fault = !chan_voting[donor_q];
-  assign pair_lost = count_chan(health_i.voting) < CountWidth'(2);
+  assign pair_lost = count_chan(health_i.voting) < ChanCountWidth'(2);
   assign taken_commit = sample_commit_q && chan_state[chan_q] == CH_PROBATION &&
       !donor_fault && !pair_lost;
 

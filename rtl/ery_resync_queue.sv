@@ -24,17 +24,6 @@ module ery_resync_queue
     output logic                   decision_end_o
 );
 
-  localparam int unsigned CountWidth = $clog2(NumChan + 1);
-
-  function automatic logic [CountWidth-1:0] count_chan(logic [NumChan-1:0] mask);
-    logic [CountWidth-1:0] count;
-    count = '0;
-    for (int c = 0; c < NumChan; c++) begin
-      count = count + CountWidth'(mask[c]);
-    end
-    return count;
-  endfunction
-
   function automatic logic [ChanIdWidth-1:0] lowest(logic [NumChan-1:0] mask);
     logic [ChanIdWidth-1:0] chan;
     chan = '0;
@@ -47,19 +36,19 @@ module ery_resync_queue
   endfunction
 
   // channel view as the latest decision left it
-  chan_state_e [   NumChan-1:0]                  state_q;
-  logic        [   NumChan-1:0]                  voting_q;
-  logic        [   NumChan-1:0]                  major_q;
-  logic                                          deciding_q;
-  logic                                          tick_wait_q;
-  logic                                          check_start;
-  logic                                          decision_end;
+  chan_state_e [       NumChan-1:0]                  state_q;
+  logic        [       NumChan-1:0]                  voting_q;
+  logic        [       NumChan-1:0]                  major_q;
+  logic                                              deciding_q;
+  logic                                              tick_wait_q;
+  logic                                              check_start;
+  logic                                              decision_end;
 
   // channels in RESYNC, in order of entry
-  logic        [   NumChan-1:0][ChanIdWidth-1:0] queue_q;
-  logic        [CountWidth-1:0]                  queue_count_q;
-  logic        [   NumChan-1:0][ChanIdWidth-1:0] queue_d;
-  logic        [CountWidth-1:0]                  queue_count_d;
+  logic        [       NumChan-1:0][ChanIdWidth-1:0] queue_q;
+  logic        [ChanCountWidth-1:0]                  queue_count_q;
+  logic        [       NumChan-1:0][ChanIdWidth-1:0] queue_d;
+  logic        [ChanCountWidth-1:0]                  queue_count_d;
 
   assign decision_end = decide_done_i && deciding_q;
 
@@ -70,7 +59,7 @@ module ery_resync_queue
     queue_count_d = '0;
     present       = '0;
     for (int i = 0; i < NumChan; i++) begin
-      if (CountWidth'(i) < queue_count_q && state_i[queue_q[i]] == CH_RESYNC) begin
+      if (ChanCountWidth'(i) < queue_count_q && state_i[queue_q[i]] == CH_RESYNC) begin
         queue_d[queue_count_d] = queue_q[i];
         queue_count_d          = queue_count_d + 1'b1;
         present[queue_q[i]]    = 1'b1;
@@ -87,7 +76,7 @@ module ery_resync_queue
   always_comb begin
     queued_o = '0;
     for (int i = 0; i < NumChan; i++) begin
-      if (CountWidth'(i) < queue_count_q) begin
+      if (ChanCountWidth'(i) < queue_count_q) begin
         queued_o[queue_q[i]] = 1'b1;
       end
     end
@@ -98,7 +87,7 @@ module ery_resync_queue
   assign start_o = check_start && idle_i && queue_count_q != '0 &&
       state_q[queue_q[0]] == CH_RESYNC && count_chan(
       voting_q
-  ) >= CountWidth'(2);
+  ) >= ChanCountWidth'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
