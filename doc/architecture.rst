@@ -239,12 +239,12 @@ Every RAM carries SECDED through the wrapper, which clears it to valid
 codewords after reset. Arrays above 4,096 bits map to the IHP SG13G2
 SRAM macros, smaller ones stay in flops.
 
-The event ring, the tracker entries and the register file tables sit
-behind ``ery_ram_yield``, which holds the march grant for a whole step
-and gives it only when its owner signals that no access of its own is
-in flight. The wrapper takes a single-port or a two-port RAM and can
-serve several RAMs of one owner under one grant, the upper march address
-bits picking the RAM.
+The event ring, the tracker entries, the register file tables and the
+resync chunk buffer sit behind ``ery_ram_yield``, which holds the march
+grant for a whole step and gives it only when its owner signals that no
+access of its own is in flight. The wrapper takes a single-port or a
+two-port RAM and can serve several RAMs of one owner under one grant,
+the upper march address bits picking the RAM.
 Duplicated voter and health manager
 -----------------------------------
 

@@ -1422,8 +1422,7 @@ measured, the checks not yet run and the weaknesses found so far.
      - a new resync cannot start while a frame to an earlier donor is
        still held on the hub-to-donor link, and march steps on the chunk
        buffer wait for room in its write queue, so a march job on it can
-       overrun during a transfer. The chunk buffer keeps its own march
-       grant instead of ``ery_ram_yield``
+       overrun during a transfer
    * - recorder and tracker read-out
      - more than four ``SOE_DATA_LO`` reads inside one march step on the
        ring, or a ``PROOF_SEL`` write during a march step on the tracker,

@@ -173,37 +173,32 @@ module ery_resync_buffer
   end
 
   // march grant once no read is in flight and the queue has room for a step
-  assign gnt_d = mt_req_i && init_done && (gnt_q || (!read_q && room));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gnt_q <= 1'b0;
-    end else begin
-      gnt_q <= gnt_d;
-    end
-  end
-
-  ery_ram_1r1w #(
+  ery_ram_yield #(
       .Depth    (Depth),
-      .DataWidth(WordWidth)
+      .DataWidth(WordWidth),
+      .Ecc      (1'b1),
+      .TwoPort  (1'b1)
   ) u_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_done_o (init_done),
-      .re_i        (read_issue),
-      .raddr_i     (rd_addr_q),
-      .rdata_o     (ram_rdata),
-      .ecc_corr_o  (ram_corr),
-      .ecc_uncorr_o(ram_uncorr),
-      .we_i        (wq_pop),
-      .waddr_i     (wq_q[wq_head_q].addr),
-      .wdata_i     (wq_q[wq_head_q].data),
-      .test_en_i   (gnt_q),
-      .test_req_i  (mt_req_i && gnt_q && mt_access_i),
-      .test_we_i   (mt_we_i),
-      .test_addr_i (mt_addr_i),
-      .test_wdata_i(mt_wdata_i),
-      .test_rdata_o(mt_rdata_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_o  (init_done),
+      .re_i         (read_issue),
+      .raddr_i      (rd_addr_q),
+      .rdata_o      (ram_rdata),
+      .ecc_corr_o   (ram_corr),
+      .ecc_uncorr_o (ram_uncorr),
+      .we_i         (wq_pop),
+      .waddr_i      (wq_q[wq_head_q].addr),
+      .wdata_i      (wq_q[wq_head_q].data),
+      .yield_i      (!read_q && room),
+      .mt_req_i     (mt_req_i),
+      .mt_gnt_o     (gnt_q),
+      .mt_gnt_next_o(gnt_d),
+      .mt_access_i  (mt_access_i),
+      .mt_we_i      (mt_we_i),
+      .mt_addr_i    (mt_addr_i),
+      .mt_wdata_i   (mt_wdata_i),
+      .mt_rdata_o   (mt_rdata_o)
   );
 
   assign init_done_o  = init_done;
@@ -223,7 +218,6 @@ module ery_resync_buffer
   `ERY_ASSERT(ReadQueueNoOverflow_A, 32'(rq_count_q) + 32'(read_q) <= ReadDepth, clk_i, rst_ni)
   `ERY_ASSERT(StartWhenIdle_A, rd_start_i |-> !rd_busy_o && rd_count_i != '0, clk_i, rst_ni)
   `ERY_ASSERT(NoUseWhileGranted_A, gnt_q |-> !read_issue && !wq_pop && !read_q, clk_i, rst_ni)
-  `ERY_ASSERT(GrantHeld_A, gnt_q && mt_req_i |=> gnt_q, clk_i, rst_ni)
   `ERY_ASSERT(StepWithinLimit_A, gnt_q [* MarchStepMax + 1] |=> !gnt_q, clk_i, rst_ni)
   `ERY_ASSERT(AccessOnlyGranted_A, mt_access_i |-> mt_req_i, clk_i, rst_ni)
   `ERY_ASSERT(FlagsOnRead_A, ram_corr || ram_uncorr |-> read_q, clk_i, rst_ni)

@@ -1215,19 +1215,42 @@ module tb_resync;
   // march steps on the chunk buffer while a snapshot streams through it
   int march_steps;
 
+  // one transparent step: read, write the complement, read back, write the word, read back
+  task automatic march_step(input logic [8:0] address);
+    logic [38:0] word;
+    ery_ecc_pkg::ecc39_dec_t decoded;
+    mt_req = 1'b1;
+    while (!mt_gnt) @(negedge clk);
+    mt_access = 1'b1;
+    mt_addr = address;
+    mt_we = 1'b0;
+    @(negedge clk);
+    word = mt_rdata;
+    decoded = ery_ecc_pkg::ecc39_decode(word);
+    check(decoded.corrected === 1'b0 && decoded.uncorrectable === 1'b0, $sformatf(
+          "march read of buffer word %0d is no clean codeword", address));
+    mt_we = 1'b1;
+    mt_wdata = ~word;
+    @(negedge clk);
+    mt_we = 1'b0;
+    @(negedge clk);
+    check(mt_rdata === ~word, $sformatf("march read-back of the complement at %0d", address));
+    mt_we = 1'b1;
+    mt_wdata = word;
+    @(negedge clk);
+    mt_we = 1'b0;
+    @(negedge clk);
+    check(mt_rdata === word, $sformatf("march read-back of the word at %0d", address));
+    mt_access = 1'b0;
+    repeat (urange(0, 4)) @(negedge clk);
+    mt_req = 1'b0;
+    march_steps++;
+  endtask
+
   task automatic march_during_transfer();
     while (dut.phase_q == 2'd1) begin
       repeat (urange(30, 200)) @(negedge clk);
-      mt_req = 1'b1;
-      while (!mt_gnt) @(negedge clk);
-      mt_access = 1'b1;
-      mt_addr = 9'(urange(0, 511));
-      mt_we = 1'b0;
-      @(negedge clk);
-      mt_access = 1'b0;
-      repeat (urange(0, 10)) @(negedge clk);
-      mt_req = 1'b0;
-      march_steps++;
+      march_step(9'(urange(0, 511)));
     end
   endtask
 
@@ -1315,8 +1338,8 @@ module tb_resync;
     repeat (20) @(negedge clk);
     check(dut.u_buffer.rd_addr_q[7:0] < 8'(EccWordOffset), "buffer read already past the word");
     address = {dut.rd_slot_q, 8'(EccWordOffset)};
-    dut.u_buffer.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0].u_tile.g_512x32.u_macro
-        .u_model.memory[address] ^= 32'h0000_0201;
+    dut.u_buffer.u_ram.g_ram[0].g_1r1w.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0]
+        .u_tile.g_512x32.u_macro.u_model.memory[address] ^= 32'h0000_0201;
     expect_uncorr = 1;
     hold_low[3] = 0;
 
