@@ -218,13 +218,13 @@ module tb_top;
   function automatic int corrupt_buffer_word(logic [31:0] data, logic [31:0] flips);
     int found = -1;
     for (int a = 0; a < 2 * StateChunkMaxWords; a++) begin
-      if (u_dut.u_resync.u_buffer.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0].u_tile.g_512x32.u_macro.u_model.memory[a] == data) begin
+      if (u_dut.u_resync.u_buffer.u_ram.g_ram[0].g_1r1w.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0].u_tile.g_512x32.u_macro.u_model.memory[a] == data) begin
         if (found >= 0) return -2;
         found = a;
       end
     end
     if (found >= 0) begin
-      u_dut.u_resync.u_buffer.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0].u_tile.g_512x32.u_macro.u_model.memory[found] ^= flips;
+      u_dut.u_resync.u_buffer.u_ram.g_ram[0].g_1r1w.u_ram.u_array.g_macros.u_main.g_row[0].g_column[0].u_tile.g_512x32.u_macro.u_model.memory[found] ^= flips;
     end
     return found;
   endfunction
