@@ -287,6 +287,9 @@ Cover points
      - ``port_reset``, ``port_tap_reset_run``
    * - event ring wrapping during a trip burst
      - ``soe_wrap``
+   * - Pause-DR, Pause-IR and their Exit2 states, a scan under an
+       unassigned instruction
+     - ``port_pause`` with seeds 1 and 2
 
 Coverage
 --------
@@ -666,6 +669,13 @@ apart, and any other difference fails the test.
      - six TAP resets alone with the outputs enabled, in a DIAG scan, an
        IDCODE scan or Run-Test/Idle; the outputs stay enabled and follow
        the vote, IDCODE and an APB access in the first cycle after each
+   * - ``port_pause``
+     - IR and DR scans through Pause-IR and Pause-DR, and BYPASS under an
+       unassigned code. Enciphered writes and reads with one to three
+       pauses in every DIAG scan, one of them 400 TCK cycles long, give
+       the results of scans without pauses. Scans of 63 and 65 keyed
+       shifts that leave a whole write in the register are dropped, and
+       the next capture shows status 3
    * - ``soe_events``
      - event types, order, content and time windows; the trip latched by
        reset is not recorded

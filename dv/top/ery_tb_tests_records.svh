@@ -89,6 +89,64 @@
     return {DiagMarkIn, 7'b0, write, addr, wdata};
   endfunction
 
+  // Pause-DR or Pause-IR entered from Exit1 and left to Exit2
+  int unsigned pause_cuts;
+  int unsigned pause_longest = 12;
+
+  task automatic tap_pause();
+    u_port.tck_move(1'b0);
+    repeat ($urandom_range(pause_longest, 1)) u_port.tck_move(1'b0);
+    u_port.tck_move(1'b1);
+  endtask
+
+  // count bits from a shift state to its Exit1 state, through Pause at each cut
+  task automatic shift_paused(input int unsigned count, input logic [127:0] data_in,
+                              output logic [127:0] data_out, input int unsigned cuts);
+    logic [127:0] part;
+    int unsigned done;
+    int unsigned length;
+    data_out = '0;
+    done = 0;
+    for (int c = 0; c <= cuts; c++) begin
+      length = (c == cuts) ? count - done : $urandom_range(count - done - (cuts - c), 1);
+      u_port.shift_bits(length, data_in >> done, part, 1'b1);
+      data_out |= part << done;
+      done += length;
+      if (c < cuts) begin
+        tap_pause();
+        u_port.tck_move(1'b0);
+      end
+    end
+  endtask
+
+  // from Exit1 to Update, directly or through Pause, then Run-Test/Idle
+  task automatic update_paused();
+    if ($urandom_range(1, 0) != 0) tap_pause();
+    u_port.tck_move(1'b1);
+    u_port.tck_move(1'b0);
+  endtask
+
+  task automatic shift_dr_paused(input int unsigned count, input logic [127:0] data_in,
+                                 output logic [127:0] data_out, input int unsigned cuts);
+    u_port.tck_move(1'b1);
+    u_port.tck_move(1'b0);
+    u_port.tck_move(1'b0);
+    shift_paused(count, data_in, data_out, cuts);
+    update_paused();
+  endtask
+
+  task automatic shift_ir_paused(input logic [TapIrWidth-1:0] instr,
+                                 output logic [TapIrWidth-1:0] captured);
+    logic [127:0] data_out;
+    u_port.tck_move(1'b1);
+    u_port.tck_move(1'b1);
+    u_port.tck_move(1'b0);
+    u_port.tck_move(1'b0);
+    shift_paused(TapIrWidth, 128'(instr), data_out, 1);
+    captured = data_out[TapIrWidth-1:0];
+    update_paused();
+  endtask
+
   // one DIAG scan under the keystream
   task automatic diag_scan(input logic [63:0] plain, output logic [63:0] captured,
                            output logic [63:0] raw);
@@ -97,7 +155,8 @@
     logic [127:0] data_out;
     u_port.tap_idle(port_idle);
     u_triv.pairs(64, z_in, z_out);
-    u_port.shift_dr(64, 128'(plain) ^ z_in, data_out);
+    if (pause_cuts == 0) u_port.shift_dr(64, 128'(plain) ^ z_in, data_out);
+    else shift_dr_paused(64, 128'(plain) ^ z_in, data_out, pause_cuts);
     raw = data_out[63:0];
     captured = raw ^ z_out[63:0];
   endtask
@@ -895,6 +954,78 @@
     reg_check("TRIP_CAUSE after the TAP resets", RegTripCause, 32'h0);
   endtask
 
+  // Pause-IR and Pause-DR inside scans, and an unassigned instruction
+  task automatic test_port_pause();
+    logic [127:0] data_out;
+    logic [127:0] z_in;
+    logic [127:0] z_out;
+    logic [127:0] cipher;
+    logic [TapIrWidth-1:0] captured;
+    logic [TapIrWidth-1:0] unassigned;
+    logic [63:0] plain;
+    logic [63:0] scan_captured;
+    logic [63:0] raw;
+    logic [31:0] value;
+    logic [31:0] data;
+    int unsigned lengths[2];
+
+    // IR and IDCODE scans through Pause
+    shift_ir_paused(IR_IDCODE, captured);
+    expect_equal("Capture-IR through Pause-IR", 32'(captured), 32'h1);
+    shift_dr_paused(32, '0, data_out, 2);
+    expect_equal("IDCODE through Pause-DR", data_out[31:0], TapIdcode);
+    do unassigned = TapIrWidth'($urandom());
+    while (unassigned inside {IR_IDCODE, IR_GETIV, IR_DIAG, IR_BYPASS});
+    shift_ir_paused(unassigned, captured);
+    expect_equal("Capture-IR before an unassigned code", 32'(captured), 32'h1);
+    u_port.shift_dr(9, 128'h0B3, data_out);
+    expect_equal($sformatf("BYPASS under code %0h", unassigned), 32'(data_out[8:0]), 32'h166);
+    shift_dr_paused(9, 128'h14D, data_out, 1);
+    expect_equal("BYPASS through Pause-DR", 32'(data_out[8:0]), 32'h09A);
+
+    // enciphered accesses with Pause-DR in the access scan and in every capture scan; the
+    // first pause is long, so the keystream of the clk side waits on the TCK side
+    port_open();
+    for (int i = 0; i < 6; i++) begin
+      pause_cuts = 1 + i % 3;
+      pause_longest = (i == 0) ? 400 : 12;
+      value = $urandom() & 32'h0000_3FFF;
+      port_write(RegIrqEnable, value);
+      reg_check("IRQ_ENABLE after a port write through Pause-DR", RegIrqEnable, value, 32'h3FFF);
+      port_check("IRQ_ENABLE through Pause-DR", RegIrqEnable, value, 32'h3FFF);
+      port_check("ID through Pause-DR", RegId, IdValue);
+    end
+    pause_cuts = 0;
+    pause_longest = 12;
+    reg_write(RegIrqEnable, 32'h0);
+
+    // 63 and 65 keyed shifts through Pause-DR, the register left holding a whole write each
+    // time, are dropped, and the next capture shows the scan invalid
+    lengths = '{63, 65};
+    foreach (lengths[l]) begin
+      value = $urandom() & 32'h0000_3FFE;
+      plain = diag_frame(1'b1, RegIrqEnable, value);
+      cipher = (lengths[l] == 63) ? 128'(plain) >> 1 : {63'b0, plain, 1'b1};
+      u_port.tap_idle(port_idle);
+      u_triv.pairs(lengths[l], z_in, z_out);
+      shift_dr_paused(lengths[l], cipher ^ z_in, data_out, 2);
+      diag_scan('0, scan_captured, raw);
+      if (scan_captured[63:56] != DiagMarkOut || scan_captured[50:49] != DS_INVALID) begin
+        tb_fail($sformatf("capture %016h after a scan of %0d keyed shifts", scan_captured,
+                          lengths[l]));
+      end
+      port_after_drop = 1'b1;
+      reg_check($sformatf("IRQ_ENABLE after a scan of %0d keyed shifts", lengths[l]),
+                RegIrqEnable, 32'h0, 32'h3FFF);
+      port_check("ID after a dropped scan", RegId, IdValue);
+    end
+
+    reg_read(RegPortCount, data);
+    expect_equal("PORT_COUNT", data, {16'd0, 16'(port_made)});
+    if (u_port.oe_errors != 0) tb_fail("tdo_oe_o errors");
+    run_cycles(1);
+  endtask
+
   // scheduled jobs through the tracker: counts, overdue, coverage and the record
   task automatic set_job(int unsigned index, job_type_e jtype, int unsigned target,
                          int unsigned param, int unsigned interval, int unsigned budget,
@@ -1046,4 +1177,5 @@
   `ERY_TB_TEST("port_trst_sweep", begin u_port.tck_move(1'b0); test_port_trst_sweep(); end)
   `ERY_TB_TEST("port_idcode_reset", begin u_port.tck_move(1'b0); test_port_idcode_reset(); end)
   `ERY_TB_TEST("port_tap_reset_run", begin u_port.tck_move(1'b0); test_port_tap_reset_run(); end)
+  `ERY_TB_TEST("port_pause", begin u_port.tck_move(1'b0); test_port_pause(); end)
   `ERY_TB_TEST("proof_tracker", begin u_port.tck_move(1'b0); test_proof_tracker(); end)
