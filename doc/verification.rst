@@ -287,6 +287,9 @@ Cover points
      - ``port_reset``, ``port_tap_reset_run``
    * - event ring wrapping during a trip burst
      - ``soe_wrap``
+   * - ring wrap, overwrite, freeze, loss while frozen and intake
+       overflow without output changes
+     - ``soe_ring``
    * - Pause-DR, Pause-IR and their Exit2 states, a scan under an
        unassigned instruction
      - ``port_pause`` with seeds 1 and 2
@@ -685,6 +688,15 @@ apart, and any other difference fails the test.
        output changes of a trip from running; the frozen window, the
        overwritten and lost counts and ``SOE_STATUS`` against the
        records model
+   * - ``soe_ring``
+     - while tripped from reset, so that no output changes: 300 refused
+       confirms during the clear of the ring after reset overflow the
+       intake FIFO, and the records kept, in order, plus ``SOE_DROPPED``
+       equal the events. Then 4,136 refusals overwrite the 40 oldest
+       records, and a software trip arms the freeze, which the ring
+       takes 64 records later, so 30 more events are lost. Each window,
+       ``SOE_STATUS`` and the counts are checked against the records
+       model
    * - ``proof_tracker``
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C

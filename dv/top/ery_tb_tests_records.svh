@@ -1026,6 +1026,151 @@
     run_cycles(1);
   endtask
 
+  // last beat of the first output frame after the latest reset
+  longint unsigned first_frame_end;
+
+  always @(posedge clk) begin
+    if (hub_in_reset) first_frame_end = 0;
+    else if (first_frame_end == 0 && om_tx_tvalid && om_tx_tready && om_tx_tlast) begin
+      first_frame_end = clk_count;
+    end
+  end
+
+  // A refused confirm while tripped, offered to the ring model with the reasons of the model.
+  // The trip-frame reason is left out, because the model and the block disagree on it after
+  // reset (see the known issues).
+  task automatic tripped_refusal();
+    int refusal;
+    reg_write(RegAckConfirm, AckConfirmKey);
+    refusal = u_model.do_ack_confirm(u_apb.last_done);
+    if (refusal != 3) tb_fail($sformatf("confirm without arm: model refusal %0d", refusal));
+    u_rec.ring_offer(EV_ACK_REFUSE, 0, {28'b0, u_model.ack_status[3:1], 1'b0}, u_apb.last_done,
+                     u_apb.last_done + 16, 32'hFFFF_FFFB);
+  endtask
+
+  // intake overflow while the ring is cleared after reset, then wrap, overwrite, freeze and
+  // loss while frozen, all while tripped from reset so that no output changes
+  task automatic test_soe_ring();
+    localparam int unsigned Burst = 300;
+    localparam int unsigned Extra = 40;
+    localparam int unsigned Lost = 30;
+    localparam int unsigned PostTrip = 64;
+    logic [63:0] records[$];
+    longint unsigned offered[$];
+    logic [31:0] dropped;
+    logic [31:0] overwritten;
+    logic [31:0] status;
+    int unsigned exp_overwritten;
+    int unsigned exp_dropped;
+    int unsigned held;
+    int unsigned changes;
+    int unsigned next;
+    int unsigned cycle;
+    bit armed;
+    bit frozen;
+    bit found;
+
+    // refusals faster than the ring can take them while its RAM is cleared
+    for (int i = 0; i < Burst; i++) begin
+      reg_write(RegAckConfirm, AckConfirmKey);
+      if (u_model.do_ack_confirm(u_apb.last_done) != 3) tb_fail("confirm without arm: model");
+      offered.push_back(u_apb.last_done);
+    end
+    reg_read(RegStatus, status);
+    $display("soe_ring: first refusal at clock %0d, first output frame ends at clock %0d, %s",
+             offered[0], first_frame_end, $sformatf("STATUS %08h", status));
+    wait_clocks(6000);
+    reg_read(RegSoeDropped, dropped);
+    reg_check("SOE_OVERWRITTEN after the burst", RegSoeOverwritten, 32'h0);
+    soe_read_all(records);
+    if (records.size() == 0 || records[0][63:58] != EV_SECOND || records[0][31:0] != 0) begin
+      tb_fail("the first record after reset is not EV_SECOND of second 0");
+    end
+    next = 0;
+    for (int i = 1; i < records.size(); i++) begin
+      if (records[i][63:58] != EV_ACK_REFUSE || records[i][57:52] != 0 || !records[i][3]) begin
+        tb_fail($sformatf("record %0d of the burst is %s", i, u_rec.record_text(records[i])));
+        continue;
+      end
+      found = 1'b0;
+      while (!found && next < offered.size()) begin
+        found = u_rec.time_in(records[i], offered[next], offered[next] + 16);
+        next++;
+      end
+      if (!found) begin
+        tb_fail($sformatf("record %0d of the burst (%s) is out of order", i,
+                          u_rec.record_text(records[i])));
+      end
+    end
+    $display("soe_ring: %0d refusals in the burst, %0d recorded, %0d lost", Burst,
+             records.size() - 1, dropped);
+    expect_equal("burst records and SOE_DROPPED", 32'(records.size() - 1) + dropped, Burst);
+    if (dropped == 0) tb_fail("the burst during the ring clear lost no event");
+    reg_check("IRQ_STATUS event lost", RegIrqStatus, 32'h0000_2000, 32'h0000_3000);
+    reg_write(RegIrqStatus, 32'h0000_3000);
+
+    // more unread records than the ring holds: the oldest are overwritten
+    reg_write(RegSoeCtrl, 32'h2);
+    reg_check("SOE_STATUS after discard", RegSoeStatus, 32'h0, 32'h1FFF_0003);
+    u_rec.ring_start(PostTrip);
+    for (int i = 0; i < SoeDepth + Extra; i++) tripped_refusal();
+    wait_clocks(16);
+    u_rec.ring_state(exp_overwritten, exp_dropped, armed, frozen, held, changes);
+    if (exp_overwritten != Extra || held != SoeDepth || changes != 0) begin
+      tb_fail($sformatf("ring model: %0d overwritten, %0d held, %0d output changes",
+                        exp_overwritten, held, changes));
+    end
+    reg_check("SOE_STATUS full", RegSoeStatus, {3'b0, 13'(held), 16'h0}, 32'h1FFF_0003);
+    reg_check("SOE_OVERWRITTEN", RegSoeOverwritten, exp_overwritten);
+    reg_check("SOE_DROPPED after the overwrite", RegSoeDropped, dropped);
+    soe_read_all(records);
+    u_rec.ring_check(records);
+
+    // the first decisions after reset may record health events; they are read out before the
+    // freeze so that its window holds the refusals alone
+    cycle = u_model.eval_cycle;
+    wait (u_model.eval_cycle != cycle);
+    wait_clocks(3000);
+    soe_read_all(records);
+    foreach (records[i]) begin
+      $display("soe_ring: record after the decision of cycle %0d: %s", u_model.eval_cycle,
+               u_rec.record_text(records[i]));
+      if (!(records[i][63:58] inside {EV_CHAN_FAULT, EV_CHAN_STATE, EV_MODE})) begin
+        tb_fail($sformatf("record %s outside the refusals", u_rec.record_text(records[i])));
+      end
+    end
+    reg_check("SOE_STATUS read out", RegSoeStatus, 32'h0, 32'h1FFF_0003);
+    reg_check("SOE_OVERWRITTEN read out", RegSoeOverwritten, exp_overwritten);
+
+    // a trip while tripped from reset arms the freeze, POSTTRIP_RECORDS records later the ring
+    // freezes and every later event is lost
+    u_rec.ring_start(PostTrip);
+    reg_write(RegSwTrip, 32'h1);
+    u_model.sw_trip(u_apb.last_done);
+    u_rec.ring_offer(EV_TRIP, 0, 32'h80, u_apb.last_done, u_apb.last_done + 64, 32'h1FF);
+    wait_clocks(200);
+    reg_check("SOE_STATUS armed", RegSoeStatus, 32'h0001_0002, 32'h1FFF_0003);
+    for (int i = 0; i < PostTrip + Lost; i++) tripped_refusal();
+    wait_clocks(16);
+    u_rec.ring_state(exp_overwritten, exp_dropped, armed, frozen, held, changes);
+    if (!frozen || exp_dropped != Lost) tb_fail("the ring model did not freeze");
+    reg_check("SOE_STATUS frozen", RegSoeStatus, {3'b0, 13'(held), 16'h1}, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED frozen", RegSoeDropped, dropped + exp_dropped);
+    reg_check("SOE_OVERWRITTEN frozen", RegSoeOverwritten, Extra);
+    reg_check("IRQ_STATUS frozen and lost", RegIrqStatus, 32'h0000_3000, 32'h0000_3000);
+    soe_read_all(records);
+    u_rec.ring_check(records);
+
+    // unfrozen, the ring records again and is not armed
+    reg_write(RegSoeCtrl, 32'h1);
+    reg_check("SOE_STATUS unfrozen", RegSoeStatus, 32'h0, 32'h1FFF_0001);
+    tripped_refusal();
+    wait_clocks(16);
+    reg_check("SOE_STATUS one record", RegSoeStatus, 32'h0001_0000, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED unfrozen", RegSoeDropped, dropped + exp_dropped);
+    run_cycles(1);
+  endtask
+
   // scheduled jobs through the tracker: counts, overdue, coverage and the record
   task automatic set_job(int unsigned index, job_type_e jtype, int unsigned target,
                          int unsigned param, int unsigned interval, int unsigned budget,
@@ -1178,4 +1323,5 @@
   `ERY_TB_TEST("port_idcode_reset", begin u_port.tck_move(1'b0); test_port_idcode_reset(); end)
   `ERY_TB_TEST("port_tap_reset_run", begin u_port.tck_move(1'b0); test_port_tap_reset_run(); end)
   `ERY_TB_TEST("port_pause", begin u_port.tck_move(1'b0); test_port_pause(); end)
+  `ERY_TB_TEST("soe_ring", begin u_port.tck_move(1'b0); test_soe_ring(); end)
   `ERY_TB_TEST("proof_tracker", begin u_port.tck_move(1'b0); test_proof_tracker(); end)
