@@ -152,9 +152,38 @@ module ery_tb_cover;
   assign tms = tb_top.tms;
   assign tdi = tb_top.tdi;
 
-  // The block leaves TAP reset two TCK edges after TRST, so the follower takes the block's
-  // synchronized reset to stay in step with it.
-  assign tck_rst_n = tb_top.u_dut.u_diag_port.u_tap.tck_rst_n;
+  // The TAP keeps its state through a system reset, so the follower is reset by trst_ni alone
+  // and leaves reset on the second TCK edge, as the block does. With trst_ni high from
+  // power-up the TAP may start in any state, and the points count only once five TMS ones
+  // have brought both to Test-Logic-Reset.
+  logic trst_n;
+  logic [1:0] trst_sync_q;
+  int unsigned tms_ones = 0;
+  bit in_step = 1'b0;
+  logic follow_n;
+
+  assign trst_n = tb_top.trst_n;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      trst_sync_q <= '0;
+    end else begin
+      trst_sync_q <= {trst_sync_q[0], 1'b1};
+    end
+  end
+
+  assign tck_rst_n = trst_sync_q[1];
+
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      in_step = 1'b1;
+    end else begin
+      tms_ones = tms ? tms_ones + 1 : 0;
+      if (tms_ones >= 5) in_step = 1'b1;
+    end
+  end
+
+  assign follow_n = tck_rst_n && in_step;
 
   always_comb begin
     unique case (tap_q)
@@ -197,34 +226,34 @@ module ery_tb_cover;
     end
   end
 
-  `ERY_COVER(TapReset_C, tap_q == TAP_RESET, tck, tck_rst_n)
-  `ERY_COVER(TapIdle_C, tap_q == TAP_IDLE, tck, tck_rst_n)
-  `ERY_COVER(TapSelectDr_C, tap_q == TAP_SELECT_DR, tck, tck_rst_n)
-  `ERY_COVER(TapCaptureDr_C, tap_q == TAP_CAPTURE_DR, tck, tck_rst_n)
-  `ERY_COVER(TapShiftDr_C, tap_q == TAP_SHIFT_DR, tck, tck_rst_n)
-  `ERY_COVER(TapExit1Dr_C, tap_q == TAP_EXIT1_DR, tck, tck_rst_n)
-  `ERY_COVER(TapPauseDr_C, tap_q == TAP_PAUSE_DR, tck, tck_rst_n)
-  `ERY_COVER(TapExit2Dr_C, tap_q == TAP_EXIT2_DR, tck, tck_rst_n)
-  `ERY_COVER(TapUpdateDr_C, tap_q == TAP_UPDATE_DR, tck, tck_rst_n)
-  `ERY_COVER(TapSelectIr_C, tap_q == TAP_SELECT_IR, tck, tck_rst_n)
-  `ERY_COVER(TapCaptureIr_C, tap_q == TAP_CAPTURE_IR, tck, tck_rst_n)
-  `ERY_COVER(TapShiftIr_C, tap_q == TAP_SHIFT_IR, tck, tck_rst_n)
-  `ERY_COVER(TapExit1Ir_C, tap_q == TAP_EXIT1_IR, tck, tck_rst_n)
-  `ERY_COVER(TapPauseIr_C, tap_q == TAP_PAUSE_IR, tck, tck_rst_n)
-  `ERY_COVER(TapExit2Ir_C, tap_q == TAP_EXIT2_IR, tck, tck_rst_n)
-  `ERY_COVER(TapUpdateIr_C, tap_q == TAP_UPDATE_IR, tck, tck_rst_n)
+  `ERY_COVER(TapReset_C, tap_q == TAP_RESET, tck, follow_n)
+  `ERY_COVER(TapIdle_C, tap_q == TAP_IDLE, tck, follow_n)
+  `ERY_COVER(TapSelectDr_C, tap_q == TAP_SELECT_DR, tck, follow_n)
+  `ERY_COVER(TapCaptureDr_C, tap_q == TAP_CAPTURE_DR, tck, follow_n)
+  `ERY_COVER(TapShiftDr_C, tap_q == TAP_SHIFT_DR, tck, follow_n)
+  `ERY_COVER(TapExit1Dr_C, tap_q == TAP_EXIT1_DR, tck, follow_n)
+  `ERY_COVER(TapPauseDr_C, tap_q == TAP_PAUSE_DR, tck, follow_n)
+  `ERY_COVER(TapExit2Dr_C, tap_q == TAP_EXIT2_DR, tck, follow_n)
+  `ERY_COVER(TapUpdateDr_C, tap_q == TAP_UPDATE_DR, tck, follow_n)
+  `ERY_COVER(TapSelectIr_C, tap_q == TAP_SELECT_IR, tck, follow_n)
+  `ERY_COVER(TapCaptureIr_C, tap_q == TAP_CAPTURE_IR, tck, follow_n)
+  `ERY_COVER(TapShiftIr_C, tap_q == TAP_SHIFT_IR, tck, follow_n)
+  `ERY_COVER(TapExit1Ir_C, tap_q == TAP_EXIT1_IR, tck, follow_n)
+  `ERY_COVER(TapPauseIr_C, tap_q == TAP_PAUSE_IR, tck, follow_n)
+  `ERY_COVER(TapExit2Ir_C, tap_q == TAP_EXIT2_IR, tck, follow_n)
+  `ERY_COVER(TapUpdateIr_C, tap_q == TAP_UPDATE_IR, tck, follow_n)
 
   // a data register scan under each instruction; every other code selects BYPASS
   logic dr_shift;
 
   assign dr_shift = tap_q == TAP_SHIFT_DR;
 
-  `ERY_COVER(InstrIdcode_C, dr_shift && ir_q == IR_IDCODE, tck, tck_rst_n)
-  `ERY_COVER(InstrGetiv_C, dr_shift && ir_q == IR_GETIV, tck, tck_rst_n)
-  `ERY_COVER(InstrDiag_C, dr_shift && ir_q == IR_DIAG, tck, tck_rst_n)
-  `ERY_COVER(InstrBypass_C, dr_shift && ir_q == IR_BYPASS, tck, tck_rst_n)
+  `ERY_COVER(InstrIdcode_C, dr_shift && ir_q == IR_IDCODE, tck, follow_n)
+  `ERY_COVER(InstrGetiv_C, dr_shift && ir_q == IR_GETIV, tck, follow_n)
+  `ERY_COVER(InstrDiag_C, dr_shift && ir_q == IR_DIAG, tck, follow_n)
+  `ERY_COVER(InstrBypass_C, dr_shift && ir_q == IR_BYPASS, tck, follow_n)
   `ERY_COVER(InstrOther_C, dr_shift && !(ir_q inside {IR_IDCODE, IR_GETIV, IR_DIAG, IR_BYPASS}),
-             tck, tck_rst_n)
+             tck, follow_n)
 
 `endif
 
