@@ -290,6 +290,8 @@ Cover points
    * - ring wrap, overwrite, freeze, loss while frozen and intake
        overflow without output changes
      - ``soe_ring``
+   * - freeze with events queued in the intake FIFO
+     - ``soe_freeze_queued``
    * - Pause-DR, Pause-IR and their Exit2 states, a scan under an
        unassigned instruction
      - ``port_pause`` with seeds 1 and 2
@@ -699,6 +701,11 @@ apart, and any other difference fails the test.
        takes 64 records later, so 30 more events are lost. Each window,
        ``SOE_STATUS`` and the counts are checked against the records
        model
+   * - ``soe_freeze_queued``
+     - a software trip and 300 refused confirms during the clear of the
+       ring after reset. The ring holds the second marker, the trip and
+       the first 64 refusals in order, freezes with refusals still queued
+       in the intake FIFO, and ``SOE_DROPPED`` counts the other 236
    * - ``proof_tracker``
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C
@@ -1456,6 +1463,14 @@ measured, the checks not yet run and the weaknesses found so far.
      - a flush while the TAP is in reset can leave one TCK flop
        metastable; keystream underrun is reachable only with a stalled
        ``clk_i``
+   * - acknowledge refusal records
+     - ``EV_ACK_REFUSE`` records carry the reasons of their own refusal,
+       while ``STATUS`` bits 11:9 keep every reason since the last arm.
+       In ``soe_ring`` the refusals after the burst that follows reset
+       are recorded with data 0xA while ``STATUS`` reads 0x00000EA1 and
+       the reference model predicts 0xE. The event table gives the data
+       as ``STATUS`` bits 11:9, so the recorder or the specification must
+       change. ``soe_ring`` leaves data bit 2 out of its check
    * - trip frame under a stalled output link
      - a beat already offered must be held until it transfers, so the
        trip frame cannot be offered while the module holds ``tready``

@@ -1171,6 +1171,63 @@
     run_cycles(1);
   endtask
 
+  // a trip and a burst of refusals while the ring is cleared after reset: the intake FIFO
+  // overflows, and the ring freezes with refusals still queued in it, which are lost
+  task automatic test_soe_freeze_queued();
+    localparam int unsigned Burst = 300;
+    localparam int unsigned PostTrip = 64;
+    logic [63:0] records[$];
+    longint unsigned offered[$];
+    longint unsigned trip_done;
+    logic [31:0] status;
+
+    reg_write(RegSwTrip, 32'h1);
+    u_model.sw_trip(u_apb.last_done);
+    trip_done = u_apb.last_done;
+    for (int i = 0; i < Burst; i++) begin
+      reg_write(RegAckConfirm, AckConfirmKey);
+      if (u_model.do_ack_confirm(u_apb.last_done) != 3) tb_fail("confirm without arm: model");
+      offered.push_back(u_apb.last_done);
+    end
+    wait_clocks(6000);
+
+    // the marker, the trip and the first refusals after it, the rest lost
+    reg_check("SOE_STATUS frozen", RegSoeStatus, {3'b0, 13'(PostTrip + 2), 16'h1}, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED", RegSoeDropped, Burst - PostTrip);
+    reg_check("SOE_OVERWRITTEN", RegSoeOverwritten, 32'h0);
+    reg_check("IRQ_STATUS frozen and lost", RegIrqStatus, 32'h0000_3000, 32'h0000_3000);
+    soe_read_all(records);
+    if (records.size() != PostTrip + 2) begin
+      tb_fail($sformatf("%0d records read, %0d expected", records.size(), PostTrip + 2));
+    end else begin
+      if (records[0][63:58] != EV_SECOND || records[0][31:0] != 0) begin
+        tb_fail($sformatf("record 0 is %s, expected EV_SECOND", u_rec.record_text(records[0])));
+      end
+      if (records[1][63:58] != EV_TRIP || records[1][57:52] != 0 || records[1][8:0] != 9'h80 ||
+          !u_rec.time_in(records[1], trip_done, trip_done + 64)) begin
+        tb_fail($sformatf("record 1 is %s, expected the software trip",
+                          u_rec.record_text(records[1])));
+      end
+      for (int i = 2; i < records.size(); i++) begin
+        if (records[i][63:58] != EV_ACK_REFUSE || records[i][57:52] != 0 || !records[i][3] ||
+            !u_rec.time_in(records[i], offered[i-2], offered[i-2] + 16)) begin
+          tb_fail($sformatf("record %0d is %s, expected refusal %0d", i,
+                            u_rec.record_text(records[i]), i - 2));
+        end
+      end
+    end
+
+    // unfrozen, the ring records again
+    reg_write(RegSoeCtrl, 32'h1);
+    reg_check("SOE_STATUS unfrozen", RegSoeStatus, 32'h0, 32'h1FFF_0001);
+    reg_write(RegAckConfirm, AckConfirmKey);
+    void'(u_model.do_ack_confirm(u_apb.last_done));
+    wait_clocks(16);
+    reg_check("SOE_STATUS one record", RegSoeStatus, 32'h0001_0000, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED unfrozen", RegSoeDropped, Burst - PostTrip);
+    run_cycles(1);
+  endtask
+
   // scheduled jobs through the tracker: counts, overdue, coverage and the record
   task automatic set_job(int unsigned index, job_type_e jtype, int unsigned target,
                          int unsigned param, int unsigned interval, int unsigned budget,
@@ -1324,4 +1381,5 @@
   `ERY_TB_TEST("port_tap_reset_run", begin u_port.tck_move(1'b0); test_port_tap_reset_run(); end)
   `ERY_TB_TEST("port_pause", begin u_port.tck_move(1'b0); test_port_pause(); end)
   `ERY_TB_TEST("soe_ring", begin u_port.tck_move(1'b0); test_soe_ring(); end)
+  `ERY_TB_TEST("soe_freeze_queued", begin u_port.tck_move(1'b0); test_soe_freeze_queued(); end)
   `ERY_TB_TEST("proof_tracker", begin u_port.tck_move(1'b0); test_proof_tracker(); end)
