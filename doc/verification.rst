@@ -328,11 +328,11 @@ was not hit. The report is written to ``build/coverage/report.txt``.
 The cover points of the test plan are SVA ``cover property`` statements
 in ``dv/top/ery_tb_cover.sv``, instanced in ``tb_top``. The TAP states
 and instructions are followed from the port pins. The follower is reset
-by ``trst_ni`` alone, because a system reset leaves the TAP as it is, and
-with ``trst_ni`` high from power-up it counts only after five TMS ones. The other points are
-read through hierarchical references, because the block shows them only
-in registers. Cover statements inside the RTL are listed in the report
-but do not decide it.
+by ``trst_ni`` alone, because a system reset leaves the TAP as it is,
+and with ``trst_ni`` high from power-up it counts only after five TMS
+ones. The other points are read through hierarchical references, because
+the block shows them only in registers. Cover statements inside the RTL
+are listed in the report but do not decide it.
 
 .. list-table::
    :header-rows: 1
