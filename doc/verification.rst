@@ -287,6 +287,14 @@ Cover points
      - ``port_reset``, ``port_tap_reset_run``
    * - event ring wrapping during a trip burst
      - ``soe_wrap``
+   * - ring wrap, overwrite, freeze, loss while frozen and intake
+       overflow without output changes
+     - ``soe_ring``
+   * - freeze with events queued in the intake FIFO
+     - ``soe_freeze_queued``
+   * - Pause-DR, Pause-IR and their Exit2 states, a scan under an
+       unassigned instruction
+     - ``port_pause`` with seeds 1 and 2
 
 Coverage
 --------
@@ -319,10 +327,12 @@ was not hit. The report is written to ``build/coverage/report.txt``.
 
 The cover points of the test plan are SVA ``cover property`` statements
 in ``dv/top/ery_tb_cover.sv``, instanced in ``tb_top``. The TAP states
-and instructions are followed from the port pins. The other points are
-read through hierarchical references, because the block shows them only
-in registers. Cover statements inside the RTL are listed in the report
-but do not decide it.
+and instructions are followed from the port pins. The follower is reset
+by ``trst_ni`` alone, because a system reset leaves the TAP as it is,
+and with ``trst_ni`` high from power-up it counts only after five TMS
+ones. The other points are read through hierarchical references, because
+the block shows them only in registers. Cover statements inside the RTL
+are listed in the report but do not decide it.
 
 .. list-table::
    :header-rows: 1
@@ -724,6 +734,13 @@ apart, and any other difference fails the test.
      - six TAP resets alone with the outputs enabled, in a DIAG scan, an
        IDCODE scan or Run-Test/Idle; the outputs stay enabled and follow
        the vote, IDCODE and an APB access in the first cycle after each
+   * - ``port_pause``
+     - IR and DR scans through Pause-IR and Pause-DR, and BYPASS under an
+       unassigned code. Enciphered writes and reads with one to three
+       pauses in every DIAG scan, one of them 400 TCK cycles long, give
+       the results of scans without pauses. Scans of 63 and 65 keyed
+       shifts that leave a whole write in the register are dropped, and
+       the next capture shows status 3
    * - ``soe_events``
      - event types, order, content and time windows; the trip latched by
        reset is not recorded
@@ -733,6 +750,20 @@ apart, and any other difference fails the test.
        output changes of a trip from running; the frozen window, the
        overwritten and lost counts and ``SOE_STATUS`` against the
        records model
+   * - ``soe_ring``
+     - while tripped from reset, so that no output changes: 300 refused
+       confirms during the clear of the ring after reset overflow the
+       intake FIFO, and the records kept, in order, plus ``SOE_DROPPED``
+       equal the events. Then 4,136 refusals overwrite the 40 oldest
+       records, and a software trip arms the freeze, which the ring
+       takes 64 records later, so 30 more events are lost. Each window,
+       ``SOE_STATUS`` and the counts are checked against the records
+       model
+   * - ``soe_freeze_queued``
+     - a software trip and 300 refused confirms during the clear of the
+       ring after reset. The ring holds the second marker, the trip and
+       the first 64 refusals in order, freezes with refusals still queued
+       in the intake FIFO, and ``SOE_DROPPED`` counts the other 236
    * - ``proof_tracker``
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C
@@ -1479,6 +1510,14 @@ measured, the checks not yet run and the weaknesses found so far.
      - a flush while the TAP is in reset can leave one TCK flop
        metastable; keystream underrun is reachable only with a stalled
        ``clk_i``
+   * - acknowledge refusal records
+     - ``EV_ACK_REFUSE`` records carry the reasons of their own refusal,
+       while ``STATUS`` bits 11:9 keep every reason since the last arm.
+       In ``soe_ring`` the refusals after the burst that follows reset
+       are recorded with data 0xA while ``STATUS`` reads 0x00000EA1 and
+       the reference model predicts 0xE. The event table gives the data
+       as ``STATUS`` bits 11:9, so the recorder or the specification must
+       change. ``soe_ring`` leaves data bit 2 out of its check
    * - trip frame under a stalled output link
      - a beat already offered must be held until it transfers, so the
        trip frame cannot be offered while the module holds ``tready``

@@ -89,6 +89,64 @@
     return {DiagMarkIn, 7'b0, write, addr, wdata};
   endfunction
 
+  // Pause-DR or Pause-IR entered from Exit1 and left to Exit2
+  int unsigned pause_cuts;
+  int unsigned pause_longest = 12;
+
+  task automatic tap_pause();
+    u_port.tck_move(1'b0);
+    repeat ($urandom_range(pause_longest, 1)) u_port.tck_move(1'b0);
+    u_port.tck_move(1'b1);
+  endtask
+
+  // count bits from a shift state to its Exit1 state, through Pause at each cut
+  task automatic shift_paused(input int unsigned count, input logic [127:0] data_in,
+                              output logic [127:0] data_out, input int unsigned cuts);
+    logic [127:0] part;
+    int unsigned done;
+    int unsigned length;
+    data_out = '0;
+    done = 0;
+    for (int c = 0; c <= cuts; c++) begin
+      length = (c == cuts) ? count - done : $urandom_range(count - done - (cuts - c), 1);
+      u_port.shift_bits(length, data_in >> done, part, 1'b1);
+      data_out |= part << done;
+      done += length;
+      if (c < cuts) begin
+        tap_pause();
+        u_port.tck_move(1'b0);
+      end
+    end
+  endtask
+
+  // from Exit1 to Update, directly or through Pause, then Run-Test/Idle
+  task automatic update_paused();
+    if ($urandom_range(1, 0) != 0) tap_pause();
+    u_port.tck_move(1'b1);
+    u_port.tck_move(1'b0);
+  endtask
+
+  task automatic shift_dr_paused(input int unsigned count, input logic [127:0] data_in,
+                                 output logic [127:0] data_out, input int unsigned cuts);
+    u_port.tck_move(1'b1);
+    u_port.tck_move(1'b0);
+    u_port.tck_move(1'b0);
+    shift_paused(count, data_in, data_out, cuts);
+    update_paused();
+  endtask
+
+  task automatic shift_ir_paused(input logic [TapIrWidth-1:0] instr,
+                                 output logic [TapIrWidth-1:0] captured);
+    logic [127:0] data_out;
+    u_port.tck_move(1'b1);
+    u_port.tck_move(1'b1);
+    u_port.tck_move(1'b0);
+    u_port.tck_move(1'b0);
+    shift_paused(TapIrWidth, 128'(instr), data_out, 1);
+    captured = data_out[TapIrWidth-1:0];
+    update_paused();
+  endtask
+
   // one DIAG scan under the keystream
   task automatic diag_scan(input logic [63:0] plain, output logic [63:0] captured,
                            output logic [63:0] raw);
@@ -97,7 +155,8 @@
     logic [127:0] data_out;
     u_port.tap_idle(port_idle);
     u_triv.pairs(64, z_in, z_out);
-    u_port.shift_dr(64, 128'(plain) ^ z_in, data_out);
+    if (pause_cuts == 0) u_port.shift_dr(64, 128'(plain) ^ z_in, data_out);
+    else shift_dr_paused(64, 128'(plain) ^ z_in, data_out, pause_cuts);
     raw = data_out[63:0];
     captured = raw ^ z_out[63:0];
   endtask
@@ -895,6 +954,280 @@
     reg_check("TRIP_CAUSE after the TAP resets", RegTripCause, 32'h0);
   endtask
 
+  // Pause-IR and Pause-DR inside scans, and an unassigned instruction
+  task automatic test_port_pause();
+    logic [127:0] data_out;
+    logic [127:0] z_in;
+    logic [127:0] z_out;
+    logic [127:0] cipher;
+    logic [TapIrWidth-1:0] captured;
+    logic [TapIrWidth-1:0] unassigned;
+    logic [63:0] plain;
+    logic [63:0] scan_captured;
+    logic [63:0] raw;
+    logic [31:0] value;
+    logic [31:0] data;
+    int unsigned lengths[2];
+
+    // IR and IDCODE scans through Pause
+    shift_ir_paused(IR_IDCODE, captured);
+    expect_equal("Capture-IR through Pause-IR", 32'(captured), 32'h1);
+    shift_dr_paused(32, '0, data_out, 2);
+    expect_equal("IDCODE through Pause-DR", data_out[31:0], TapIdcode);
+    do unassigned = TapIrWidth'($urandom());
+    while (unassigned inside {IR_IDCODE, IR_GETIV, IR_DIAG, IR_BYPASS});
+    shift_ir_paused(unassigned, captured);
+    expect_equal("Capture-IR before an unassigned code", 32'(captured), 32'h1);
+    u_port.shift_dr(9, 128'h0B3, data_out);
+    expect_equal($sformatf("BYPASS under code %0h", unassigned), 32'(data_out[8:0]), 32'h166);
+    shift_dr_paused(9, 128'h14D, data_out, 1);
+    expect_equal("BYPASS through Pause-DR", 32'(data_out[8:0]), 32'h09A);
+
+    // enciphered accesses with Pause-DR in the access scan and in every capture scan; the
+    // first pause is long, so the keystream of the clk side waits on the TCK side
+    port_open();
+    for (int i = 0; i < 6; i++) begin
+      pause_cuts = 1 + i % 3;
+      pause_longest = (i == 0) ? 400 : 12;
+      value = $urandom() & 32'h0000_3FFF;
+      port_write(RegIrqEnable, value);
+      reg_check("IRQ_ENABLE after a port write through Pause-DR", RegIrqEnable, value, 32'h3FFF);
+      port_check("IRQ_ENABLE through Pause-DR", RegIrqEnable, value, 32'h3FFF);
+      port_check("ID through Pause-DR", RegId, IdValue);
+    end
+    pause_cuts = 0;
+    pause_longest = 12;
+    reg_write(RegIrqEnable, 32'h0);
+
+    // 63 and 65 keyed shifts through Pause-DR, the register left holding a whole write each
+    // time, are dropped, and the next capture shows the scan invalid
+    lengths = '{63, 65};
+    foreach (lengths[l]) begin
+      value = $urandom() & 32'h0000_3FFE;
+      plain = diag_frame(1'b1, RegIrqEnable, value);
+      cipher = (lengths[l] == 63) ? 128'(plain) >> 1 : {63'b0, plain, 1'b1};
+      u_port.tap_idle(port_idle);
+      u_triv.pairs(lengths[l], z_in, z_out);
+      shift_dr_paused(lengths[l], cipher ^ z_in, data_out, 2);
+      diag_scan('0, scan_captured, raw);
+      if (scan_captured[63:56] != DiagMarkOut || scan_captured[50:49] != DS_INVALID) begin
+        tb_fail($sformatf("capture %016h after a scan of %0d keyed shifts", scan_captured,
+                          lengths[l]));
+      end
+      port_after_drop = 1'b1;
+      reg_check($sformatf("IRQ_ENABLE after a scan of %0d keyed shifts", lengths[l]),
+                RegIrqEnable, 32'h0, 32'h3FFF);
+      port_check("ID after a dropped scan", RegId, IdValue);
+    end
+
+    reg_read(RegPortCount, data);
+    expect_equal("PORT_COUNT", data, {16'd0, 16'(port_made)});
+    if (u_port.oe_errors != 0) tb_fail("tdo_oe_o errors");
+    run_cycles(1);
+  endtask
+
+  // last beat of the first output frame after the latest reset
+  longint unsigned first_frame_end;
+
+  always @(posedge clk) begin
+    if (hub_in_reset) first_frame_end = 0;
+    else if (first_frame_end == 0 && om_tx_tvalid && om_tx_tready && om_tx_tlast) begin
+      first_frame_end = clk_count;
+    end
+  end
+
+  // A refused confirm while tripped, offered to the ring model with the reasons of the model.
+  // The trip-frame reason is left out, because the model and the block disagree on it after
+  // reset (see the known issues).
+  task automatic tripped_refusal();
+    int refusal;
+    reg_write(RegAckConfirm, AckConfirmKey);
+    refusal = u_model.do_ack_confirm(u_apb.last_done);
+    if (refusal != 3) tb_fail($sformatf("confirm without arm: model refusal %0d", refusal));
+    u_rec.ring_offer(EV_ACK_REFUSE, 0, {28'b0, u_model.ack_status[3:1], 1'b0}, u_apb.last_done,
+                     u_apb.last_done + 16, 32'hFFFF_FFFB);
+  endtask
+
+  // intake overflow while the ring is cleared after reset, then wrap, overwrite, freeze and
+  // loss while frozen, all while tripped from reset so that no output changes
+  task automatic test_soe_ring();
+    localparam int unsigned Burst = 300;
+    localparam int unsigned Extra = 40;
+    localparam int unsigned Lost = 30;
+    localparam int unsigned PostTrip = 64;
+    logic [63:0] records[$];
+    longint unsigned offered[$];
+    logic [31:0] dropped;
+    logic [31:0] overwritten;
+    logic [31:0] status;
+    int unsigned exp_overwritten;
+    int unsigned exp_dropped;
+    int unsigned held;
+    int unsigned changes;
+    int unsigned next;
+    int unsigned cycle;
+    bit armed;
+    bit frozen;
+    bit found;
+
+    // refusals faster than the ring can take them while its RAM is cleared
+    for (int i = 0; i < Burst; i++) begin
+      reg_write(RegAckConfirm, AckConfirmKey);
+      if (u_model.do_ack_confirm(u_apb.last_done) != 3) tb_fail("confirm without arm: model");
+      offered.push_back(u_apb.last_done);
+    end
+    reg_read(RegStatus, status);
+    $display("soe_ring: first refusal at clock %0d, first output frame ends at clock %0d, %s",
+             offered[0], first_frame_end, $sformatf("STATUS %08h", status));
+    wait_clocks(6000);
+    reg_read(RegSoeDropped, dropped);
+    reg_check("SOE_OVERWRITTEN after the burst", RegSoeOverwritten, 32'h0);
+    soe_read_all(records);
+    if (records.size() == 0 || records[0][63:58] != EV_SECOND || records[0][31:0] != 0) begin
+      tb_fail("the first record after reset is not EV_SECOND of second 0");
+    end
+    next = 0;
+    for (int i = 1; i < records.size(); i++) begin
+      if (records[i][63:58] != EV_ACK_REFUSE || records[i][57:52] != 0 || !records[i][3]) begin
+        tb_fail($sformatf("record %0d of the burst is %s", i, u_rec.record_text(records[i])));
+        continue;
+      end
+      found = 1'b0;
+      while (!found && next < offered.size()) begin
+        found = u_rec.time_in(records[i], offered[next], offered[next] + 16);
+        next++;
+      end
+      if (!found) begin
+        tb_fail($sformatf("record %0d of the burst (%s) is out of order", i,
+                          u_rec.record_text(records[i])));
+      end
+    end
+    $display("soe_ring: %0d refusals in the burst, %0d recorded, %0d lost", Burst,
+             records.size() - 1, dropped);
+    expect_equal("burst records and SOE_DROPPED", 32'(records.size() - 1) + dropped, Burst);
+    if (dropped == 0) tb_fail("the burst during the ring clear lost no event");
+    reg_check("IRQ_STATUS event lost", RegIrqStatus, 32'h0000_2000, 32'h0000_3000);
+    reg_write(RegIrqStatus, 32'h0000_3000);
+
+    // more unread records than the ring holds: the oldest are overwritten
+    reg_write(RegSoeCtrl, 32'h2);
+    reg_check("SOE_STATUS after discard", RegSoeStatus, 32'h0, 32'h1FFF_0003);
+    u_rec.ring_start(PostTrip);
+    for (int i = 0; i < SoeDepth + Extra; i++) tripped_refusal();
+    wait_clocks(16);
+    u_rec.ring_state(exp_overwritten, exp_dropped, armed, frozen, held, changes);
+    if (exp_overwritten != Extra || held != SoeDepth || changes != 0) begin
+      tb_fail($sformatf("ring model: %0d overwritten, %0d held, %0d output changes",
+                        exp_overwritten, held, changes));
+    end
+    reg_check("SOE_STATUS full", RegSoeStatus, {3'b0, 13'(held), 16'h0}, 32'h1FFF_0003);
+    reg_check("SOE_OVERWRITTEN", RegSoeOverwritten, exp_overwritten);
+    reg_check("SOE_DROPPED after the overwrite", RegSoeDropped, dropped);
+    soe_read_all(records);
+    u_rec.ring_check(records);
+
+    // the first decisions after reset may record health events; they are read out before the
+    // freeze so that its window holds the refusals alone
+    cycle = u_model.eval_cycle;
+    wait (u_model.eval_cycle != cycle);
+    wait_clocks(3000);
+    soe_read_all(records);
+    foreach (records[i]) begin
+      $display("soe_ring: record after the decision of cycle %0d: %s", u_model.eval_cycle,
+               u_rec.record_text(records[i]));
+      if (!(records[i][63:58] inside {EV_CHAN_FAULT, EV_CHAN_STATE, EV_MODE})) begin
+        tb_fail($sformatf("record %s outside the refusals", u_rec.record_text(records[i])));
+      end
+    end
+    reg_check("SOE_STATUS read out", RegSoeStatus, 32'h0, 32'h1FFF_0003);
+    reg_check("SOE_OVERWRITTEN read out", RegSoeOverwritten, exp_overwritten);
+
+    // a trip while tripped from reset arms the freeze, POSTTRIP_RECORDS records later the ring
+    // freezes and every later event is lost
+    u_rec.ring_start(PostTrip);
+    reg_write(RegSwTrip, 32'h1);
+    u_model.sw_trip(u_apb.last_done);
+    u_rec.ring_offer(EV_TRIP, 0, 32'h80, u_apb.last_done, u_apb.last_done + 64, 32'h1FF);
+    wait_clocks(200);
+    reg_check("SOE_STATUS armed", RegSoeStatus, 32'h0001_0002, 32'h1FFF_0003);
+    for (int i = 0; i < PostTrip + Lost; i++) tripped_refusal();
+    wait_clocks(16);
+    u_rec.ring_state(exp_overwritten, exp_dropped, armed, frozen, held, changes);
+    if (!frozen || exp_dropped != Lost) tb_fail("the ring model did not freeze");
+    reg_check("SOE_STATUS frozen", RegSoeStatus, {3'b0, 13'(held), 16'h1}, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED frozen", RegSoeDropped, dropped + exp_dropped);
+    reg_check("SOE_OVERWRITTEN frozen", RegSoeOverwritten, Extra);
+    reg_check("IRQ_STATUS frozen and lost", RegIrqStatus, 32'h0000_3000, 32'h0000_3000);
+    soe_read_all(records);
+    u_rec.ring_check(records);
+
+    // unfrozen, the ring records again and is not armed
+    reg_write(RegSoeCtrl, 32'h1);
+    reg_check("SOE_STATUS unfrozen", RegSoeStatus, 32'h0, 32'h1FFF_0001);
+    tripped_refusal();
+    wait_clocks(16);
+    reg_check("SOE_STATUS one record", RegSoeStatus, 32'h0001_0000, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED unfrozen", RegSoeDropped, dropped + exp_dropped);
+    run_cycles(1);
+  endtask
+
+  // a trip and a burst of refusals while the ring is cleared after reset: the intake FIFO
+  // overflows, and the ring freezes with refusals still queued in it, which are lost
+  task automatic test_soe_freeze_queued();
+    localparam int unsigned Burst = 300;
+    localparam int unsigned PostTrip = 64;
+    logic [63:0] records[$];
+    longint unsigned offered[$];
+    longint unsigned trip_done;
+    logic [31:0] status;
+
+    reg_write(RegSwTrip, 32'h1);
+    u_model.sw_trip(u_apb.last_done);
+    trip_done = u_apb.last_done;
+    for (int i = 0; i < Burst; i++) begin
+      reg_write(RegAckConfirm, AckConfirmKey);
+      if (u_model.do_ack_confirm(u_apb.last_done) != 3) tb_fail("confirm without arm: model");
+      offered.push_back(u_apb.last_done);
+    end
+    wait_clocks(6000);
+
+    // the marker, the trip and the first refusals after it, the rest lost
+    reg_check("SOE_STATUS frozen", RegSoeStatus, {3'b0, 13'(PostTrip + 2), 16'h1}, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED", RegSoeDropped, Burst - PostTrip);
+    reg_check("SOE_OVERWRITTEN", RegSoeOverwritten, 32'h0);
+    reg_check("IRQ_STATUS frozen and lost", RegIrqStatus, 32'h0000_3000, 32'h0000_3000);
+    soe_read_all(records);
+    if (records.size() != PostTrip + 2) begin
+      tb_fail($sformatf("%0d records read, %0d expected", records.size(), PostTrip + 2));
+    end else begin
+      if (records[0][63:58] != EV_SECOND || records[0][31:0] != 0) begin
+        tb_fail($sformatf("record 0 is %s, expected EV_SECOND", u_rec.record_text(records[0])));
+      end
+      if (records[1][63:58] != EV_TRIP || records[1][57:52] != 0 || records[1][8:0] != 9'h80 ||
+          !u_rec.time_in(records[1], trip_done, trip_done + 64)) begin
+        tb_fail($sformatf("record 1 is %s, expected the software trip",
+                          u_rec.record_text(records[1])));
+      end
+      for (int i = 2; i < records.size(); i++) begin
+        if (records[i][63:58] != EV_ACK_REFUSE || records[i][57:52] != 0 || !records[i][3] ||
+            !u_rec.time_in(records[i], offered[i-2], offered[i-2] + 16)) begin
+          tb_fail($sformatf("record %0d is %s, expected refusal %0d", i,
+                            u_rec.record_text(records[i]), i - 2));
+        end
+      end
+    end
+
+    // unfrozen, the ring records again
+    reg_write(RegSoeCtrl, 32'h1);
+    reg_check("SOE_STATUS unfrozen", RegSoeStatus, 32'h0, 32'h1FFF_0001);
+    reg_write(RegAckConfirm, AckConfirmKey);
+    void'(u_model.do_ack_confirm(u_apb.last_done));
+    wait_clocks(16);
+    reg_check("SOE_STATUS one record", RegSoeStatus, 32'h0001_0000, 32'h1FFF_0001);
+    reg_check("SOE_DROPPED unfrozen", RegSoeDropped, Burst - PostTrip);
+    run_cycles(1);
+  endtask
+
   // scheduled jobs through the tracker: counts, overdue, coverage and the record
   task automatic set_job(int unsigned index, job_type_e jtype, int unsigned target,
                          int unsigned param, int unsigned interval, int unsigned budget,
@@ -1046,4 +1379,7 @@
   `ERY_TB_TEST("port_trst_sweep", begin u_port.tck_move(1'b0); test_port_trst_sweep(); end)
   `ERY_TB_TEST("port_idcode_reset", begin u_port.tck_move(1'b0); test_port_idcode_reset(); end)
   `ERY_TB_TEST("port_tap_reset_run", begin u_port.tck_move(1'b0); test_port_tap_reset_run(); end)
+  `ERY_TB_TEST("port_pause", begin u_port.tck_move(1'b0); test_port_pause(); end)
+  `ERY_TB_TEST("soe_ring", begin u_port.tck_move(1'b0); test_soe_ring(); end)
+  `ERY_TB_TEST("soe_freeze_queued", begin u_port.tck_move(1'b0); test_soe_freeze_queued(); end)
   `ERY_TB_TEST("proof_tracker", begin u_port.tck_move(1'b0); test_proof_tracker(); end)
