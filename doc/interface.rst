@@ -1309,7 +1309,7 @@ Before the first record of each second the recorder writes an
    * - ``EV_ACK_REFUSE`` 13
      - safe state
      - 0
-     - [3:1] ``STATUS`` bits 11:9
+     - [3:1] ``STATUS`` bits 11:9 after the refused confirm
    * - ``EV_MODE`` 4
      - health
      - 0

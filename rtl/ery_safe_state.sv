@@ -283,7 +283,7 @@ module ery_safe_state
         ev_causes_q <= present & ~latched_q;
       end
       if (refuse_ack) begin
-        ev_refusal_q <= refusal;
+        ev_refusal_q <= refused_d;
       end
     end
   end

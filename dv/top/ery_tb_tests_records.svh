@@ -1036,16 +1036,14 @@
     end
   end
 
-  // A refused confirm while tripped, offered to the ring model with the reasons of the model.
-  // The trip-frame reason is left out, because the model and the block disagree on it after
-  // reset (see the known issues).
+  // a refused confirm while tripped, offered to the ring model with the reasons of the model
   task automatic tripped_refusal();
     int refusal;
     reg_write(RegAckConfirm, AckConfirmKey);
     refusal = u_model.do_ack_confirm(u_apb.last_done);
     if (refusal != 3) tb_fail($sformatf("confirm without arm: model refusal %0d", refusal));
     u_rec.ring_offer(EV_ACK_REFUSE, 0, {28'b0, u_model.ack_status[3:1], 1'b0}, u_apb.last_done,
-                     u_apb.last_done + 16, 32'hFFFF_FFFB);
+                     u_apb.last_done + 16);
   endtask
 
   // intake overflow while the ring is cleared after reset, then wrap, overwrite, freeze and

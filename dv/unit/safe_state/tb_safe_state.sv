@@ -238,7 +238,7 @@ module tb_safe_state;
       end
       if (refuse_now) begin
         ev_refuse  = 1'b1;
-        ev_refusal = refusal;
+        ev_refusal = (ack_arm ? 3'b000 : refused_m) | refusal;
       end
 
       // enable pair, back on only after a frame without the trip flag has ended
