@@ -1510,14 +1510,6 @@ measured, the checks not yet run and the weaknesses found so far.
      - a flush while the TAP is in reset can leave one TCK flop
        metastable; keystream underrun is reachable only with a stalled
        ``clk_i``
-   * - acknowledge refusal records
-     - ``EV_ACK_REFUSE`` records carry the reasons of their own refusal,
-       while ``STATUS`` bits 11:9 keep every reason since the last arm.
-       In ``soe_ring`` the refusals after the burst that follows reset
-       are recorded with data 0xA while ``STATUS`` reads 0x00000EA1 and
-       the reference model predicts 0xE. The event table gives the data
-       as ``STATUS`` bits 11:9, so the recorder or the specification must
-       change. ``soe_ring`` leaves data bit 2 out of its check
    * - trip frame under a stalled output link
      - a beat already offered must be held until it transfers, so the
        trip frame cannot be offered while the module holds ``tready``
