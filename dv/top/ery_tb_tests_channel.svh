@@ -33,6 +33,14 @@
     return 0;
   endfunction
 
+  // the donor of the next resync start, by the rule of the latest decision
+  function automatic int unsigned next_donor();
+    for (int c = 0; c < NumChan; c++) begin
+      if (u_model.exp_voting[c] && u_model.last_found && u_model.last_major[c]) return c;
+    end
+    return first_voter();
+  endfunction
+
   task automatic isolate_channel(int unsigned chan);
     int unsigned cycle;
     chan_cmd(4'(1 << chan), CMD_ISOLATE);
@@ -388,6 +396,7 @@
     int unsigned donor;
     int unsigned other;
     int unsigned cycle;
+    int unsigned needs[$];
     int code;
     chan = rotate(3);
     set_core(CoreResyncTimeout, 3);
@@ -430,6 +439,7 @@
       // wrong data under a good chunk crc
       2: begin
         isolate_channel(chan);
+        donor = next_donor();
         donor_fault[donor] = DF_WRONG_DATA;
         donor_fault_chunk[donor] = 2;
         resync_channel(chan, RS_MISMATCH, 4, code);
@@ -461,6 +471,7 @@
       // software isolate of the rejoiner
       4: begin
         isolate_channel(chan);
+        donor = next_donor();
         donor_fault[donor] = DF_STALL;
         donor_fault_chunk[donor] = 1;
         donor_stall_clocks[donor] = 32'hFFFF_FFFF;
@@ -480,6 +491,7 @@
       // wrong chunk index
       5: begin
         isolate_channel(chan);
+        donor = next_donor();
         donor_fault[donor] = DF_WRONG_INDEX;
         donor_fault_chunk[donor] = 1;
         resync_channel(chan, RS_CHUNK_INDEX, 4, code);
@@ -489,19 +501,32 @@
       // hub reset in mid-transfer
       default: begin
         isolate_channel(chan);
+        donor = next_donor();
         donor_fault[donor] = DF_STALL;
         donor_fault_chunk[donor] = 2;
         donor_stall_clocks[donor] = 32'hFFFF_FFFF;
         chan_cmd(4'(1 << chan), CMD_RESYNC);
         next_cycle(cycle);
         wait_hub_cmd(chan, FT_STATE_FWD);
+
+        // a link idle at the reset loses its first whole frame, one cut in mid-frame only the tail
+        needs.delete();
+        for (int c = 0; c < NumChan; c++) begin
+          if (c != chan) needs.push_back(ProbationCycles + (u_model.rx_frame[c].size() == 0));
+        end
+        needs.sort();
         hub_reset(20);
         for (int c = 0; c < NumChan; c++) donor_fault[c] = DF_NONE;
-        startup(ProbationCycles + 1);
-        for (int c = 0; c < NumChan; c++) expect_state(c, CH_ACTIVE, "after reset in a resync");
+        startup(needs[1]);
+
+        // the rejoiner kept its diverged state through the reset
+        for (int c = 0; c < NumChan; c++) begin
+          expect_state(c, (c == chan) ? CH_PROBATION : CH_ACTIVE, "after reset in a resync");
+        end
         check_resync_regs();
         acknowledge(0);
-        isolate_channel(chan);
+        next_cycle(cycle);
+        expect_state(chan, CH_ISOLATED, "probation mismatch after the reset");
         rejoin(chan);
       end
     endcase
