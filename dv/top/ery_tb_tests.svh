@@ -1013,18 +1013,21 @@
   int unsigned campaign_restarts;
   int unsigned campaign_check_errors;
 
+  // Every format here is a literal, because a format held in a string variable is printed as
+  // plain text.
   task automatic campaign_report(string label);
     int unsigned total = 0;
-    string format;
+    string faults;
+    string results;
     foreach (campaign_faults[k]) total += campaign_faults[k];
-    format = {"%s: %0d cycles, %0d faults (crc %0d, seq %0d, late %0d, hash %0d, demand %0d, ",
-              "input %0d), %0d isolation misses, %0d outputs changed, %0d voted output ",
-              "mismatches, %0d resyncs started, %0d committed, %0d restarts"};
-    $display(format,
-             label, u_model.eval_cycle - campaign_first_cycle, total, campaign_faults[0],
-             campaign_faults[1], campaign_faults[2], campaign_faults[3], campaign_faults[4],
-             campaign_faults[5], campaign_misses, u_model.independent_mismatches,
-             u_model.check_errors - campaign_check_errors, u_model.resync_started,
+    faults = $sformatf("%0d faults (crc %0d, seq %0d, late %0d, hash %0d, demand %0d, input %0d)",
+                       total, campaign_faults[0], campaign_faults[1], campaign_faults[2],
+                       campaign_faults[3], campaign_faults[4], campaign_faults[5]);
+    results = $sformatf("%0d isolation misses, %0d independent output mismatches, %0d voted output mismatches",
+                        campaign_misses, u_model.independent_mismatches,
+                        u_model.check_errors - campaign_check_errors);
+    $display("%s: %0d cycles, %s, %s, %0d resyncs started, %0d committed, %0d restarts", label,
+             u_model.eval_cycle - campaign_first_cycle, faults, results, u_model.resync_started,
              u_model.resync_committed, campaign_restarts);
     $fflush();
   endtask
