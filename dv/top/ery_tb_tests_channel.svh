@@ -992,6 +992,207 @@
     u_model.report_latency("output_latency_full_jobs");
   endtask
 
+  // trip causes without a register path
+
+  localparam int unsigned CrcJobBudget = 1000;
+
+  // exactly one EV_TRIP since reset, holding the one cause, in the time window
+  task automatic check_trip_record(trip_cause_e cause, longint unsigned earliest,
+                                   longint unsigned latest);
+    logic [63:0] records[$];
+    int unsigned trips;
+    trips = 0;
+    soe_read_all(records);
+    foreach (records[i]) begin
+      if (records[i][63:58] != EV_TRIP) continue;
+      trips++;
+      expect_equal("EV_TRIP causes", records[i][31:0], 32'(1) << cause);
+      if (!u_rec.time_in(records[i], earliest, latest)) begin
+        tb_fail($sformatf("EV_TRIP at %0d us, expected %0d to %0d us", records[i][51:32],
+                          u_rec.micros(earliest), u_rec.micros(latest)));
+      end
+    end
+    if (trips != 1) tb_fail($sformatf("%0d EV_TRIP records, expected 1", trips));
+  endtask
+
+  task automatic check_irq(logic [31:0] bits, string what);
+    logic [31:0] data;
+    reg_read(RegIrqStatus, data);
+    if ((data & bits) != bits) begin
+      tb_fail($sformatf("IRQ_STATUS %08h after %s, expected bits %08h", data, what, bits));
+    end
+  endtask
+
+  // values forced onto an output of copy B of the health manager
+  health_out_t dup_health;
+  logic [31:0] dup_degraded;
+  logic [NumChan-1:0][7:0] dup_persist;
+  logic [NumChan-1:0][4:0] dup_probation;
+
+  // one output of copy B differs from copy A on exactly one rising edge
+  task automatic force_copy_b(int unsigned kind, int unsigned chan);
+    @(negedge clk);
+    case (kind)
+      0: begin
+        dup_degraded = u_dut.degraded_remaining_b ^ 32'h1;
+        force u_dut.degraded_remaining_b = dup_degraded;
+      end
+      1: begin
+        dup_health = u_dut.health_b;
+        dup_health.voting[chan] = !dup_health.voting[chan];
+        force u_dut.health_b = dup_health;
+      end
+      2: begin
+        dup_persist = u_dut.persist_count_b;
+        dup_persist[chan][0] = !dup_persist[chan][0];
+        force u_dut.persist_count_b = dup_persist;
+      end
+      default: begin
+        dup_probation = u_dut.probation_count_b;
+        dup_probation[chan][0] = !dup_probation[chan][0];
+        force u_dut.probation_count_b = dup_probation;
+      end
+    endcase
+    @(negedge clk);
+    case (kind)
+      0: release u_dut.degraded_remaining_b;
+      1: release u_dut.health_b;
+      2: release u_dut.persist_count_b;
+      default: release u_dut.probation_count_b;
+    endcase
+  endtask
+
+  // the comparator of the duplicated voter and health manager
+  task automatic test_trip_dup();
+    int unsigned cycle;
+    longint unsigned cause;
+    bring_up();
+    next_cycle(cycle);
+    wait_clocks(2000 + 3000 * (seed % 4));
+    reg_write(RegIrqStatus, '1);
+    @(negedge clk);
+    u_model.start_trip_measure();
+    cause = u_model.measure_trip_start;
+    force_copy_b(seed % 4, rotate(0));
+    u_model.latch_cause(TC_DUP, cause, 1'b1);
+    wait_clocks(200);
+    if (!u_model.trip_disable_seen || u_model.trip_to_disable > TripLatencyMax) begin
+      tb_fail($sformatf("outputs enabled %0d clocks after the difference",
+                        u_model.trip_to_disable));
+    end
+    if (!u_model.trip_frame_seen || u_model.trip_to_frame > TripLatencyMax) begin
+      tb_fail($sformatf("trip frame offered %0d clocks after the difference",
+                        u_model.trip_to_frame));
+    end
+    reg_check("TRIP_CAUSE", RegTripCause, 32'(u_model.trip_latched));
+    reg_check("TRIP_PRESENT", RegTripPresent, 32'(u_model.present_causes()));
+    reg_check("STATUS", RegStatus, {24'b0, u_model.trip_frame_accepted, 6'b0, 1'b1}, 32'h81);
+    check_irq(32'h1, "the difference");
+    check_trip_record(TC_DUP, cause, cause + TripLatencyMax);
+
+    // acknowledge without arm, a cycle tripped, then the release
+    acknowledge(3, 1'b0);
+    run_cycles(1);
+    acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail("outputs not enabled after the release");
+    check_irq(32'h2, "the release");
+  endtask
+
+  // a stuck bit of the active core bank, found by the configuration crc job
+  task automatic test_trip_cfg_crc();
+    diag_counts_t earlier;
+    diag_counts_t later;
+    int unsigned cycle;
+    longint unsigned earliest;
+    longint unsigned latest;
+    longint unsigned fell;
+    core_cfg_t stuck;
+    bring_up();
+    write_job(0, job_word0(JOB_CFG_CRC, 0, 0), job_word1(1, CrcJobBudget, 1));
+    load_jobs();
+    read_diag(earlier);
+    run_cycles(2);
+    read_diag(later);
+    expect_count("DIAG_PASS before the fault", earlier.pass, later.pass, 1, 3);
+    expect_count("DIAG_FAIL before the fault", earlier.fail, later.fail, 0, 0);
+    earlier = later;
+
+    // in idle time, after this cycle's job; one bit of DEGRADED_CYCLES, unused in 2oo4
+    wait_clocks(4000);
+    reg_write(RegIrqStatus, '1);
+    @(negedge clk);
+    stuck = u_dut.u_regfile.u_cfg.core_active;
+    stuck.degraded_cycles ^= 32'h1 << (2 + seed % 8);
+    force u_dut.u_regfile.u_cfg.core_active = stuck;
+    if (!out_enable) tb_fail("outputs disabled before the next crc job");
+
+    // the job after the next boundary finds it; evaluation can start once the window is open
+    cycle = u_model.eval_cycle + 1;
+    earliest = tick_clock(cycle) + cfg_win_open;
+    latest = tick_clock(cycle) + cfg_win_close + 1 + OutputLatencyMax + 4 * NumJobs +
+        CrcJobBudget + 3 + TripLatencyMax;
+    while (out_enable && clk_count < latest + cfg_period) @(posedge clk);
+    fell = clk_count;
+    release u_dut.u_regfile.u_cfg.core_active;
+    if (out_enable) begin
+      tb_fail("the configuration crc job did not trip");
+      return;
+    end
+    u_model.latch_cause(TC_CFG_CRC, (fell > earliest + TripLatencyMax) ? fell - TripLatencyMax :
+                        earliest, 1'b0);
+    next_cycle(cycle);
+    earliest = u_model.cycle_eval_start[cycle];
+    latest = earliest + OutputLatencyMax + 4 * NumJobs + CrcJobBudget + 3 + TripLatencyMax;
+    if (fell <= earliest || fell > latest) begin
+      tb_fail($sformatf("outputs disabled at %0d, expected %0d to %0d", fell, earliest + 1,
+                        latest));
+    end
+    read_diag(later);
+    expect_count("DIAG_FAIL", earlier.fail, later.fail, 1, 1);
+    check_irq(32'h401, "the crc mismatch");
+    check_trip_record(TC_CFG_CRC, earliest, fell);
+
+    // the bank is whole again, so the jobs pass and the trip can be released
+    read_diag(earlier);
+    run_cycles(2);
+    read_diag(later);
+    expect_count("DIAG_FAIL after the fault", earlier.fail, later.fail, 0, 0);
+    expect_count("DIAG_PASS after the fault", earlier.pass, later.pass, 1, 3);
+    acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail("outputs not enabled after the release");
+  endtask
+
+  // SUSPECT left by a resync request and by a restart
+  task automatic test_suspect_paths();
+    int unsigned cycle;
+    int unsigned chan;
+    bring_up();
+    chan = rotate(0);
+    demand_flip_word[chan] = 3;
+    demand_flip_mask[chan] = 32'h0000_0010;
+    next_cycle(cycle);
+    demand_flip_mask[chan] = '0;
+    expect_state(chan, CH_SUSPECT, "demand disagreement");
+    rejoin(chan);
+
+    // a restart while tripped takes SUSPECT to PROBATION
+    chan = rotate(1);
+    demand_flip_word[chan] = 5;
+    demand_flip_mask[chan] = 32'h0001_0000;
+    next_cycle(cycle);
+    demand_flip_mask[chan] = '0;
+    expect_state(chan, CH_SUSPECT, "second demand disagreement");
+    software_trip();
+    chan_cmd(4'hF, CMD_RESTART);
+    next_cycle(cycle);
+    for (int c = 0; c < NumChan; c++) expect_state(c, CH_PROBATION, "restart");
+    startup(ProbationCycles);
+    acknowledge(0);
+    run_cycles(2);
+  endtask
+
   `ERY_TB_TEST("resync_full", begin cycle_limit = 80; test_resync_full(); end)
   `ERY_TB_TEST("resync_donor_fail", test_resync_donor_fail())
   `ERY_TB_TEST("resync_cex", begin cycle_limit = 90; test_resync_cex(); end)
@@ -1005,3 +1206,6 @@
   `ERY_TB_TEST("dr17_selftest_tick", test_dr17_selftest_tick())
   `ERY_TB_TEST("resync_buffer_ecc", test_resync_buffer_ecc())
   `ERY_TB_TEST("perf_jobs", test_perf_jobs())
+  `ERY_TB_TEST("trip_dup", test_trip_dup())
+  `ERY_TB_TEST("trip_cfg_crc", test_trip_cfg_crc())
+  `ERY_TB_TEST("suspect_paths", begin cycle_limit = 90; test_suspect_paths(); end)
