@@ -222,9 +222,9 @@ cycle, 2,000 in all. It sets ``AUTO_RESYNC`` for every channel, so an
 isolated channel rejoins through a resync and 16 probation cycles, and
 it injects faults only while at least three channels vote. Every ten
 cycles a seed prints its running figures (cycles, faults of each kind,
-isolation misses, outputs changed, resyncs), so a stopped run still
-gives them. Run the seeds in parallel, for example ``make -j8
-test-long``.
+isolation misses, independent and voted output mismatches, resyncs and
+restarts), so a stopped run still gives them. Run the seeds in
+parallel, for example ``make -j8 test-long``.
 
 Cover points
 ------------
@@ -287,6 +287,12 @@ Cover points
      - ``port_reset``, ``port_tap_reset_run``
    * - event ring wrapping during a trip burst
      - ``soe_wrap``
+   * - ``TC_DUP`` newly latched
+     - ``trip_dup`` with seeds 0 to 3
+   * - ``TC_CFG_CRC`` newly latched
+     - ``trip_cfg_crc`` with seeds 0 and 1
+   * - SUSPECT to RESYNC, SUSPECT to PROBATION
+     - ``suspect_paths``
 
 Coverage
 --------
@@ -596,7 +602,12 @@ apart, and any other difference fails the test.
    * - ``resync_cex``
      - the counterexample cases of the protocol models document
    * - ``resync_codes``
-     - each abort reason with its code, counter and record
+     - each abort reason with its code, counter and record, on the
+       donor the engine picks once the rejoining channel is isolated.
+       Seed 6 resets the hub in mid-transfer. The rejoining channel keeps
+       its diverged state, so it waits in start-up probation while the
+       others become ACTIVE, is isolated at the next decision and then
+       rejoins
    * - ``resync_buffer_ecc``
      - two bits flipped in a buffered word of chunk 1 while the chunk is
        forwarded: ``TC_ECC``, code 10, and the rejoining channel gets the
@@ -628,6 +639,25 @@ apart, and any other difference fails the test.
        result and trip state follow the model (DR-17)
    * - ``perf_jobs``
      - output latency with a full 128-job table
+   * - ``trip_dup``
+     - one output of copy B of the health manager forced to differ for
+       one clock in idle time (seed 0 the degraded timer, 1 a voting
+       bit, 2 a persistence count, 3 a probation count): ``TC_DUP``
+       latched and not present, enables low and a trip frame within 64
+       clocks, one ``EV_TRIP`` record with that cause alone, interrupt
+       bit 0, a confirm without arm refused, then the release
+   * - ``trip_cfg_crc``
+     - a configuration CRC job on the core bank every cycle, then one
+       bit of ``DEGRADED_CYCLES`` stuck in the active bank until the
+       trip: the job of the next boundary fails once, ``TC_CFG_CRC``
+       latched, enables low by the end of that job's budget plus 64
+       clocks, one ``EV_TRIP`` record with that cause alone, interrupt
+       bits 0 and 10; with the bank whole again the jobs pass and the
+       trip is released
+   * - ``suspect_paths``
+     - a SUSPECT channel resynced on request and back to ACTIVE, then a
+       second SUSPECT channel taken to PROBATION by a restart while
+       tripped
    * - ``port_basic``
      - GETIV, enciphered reads and writes at TCK of 1/8 and 1/21 of the
        clock, the drop rule
@@ -1389,6 +1419,13 @@ measured, the checks not yet run and the weaknesses found so far.
        ``trng_ready_o`` unknown after reset (``make gls``), while every
        other control output is known. ``smoke`` and ``trip_software``
        print their pass at gate level but fail this check
+   * - comparison status at start-up
+     - at the start-up decisions after a reset, a compared channel
+       outside the majority hash group and alone on some demand bits
+       is attributed a hash fault and named a demand dissenter in
+       ``CMP_STATUS`` by the reference model, as the interface
+       specification defines both over the compare set, while the
+       block reports neither. ``resync_codes`` fails on seed 6 on this
    * - planted fault M043
      - M043 (recorder read-ahead) cannot change a result by reasoning,
        but its eqy proof on ``ery_soe`` splits into 2,581 partitions and
