@@ -397,6 +397,7 @@
     int unsigned other;
     int unsigned cycle;
     int unsigned needs[$];
+    logic [NumChan-1:0] ended;
     int code;
     chan = rotate(3);
     set_core(CoreResyncTimeout, 3);
@@ -508,15 +509,20 @@
         chan_cmd(4'(1 << chan), CMD_RESYNC);
         next_cycle(cycle);
         wait_hub_cmd(chan, FT_STATE_FWD);
-
-        // a link idle at the reset loses its first whole frame, one cut in mid-frame only the tail
-        needs.delete();
-        for (int c = 0; c < NumChan; c++) begin
-          if (c != chan) needs.push_back(ProbationCycles + (u_model.rx_frame[c].size() == 0));
-        end
-        needs.sort();
         hub_reset(20);
         for (int c = 0; c < NumChan; c++) donor_fault[c] = DF_NONE;
+
+        // The receiver drops everything up to its first last beat after the reset. A link whose
+        // first frame after the reset ends before tick 1 loses that frame only, and any other
+        // link loses its cycle-1 frame and needs a cycle more.
+        ended = '0;
+        while (clk_count < tick1_clock) begin
+          @(posedge clk);
+          ended |= ch_rx_tvalid & ch_rx_tready & ch_rx_tlast;
+        end
+        needs.delete();
+        for (int c = 0; c < NumChan; c++) if (c != chan) needs.push_back(ProbationCycles + !ended[c]);
+        needs.sort();
         startup(needs[1]);
 
         // the rejoiner kept its diverged state through the reset
