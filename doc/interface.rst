@@ -628,8 +628,10 @@ alarm on a point and every other voting channel of the compare set, at
 least two, is within band on that point in this cycle. Disabled points
 are not checked.
 
-Attribution needs three voting channels. With two, a difference raises
-an alarm and is never attributed.
+Attribution needs three voting channels. At a start-up decision the
+compare set only finds the majority that the start-up rules use, and no
+channel is attributed a fault or named a dissenter. With two voting
+channels, a difference raises an alarm and is never attributed.
 
 Channel health
 --------------

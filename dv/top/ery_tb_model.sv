@@ -1187,6 +1187,8 @@ module ery_tb_model
     input_attr = input_compare(cmp_set);
     analog_attr = analog_compare(cmp_set);
     if (startup) begin
+      hash_attr = '0;
+      dissent = '0;
       input_attr = '0;
       analog_attr = '0;
     end
