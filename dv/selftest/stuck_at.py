@@ -453,14 +453,17 @@ def main():
     job = JobSim(netlist, args.unit, slots, window, args.copy == 'b')
 
     zero = np.zeros((len(netlist.flops), len(slots)), dtype=bool)
-    _, rounds, (good, _) = job.settle(zero)
+    _, rounds, (good, end) = job.settle(zero)
+    # The fault-free start states are only the first guess of each fault's run. The first
+    # slot always starts from zero, so the fixed point is the same from any guess.
+    start = np.concatenate([zero[:, :1], end[:, :-1]], axis=1)
 
     faults = [(line, model, name) for line, name in netlist.sites for model in (0, 1)]
     netlist.observe(COMPARED[args.unit])
     classes = netlist.classify(args.unit)
 
     # workers inherit the prepared simulation
-    WORK.update(job=job, faults=faults, start=zero, good=good, jobs=args.jobs)
+    WORK.update(job=job, faults=faults, start=start, good=good, jobs=args.jobs)
     if args.jobs > 1:
         with multiprocessing.get_context('fork').Pool(args.jobs) as pool:
             shares = pool.map(simulate_share, range(args.jobs))
