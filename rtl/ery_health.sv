@@ -131,6 +131,8 @@ module ery_health
 
   health_in_t                                        sel_in;
   health_cfg_t                                       live_cfg;
+  health_cfg_t                                       current_cfg;
+  logic                                              pattern_state;
   logic                                              sample_load;
   health_state_t                                     live_state;
   health_state_t                                     current;
@@ -190,9 +192,12 @@ module ery_health
   assign live_cfg.degraded_cycles = degraded_cycles_i;
   assign live_cfg.auto_resync     = auto_resync_i;
 
-  assign sel_in                   = test_en_i ? test_in_i : in_i;
+  // A pattern is ORed into the live inputs instead of selected, because a stuck test enable
+  // must never mask a live decision. The live inputs are all zero during a test and the
+  // pattern is all zero outside one.
+  assign sel_in                   = in_i | test_in_i;
   assign sample_load              = sel_in.decide;
-  assign cmd_taken_o              = (in_i.decide && !test_en_i) ^ Complement;
+  assign cmd_taken_o              = in_i.decide ^ Complement;
 
   // decision state, the held live registers or a pattern
   always_comb begin
@@ -205,20 +210,24 @@ module ery_health
     live_state.drops              = events.drops;
   end
 
-  assign current = test_en_i ? test_state_i : live_state;
+  // A pattern with every channel state code at zero starts from the live state and the live
+  // static inputs, which is also how every decision outside a test starts.
+  assign pattern_state = test_state_i.state != '0;
+  assign current = pattern_state ? test_state_i : live_state;
+  assign current_cfg = pattern_state ? test_cfg_i : live_cfg;
 
   // sample
   always_comb begin
     sample_d = sample;
     if (sample_load) begin
-      sample_d.test      = test_en_i;
+      sample_d.test      = test_in_i.decide;
       sample_d.start     = current;
       sample_d.rx_status = sel_in.rx_status;
       sample_d.cmp       = sel_in.cmp;
       sample_d.resync    = sel_in.resync;
       sample_d.cmd       = sel_in.cmd;
       sample_d.tripped   = sel_in.tripped;
-      sample_d.cfg       = test_en_i ? test_cfg_i : live_cfg;
+      sample_d.cfg       = current_cfg;
     end
   end
 
@@ -449,7 +458,11 @@ module ery_health
   logic busy;
   assign busy = pipe.sampled || pipe.decided || (events.pending != '0);
 
-  `ERY_ASSERT(DecideSpacing_A, in_i.decide && !test_en_i |-> !busy, clk_i, rst_ni)
+  `ERY_ASSERT(PatternOnlyInTest_A,
+              !test_en_i |-> (test_in_i == '0) && (test_cfg_i == '0) && (test_state_i == '0),
+              clk_i, rst_ni)
+  `ERY_ASSERT(LiveIdleInTest_A, test_en_i |-> (in_i == '0), clk_i, rst_ni)
+  `ERY_ASSERT(DecideSpacing_A, in_i.decide |-> !busy, clk_i, rst_ni)
   `ERY_ASSERT(TestDecideSpacing_A,
               test_en_i && test_in_i.decide |-> !(pipe.sampled || pipe.decided), clk_i, rst_ni)
   `ERY_ASSERT(NoLiveDecideInTest_A, !(test_en_i && in_i.decide), clk_i, rst_ni)

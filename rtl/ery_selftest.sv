@@ -182,15 +182,16 @@ module ery_selftest
     end
   end
 
-  // test ports of both copies
+  // Test ports of both copies. The copies OR a pattern into their live inputs, so every
+  // pattern port is held at zero outside a test of its unit.
   always_comb begin
     voter_test_en_o         = (state_q == ST_STEP) && voter_q;
-    voter_test_in_o         = table_vote;
+    voter_test_in_o         = voter_test_en_o ? table_vote : '0;
     health_test_en_o        = (state_q == ST_STEP) && health_q;
-    health_test_in_o        = table_health_in;
+    health_test_in_o        = health_test_en_o ? table_health_in : '0;
     health_test_in_o.decide = decide && health_q;
-    health_test_cfg_o       = table_health_cfg;
-    health_test_state_o     = table_health_state;
+    health_test_cfg_o       = health_test_en_o ? table_health_cfg : '0;
+    health_test_state_o     = health_test_en_o ? table_health_state : '0;
   end
 
   // a test result stays on the voter outputs two clocks after the test port is released,
@@ -224,6 +225,10 @@ module ery_selftest
   `ERY_ASSERT(DonePulse_A, done_o |=> !done_o, clk_i, rst_ni)
   `ERY_ASSERT(DecideSpacing_A, health_test_in_o.decide |=> !health_test_in_o.decide [* 2], clk_i,
               rst_ni)
+  `ERY_ASSERT(VoterPatternIdle_A, !voter_test_en_o |-> (voter_test_in_o == '0), clk_i, rst_ni)
+  `ERY_ASSERT(HealthPatternIdle_A, !health_test_en_o |-> (health_test_in_o == '0), clk_i, rst_ni)
+  `ERY_ASSERT(HealthCfgIdle_A, !health_test_en_o |-> (health_test_cfg_o == '0), clk_i, rst_ni)
+  `ERY_ASSERT(HealthStateIdle_A, !health_test_en_o |-> (health_test_state_o == '0), clk_i, rst_ni)
   `ERY_ASSERT(ReleasedAtDone_A, done_o |-> !voter_test_en_o && !health_test_en_o, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(DoneKnown_A, done_o, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(TestEnKnown_A, {voter_test_en_o, health_test_en_o}, clk_i, rst_ni)

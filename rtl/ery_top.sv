@@ -663,14 +663,19 @@ module ery_top
     cmp.demand_major = demand_major;
     cmp.input_attr   = input_attr;
     cmp.analog_attr  = analog_attr;
+  end
 
-    health_in           = '0;
-    health_in.decide    = decide;
-    health_in.rx_status = rx_status;
-    health_in.cmp       = cmp;
-    health_in.resync    = resync_result;
-    health_in.cmd       = sw_cmd;
-    health_in.tripped   = tripped;
+  // zero between decisions, because the health managers OR a self-test pattern into it
+  always_comb begin
+    health_in = '0;
+    if (decide) begin
+      health_in.decide    = 1'b1;
+      health_in.rx_status = rx_status;
+      health_in.cmp       = cmp;
+      health_in.resync    = resync_result;
+      health_in.cmd       = sw_cmd;
+      health_in.tripped   = tripped;
+    end
   end
 
   // copy B holds its state complemented
@@ -768,17 +773,20 @@ module ery_top
     .health_busy_o      (health_busy)
   );
 
-  // vote pass word with its group options
+  // Vote pass word with its group options. Every field is zero between vote words, because
+  // the voters OR a self-test pattern into this word.
   always_comb begin
-    vote_in                  = '0;
-    vote_in.valid            = sweep_valid && (sweep_word.pass == PASS_VOTE);
-    vote_in.word.group       = sweep_word.addr[GroupWidth-1:0];
-    vote_in.word.demand      = sweep_word.data;
-    vote_in.word.last        = sweep_word.last;
-    vote_in.voting           = health_a.voting;
-    vote_in.mode             = health_a.mode;
-    vote_in.group_1oo2       = core_cfg.group_1oo2[sweep_word.addr[GroupWidth-1:0]];
-    vote_in.group_trip       = group_trip[sweep_word.addr[GroupWidth-1:0]];
+    vote_in = '0;
+    if (sweep_valid && (sweep_word.pass == PASS_VOTE)) begin
+      vote_in.valid       = 1'b1;
+      vote_in.word.group  = sweep_word.addr[GroupWidth-1:0];
+      vote_in.word.demand = sweep_word.data;
+      vote_in.word.last   = sweep_word.last;
+      vote_in.voting      = health_a.voting;
+      vote_in.mode        = health_a.mode;
+      vote_in.group_1oo2  = core_cfg.group_1oo2[sweep_word.addr[GroupWidth-1:0]];
+      vote_in.group_trip  = group_trip[sweep_word.addr[GroupWidth-1:0]];
+    end
   end
 
   ery_voter #(

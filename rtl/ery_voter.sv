@@ -32,7 +32,10 @@ module ery_voter
   result_t  result_q;
   result_t  result;
 
-  assign sel_in = test_en_i ? test_in_i : in_i;
+  // The pattern is ORed into the live word instead of selected, because a stuck test enable
+  // must never mask a live input. The live word is all zero during a test and the pattern is
+  // all zero outside one.
+  assign sel_in = in_i | test_in_i;
 
   // trip quorum of the mode
   always_comb begin
@@ -92,6 +95,8 @@ module ery_voter
   assign valid_o = result_q.valid;
   assign out_o = result_q.vote;
 
+  `ERY_ASSERT(PatternOnlyInTest_A, !test_en_i |-> (test_in_i == '0), clk_i, rst_ni)
+  `ERY_ASSERT(LiveIdleInTest_A, test_en_i |-> (in_i == '0), clk_i, rst_ni)
   `ERY_ASSERT(Latency_A, sel_in.valid |-> ##2 result.valid, clk_i, rst_ni)
   `ERY_ASSERT(GroupFollows_A, word.valid |=> (result.vote.group == $past(word.word.group)), clk_i,
               rst_ni)

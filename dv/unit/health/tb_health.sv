@@ -107,6 +107,7 @@ module tb_health;
   int clocks;
   int decisions;
   int test_decisions;
+  int live_start_tests;
   int events_seen;
   int rule_hits[NumRules];
   logic test_en_last;
@@ -669,11 +670,21 @@ module tb_health;
     event_req_t record;
     logic [HealthEvents-1:0] mask;
     logic [HealthEvents-1:0] left;
+    health_state_t from;
+    health_cfg_t from_cfg;
     int queued;
     int dropped;
 
+    // a pattern with every state code at zero starts from the live state and static inputs
+    from = start;
+    from_cfg = cfg;
+    if (start.state == '0) begin
+      from = state_of(model);
+      from_cfg = live_cfg();
+      live_start_tests++;
+    end
     queued = expected_events.size();
-    model_decide(start, x, cfg, 1'b0, next);
+    model_decide(from, x, from_cfg, 1'b0, next);
     test_result = next;
     mask = '0;
     while (expected_events.size() > queued) begin
@@ -684,14 +695,16 @@ module tb_health;
         default: mask[2*NumChan] = 1'b1;
       endcase
     end
-    left = start.pending & (start.pending - 1'b1);
-    dropped = int'(start.drops) + $countones(left);
+    left = from.pending & (from.pending - 1'b1);
+    dropped = int'(from.drops) + $countones(left);
     if (dropped > 255) dropped = 255;
-    if (cfg != live_cfg()) rule_hits[RuleTestConfig]++;
-    if (start.pending != '0) rule_hits[RuleTestEvents]++;
+    if (from_cfg != live_cfg()) rule_hits[RuleTestConfig]++;
+    if (from.pending != '0) rule_hits[RuleTestEvents]++;
 
+    // the live inputs are idle while the test port is on
     @(negedge clk);
     #1;
+    in = '0;
     test_en = 1'b1;
     test_state = start;
     test_cfg = cfg;
@@ -700,7 +713,7 @@ module tb_health;
     #1;
     check(taken_a === 1'b0 && taken_b === 1'b1, "cmd_taken raised by a test decision");
     check(next_a.events.pending === '0 && next_a.events.drops === 8'(dropped) &&
-          next_a.events.valid === (start.pending != '0),
+          next_a.events.valid === (from.pending != '0),
           $sformatf("test decide: next events %h, expected drops %0d", next_a.events, dropped));
     @(negedge clk);
     #1;
@@ -1195,6 +1208,14 @@ module tb_health;
     test_decide(random_state(), random_in(300), random_cfg());
     decide(clean_in());
 
+    // patterns that start from the live state, whatever the other loaded fields hold
+    for (int n = 0; n < 8; n++) begin
+      st = random_state();
+      st.state = '0;
+      test_decide(st, random_in(300), random_cfg());
+    end
+    decide(clean_in());
+
     // probation at 16 beside a voter holds without a majority
     probation_hold_cases();
 
@@ -1370,6 +1391,7 @@ module tb_health;
   endfunction
 
   task automatic random_phase();
+    health_state_t st;
     int fault_rate;
     int persist_choices [6];
     int degraded_choices[5];
@@ -1385,7 +1407,11 @@ module tb_health;
         auto_resync = ($urandom_range(0, 3) == 0) ? 4'($urandom_range(0, 15)) : 4'b0000;
       end
       if (n % 700 == 699) apply_reset($urandom_range(1, 4));
-      if ($urandom_range(0, 99) < 4) test_decide(random_state(), random_in(300), random_cfg());
+      if ($urandom_range(0, 99) < 4) begin
+        st = random_state();
+        if ($urandom_range(0, 3) == 0) st.state = '0;
+        test_decide(st, random_in(300), random_cfg());
+      end
       decide(random_in(fault_rate));
       repeat ($urandom_range(0, 5)) @(negedge clk);
     end
@@ -1400,6 +1426,7 @@ module tb_health;
     clocks = 0;
     decisions = 0;
     test_decisions = 0;
+    live_start_tests = 0;
     events_seen = 0;
     for (int r = 0; r < NumRules; r++) rule_hits[r] = 0;
     rst_n = 1'b0;
@@ -1424,6 +1451,7 @@ module tb_health;
     for (int r = 0; r < NumRules; r++) begin
       if (rule_hits[r] == 0) fail($sformatf("rule %0d never exercised", r));
     end
+    check(live_start_tests >= 8, "no test decision started from the live state");
     $display("decisions %0d, test decisions %0d, events %0d, checks %0d, errors %0d", decisions,
              test_decisions, events_seen, checks, errors);
     if (errors == 0) $display("TEST PASSED");

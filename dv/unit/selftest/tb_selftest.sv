@@ -272,6 +272,12 @@ module tb_selftest;
         if (voter_test_en || health_test_en) fail("test port enabled outside a job");
         if (done) fail("done outside a job");
       end
+      // the copies OR the patterns into their live inputs
+      if (!voter_test_en && (voter_test_in !== '0)) fail("voter pattern outside a test");
+      if (!health_test_en && ((health_test_in !== '0) || (health_test_cfg !== '0) ||
+                              (health_test_state !== '0))) begin
+        fail("health pattern outside a test");
+      end
     end
   end
 
@@ -296,7 +302,7 @@ module tb_selftest;
     live_health_in.cmp.hash_major   = '1;
     live_health_in.cmp.demand_major = '1;
     clock();
-    live_health_in.decide = 1'b0;
+    live_health_in = '0;
     clock(20);
   endtask
 

@@ -269,10 +269,11 @@ module tb_voter;
           ));
     if (fault_mismatch === 1'b1) mismatches_seen++;
 
+    // the live word is idle during a test and the pattern outside one
     #1;
-    in = live;
+    in = use_test ? '0 : live;
     test_en = use_test;
-    test_in = test_word;
+    test_in = use_test ? test_word : '0;
     oldest = older;
     older = use_test ? test_word : live;
     words++;
