@@ -22,9 +22,9 @@ module ery_selftest_table
     case (index_i)
       8'd0: begin
         vote_o         = vote_in_t'(144'h8800000003fffffffffffffffffffffffee8);
-        health_in_o    = health_in_t'(95'h3003003003003c1c1e000001);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da0000000100000000000000000);
+        health_state_o = health_state_t'(113'h16920000000050000000000000000);
       end
       8'd1: begin
         vote_o         = vote_in_t'(144'h707f807f807878787a6666666555555557f0);
@@ -40,21 +40,21 @@ module ery_selftest_table
       end
       8'd3: begin
         vote_o         = vote_in_t'(144'hf007f807fb878787866666666555555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h02000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
       end
       8'd4: begin
         vote_o         = vote_in_t'(144'hd8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h169200000000c3800000000000000);
-      end
-      8'd5: begin
-        vote_o         = vote_in_t'(144'hd3fffffffffffffffffffffffc00000001c8);
         health_in_o    = health_in_t'(95'h3003003003003c381e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da000000002439c000000000000);
+      end
+      8'd5: begin
+        vote_o         = vote_in_t'(144'hd3fffffffffffffffffffffffc00000001c8);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
       8'd6: begin
         vote_o         = vote_in_t'(144'haffffffffffffffffeaaaaaaabfffffffe44);
@@ -64,21 +64,21 @@ module ery_selftest_table
       end
       8'd7: begin
         vote_o         = vote_in_t'(144'h8700ff00fcf0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h02000003e80);
-        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c1c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da0000000100000000000000000);
       end
       8'd8: begin
         vote_o         = vote_in_t'(144'h9ff807f807878787866666666555555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000037800000000000000);
       end
       8'd9: begin
         vote_o         = vote_in_t'(144'h9db6db6db400000002db6db6db6db6db6d6c);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000050000000000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
       end
       8'd10: begin
         vote_o         = vote_in_t'(144'he77bdef7bfbdef7bdfdef7bdedef7bdef5f2);
@@ -93,262 +93,262 @@ module ery_selftest_table
         health_state_o = health_state_t'(113'h169200000000f5000000000000000);
       end
       8'd12: begin
-        vote_o         = vote_in_t'(144'ha6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
+        vote_o         = vote_in_t'(144'h99b6db6db6db6db6d8000000036db6db6fac);
         health_in_o    = health_in_t'(95'h3003003003003c1c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da00000000d48c6000000000000);
       end
       8'd13: begin
-        vote_o         = vote_in_t'(144'hb803fc03ffc3c3c3c333333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h04000003e80);
-        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
+        vote_o         = vote_in_t'(144'h83bdef7bdfdef7bdedef7bdef6f7bdef79f2);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h10000003e80);
+        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
       8'd14: begin
-        vote_o         = vote_in_t'(144'hf3f00ff00f0f0f0f0cccccccceaaaaaaa9f0);
+        vote_o         = vote_in_t'(144'h8af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da0000000007420000000000000);
       end
       8'd15: begin
         vote_o         = vote_in_t'(144'h8adb6db6db6db6db6db6db6db400000003cc);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000048000000000000000);
-      end
-      8'd16: begin
-        vote_o         = vote_in_t'(144'h99b6db6db6db6db6d8000000036db6db6fac);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h09000003e80);
-        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
-      end
-      8'd17: begin
-        vote_o         = vote_in_t'(144'h93def7bdedef7bdef6f7bdef7b7bdef7bfe8);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h11000003e80);
-        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
-      end
-      8'd18: begin
-        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdf1);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'h41000003e80);
         health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
-      8'd19: begin
-        vote_o         = vote_in_t'(144'hef6db6db6db6db6db6db6db6d800000003cc);
+      8'd16: begin
+        vote_o         = vote_in_t'(144'hf3f00ff00f0f0f0f0cccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
+        health_cfg_o   = health_cfg_t'(44'h05000003e80);
+        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
+      end
+      8'd17: begin
+        vote_o         = vote_in_t'(144'hb803fc03ffc3c3c3c333333332aaaaaaabf0);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h09000003e80);
+        health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
+      end
+      8'd18: begin
+        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdf1);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16920000000048000000000000000);
+      end
+      8'd19: begin
+        vote_o         = vote_in_t'(144'h93def7bdedef7bdef6f7bdef7b7bdef7bfe8);
+        health_in_o    = health_in_t'(95'h3003003003003c0c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000000f1842000000000000);
       end
       8'd20: begin
-        vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffde0);
+        vote_o         = vote_in_t'(144'hef6db6db6db6db6db6db6db6d800000003cc);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000105800000000000000);
       end
       8'd21: begin
-        vote_o         = vote_in_t'(144'hcffffffffffffffffffffffffd5555555424);
-        health_in_o    = health_in_t'(95'h3003003003003c0c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da00000000f1842000000000000);
+        vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffde0);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
       end
       8'd22: begin
-        vote_o         = vote_in_t'(144'ha3fffffffc00000003ffffffffffffffff68);
-        health_in_o    = health_in_t'(95'h3003003003003c0c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da00000000921ce000000000000);
+        vote_o         = vote_in_t'(144'hcffffffffffffffffffffffffd5555555424);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h11000003e80);
+        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
       8'd23: begin
-        vote_o         = vote_in_t'(144'hc6aaaaaaabfffffffffffffffffffffffd04);
+        vote_o         = vote_in_t'(144'ha3fffffffc00000003ffffffffffffffff68);
         health_in_o    = health_in_t'(95'h3003003003003c3c9e000001);
         health_cfg_o   = health_cfg_t'(44'h00000003e80);
         health_state_o = health_state_t'(113'h04920000000000000000000000000);
       end
       8'd24: begin
-        vote_o         = vote_in_t'(144'h8ffc03fc03c3c3c3c333333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h04000003e80);
-        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
+        vote_o         = vote_in_t'(144'hcc000000036db6db6db6db6db6db6db6d8ec);
+        health_in_o    = health_in_t'(95'h3003003003003c0c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000000921ce000000000000);
       end
       8'd25: begin
-        vote_o         = vote_in_t'(144'he1fe01fe01e1e1e1e19999999955555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000037800000000000000);
-      end
-      8'd26: begin
-        vote_o         = vote_in_t'(144'h847f807f807878787a6666666555555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
-      end
-      8'd27: begin
-        vote_o         = vote_in_t'(144'hdc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
+        vote_o         = vote_in_t'(144'hc6aaaaaaabfffffffffffffffffffffffd04);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h81000003e80);
         health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
+      8'd26: begin
+        vote_o         = vote_in_t'(144'h8ffc03fc03c3c3c3c333333332aaaaaaabf0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000000c3800000000000000);
+      end
+      8'd27: begin
+        vote_o         = vote_in_t'(144'he1fe01fe01e1e1e1e19999999955555555ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h04000003e80);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
+      end
       8'd28: begin
-        vote_o         = vote_in_t'(144'h9c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
+        vote_o         = vote_in_t'(144'h847f807f807878787a6666666555555555ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h04000003e80);
+        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
+      end
+      8'd29: begin
+        vote_o         = vote_in_t'(144'hdc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'h08000003e80);
         health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
       end
-      8'd29: begin
-        vote_o         = vote_in_t'(144'hb201fe01fde1e1e1e19999999955555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h10000003e80);
-        health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
-      end
       8'd30: begin
-        vote_o         = vote_in_t'(144'ha7807f807c7878787a6666666555555557ec);
+        vote_o         = vote_in_t'(144'h9c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h20000003e80);
         health_state_o = health_state_t'(113'h05140094003e00000000000000000);
       end
       8'd31: begin
-        vote_o         = vote_in_t'(144'hd3e01fe01e1e1e1e1d9999999955555557ec);
+        vote_o         = vote_in_t'(144'hb201fe01fde1e1e1e19999999955555555ec);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'h40000003e80);
         health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
       8'd32: begin
-        vote_o         = vote_in_t'(144'hbf7bdef7bfbdef7bdfdef7bdedef7bdef7e8);
+        vote_o         = vote_in_t'(144'ha7807f807c7878787a6666666555555557ec);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
+      end
+      8'd33: begin
+        vote_o         = vote_in_t'(144'hd3e01fe01e1e1e1e1d9999999955555557ec);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000071000000000000000);
       end
-      8'd33: begin
-        vote_o         = vote_in_t'(144'he3bdef7bdfdef7bdedef7bdef6f7bdef79e4);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h05000003e80);
-        health_state_o = health_state_t'(113'h051400ac000600000000000000000);
-      end
       8'd34: begin
-        vote_o         = vote_in_t'(144'hddef7bdef6f7bdef7b7bdef7bfbdef7bdfe4);
+        vote_o         = vote_in_t'(144'hbf7bdef7bfbdef7bdfdef7bdedef7bdef7e8);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051400aa000000000000000000000);
       end
       8'd35: begin
-        vote_o         = vote_in_t'(144'h8af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
+        vote_o         = vote_in_t'(144'he3bdef7bdfdef7bdedef7bdef6f7bdef79e4);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
       8'd36: begin
-        vote_o         = vote_in_t'(144'h83fffffffffffffffffffffffffffffffff4);
+        vote_o         = vote_in_t'(144'hddef7bdef6f7bdef7b7bdef7bfbdef7bdfe4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000006000000000000000);
       end
       8'd37: begin
-        vote_o         = vote_in_t'(144'he3fffffffffffffffffffffffffffffffff8);
+        vote_o         = vote_in_t'(144'h83fffffffffffffffffffffffffffffffff4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000050000000000000000);
       end
       8'd38: begin
-        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdfc);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
-      end
-      8'd39: begin
-        vote_o         = vote_in_t'(144'ha5b6db6db6db6db6db6db6db6c00000001cc);
+        vote_o         = vote_in_t'(144'he3fffffffffffffffffffffffffffffffff8);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000800000020000);
       end
-      8'd40: begin
-        vote_o         = vote_in_t'(144'h9bfffffffffffffffc00000003ffffffffa8);
+      8'd39: begin
+        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdfc);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000000000040000);
       end
-      8'd41: begin
-        vote_o         = vote_in_t'(144'hb76db6db6db6db6db400000002db6db6dbac);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000400000000);
-      end
-      8'd42: begin
-        vote_o         = vote_in_t'(144'hdedb6db6db6db6db6c00000001b6db6db7ac);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000100000000000);
-      end
-      8'd43: begin
-        vote_o         = vote_in_t'(144'hdb6db6db6c00000001b6db6db6db6db6db6c);
+      8'd40: begin
+        vote_o         = vote_in_t'(144'ha5b6db6db6db6db6db6db6db6c00000001cc);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000040000000000);
       end
-      8'd44: begin
-        vote_o         = vote_in_t'(144'hf6db6db6d8000000036db6db6db6db6db76c);
+      8'd41: begin
+        vote_o         = vote_in_t'(144'h9bfffffffffffffffc00000003ffffffffa8);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000002000000);
+        health_state_o = health_state_t'(113'h05b60000000000000000001000000);
+      end
+      8'd42: begin
+        vote_o         = vote_in_t'(144'hb76db6db6db6db6db400000002db6db6dbac);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000000400000);
+      end
+      8'd43: begin
+        vote_o         = vote_in_t'(144'hdedb6db6db6db6db6c00000001b6db6db7ac);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000004000000000);
+      end
+      8'd44: begin
+        vote_o         = vote_in_t'(144'hdb6db6db6c00000001b6db6db6db6db6db6c);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000020000000);
       end
       8'd45: begin
-        vote_o         = vote_in_t'(144'hf7fffffffd55555557fffffffffffffffe84);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        vote_o         = vote_in_t'(144'hf6db6db6d8000000036db6db6db6db6db76c);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000040000000);
+        health_state_o = health_state_t'(113'h0db20000000000000000200000000);
       end
       8'd46: begin
-        vote_o         = vote_in_t'(144'hcc000000036db6db6db6db6db6db6db6d8ec);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        vote_o         = vote_in_t'(144'hf7fffffffd55555557fffffffffffffffe84);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000000100000);
+        health_state_o = health_state_t'(113'h0cb60000000000000000800000000);
       end
       8'd47: begin
         vote_o         = vote_in_t'(144'h8000000001b6db6db6db6db6db6db6db6cec);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000000800000);
+        health_state_o = health_state_t'(113'h0db20000000000000200000000000);
       end
       8'd48: begin
         vote_o         = vote_in_t'(144'he800000002db6db6db6db6db6db6db6db6ec);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000004000000000);
+        health_state_o = health_state_t'(113'h0db20000000000000000000200000);
       end
       8'd49: begin
         vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffc10);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000010000000);
-      end
-      8'd50: begin
-        vote_o         = vote_in_t'(144'h83bdef7bdfdef7bdedef7bdef6f7bdef79f2);
         health_in_o    = health_in_t'(95'h3003003003003c3c9e000000);
         health_cfg_o   = health_cfg_t'(44'h02000003e80);
         health_state_o = health_state_t'(113'h04920000000000000000000000000);
       end
-      8'd51: begin
+      8'd50: begin
         vote_o         = vote_in_t'(144'hcbdef7bdedef7bdef6f7bdef7b7bdef7bff2);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000004000000);
+      end
+      8'd51: begin
+        vote_o         = vote_in_t'(144'hedef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000010000000000);
+        health_state_o = health_state_t'(113'h0cb60000000000000000080000000);
       end
       8'd52: begin
-        vote_o         = vote_in_t'(144'hedef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
+        vote_o         = vote_in_t'(144'ha6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000001000000000000);
       end
       8'd53: begin
         vote_o         = vote_in_t'(144'h23fc03fc03c3c3c3c333333332aaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000004020000);
+        health_state_o = health_state_t'(113'h0cb60000000000000000000080000);
       end
       8'd54: begin
         vote_o         = vote_in_t'(144'h93b6abab38eaf9a59879624fdaa598e169e4);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000100000000);
+        health_state_o = health_state_t'(113'h0d960000000000000000400000000);
       end
       8'd55: begin
         vote_o         = vote_in_t'(144'h89e569124ee24667c8a209b7a8b103e6ddf0);
@@ -358,1203 +358,1203 @@ module ery_selftest_table
       end
       8'd56: begin
         vote_o         = vote_in_t'(144'hb167472f6ec269c6e470f1766319c753a8e4);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000400000000000);
+        health_state_o = health_state_t'(113'h0cb60000000000000008000000000);
       end
       8'd57: begin
         vote_o         = vote_in_t'(144'hd40904c080344003113fe7f3b829800193e0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000000200000);
+        health_state_o = health_state_t'(113'h0db20000000000000020000000000);
       end
       8'd58: begin
         vote_o         = vote_in_t'(144'hd64604a06335d41d925a721194ee25ffe490);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000001000000);
+        health_state_o = health_state_t'(113'h0cb60000000000000080000000000);
       end
       8'd59: begin
         vote_o         = vote_in_t'(144'hc2e206a957fd4d0bb7accde7fb74b627b6a8);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000000080000);
+        health_state_o = health_state_t'(113'h0cb60000000000000000008000000);
       end
       8'd60: begin
         vote_o         = vote_in_t'(144'h22908897c2dbbfdfff9b89fffeb39bdfdea4);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000020000000);
+        health_state_o = health_state_t'(113'h0db20000000000000000002000000);
       end
       8'd61: begin
         vote_o         = vote_in_t'(144'hd555dcea9f23166afc0a03d98468dfaaf43c);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000080000000);
+        health_state_o = health_state_t'(113'h0d960000000000000000040000000);
       end
       8'd62: begin
         vote_o         = vote_in_t'(144'h20521c09233d15e4d6f95ab44c7a1d0db025);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000800000000);
+        health_state_o = health_state_t'(113'h0d960000000000000400000000000);
       end
       8'd63: begin
         vote_o         = vote_in_t'(144'ha557e93f939858d977d569cb0d88647d11ea);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000002000000000);
+        health_state_o = health_state_t'(113'h0cb60000000000000000000800000);
       end
       8'd64: begin
         vote_o         = vote_in_t'(144'h8b486013f33238a05f4b78fcc71e38963312);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000000400000);
+        health_state_o = health_state_t'(113'h05b60000000000000000010000000);
       end
       8'd65: begin
         vote_o         = vote_in_t'(144'h9d76643e71c6baa27ae83b1f73acf5f10430);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000020000000000);
+        health_state_o = health_state_t'(113'h05b60000000000000000100000000);
       end
       8'd66: begin
         vote_o         = vote_in_t'(144'h86bbdf1efe9314025212920658100c045804);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000080000000000);
+        health_state_o = health_state_t'(113'h05b60000000000000100000000000);
       end
       8'd67: begin
         vote_o         = vote_in_t'(144'hb75dc900a76f7ae6d8f7b6fa546269a89c8a);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000200000000);
+        health_state_o = health_state_t'(113'h05b60000000000000000000100000);
       end
       8'd68: begin
         vote_o         = vote_in_t'(144'h8b787b690653efb3472a3fa69e51b9df436a);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000200000000000);
+        health_state_o = health_state_t'(113'h0db20000000000000002000000000);
       end
       8'd69: begin
         vote_o         = vote_in_t'(144'hbba6cb4f7c8083026abacffe7eecdff37cf2);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000008000000000);
+        health_state_o = health_state_t'(113'h05b60000000000000010000000000);
       end
       8'd70: begin
         vote_o         = vote_in_t'(144'hbd21ca4c012043402001c9882121438023e8);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000008000000);
-      end
-      8'd71: begin
-        vote_o         = vote_in_t'(144'h3a6caa478305a5713710e996144a173e6dec);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000800000000000);
       end
+      8'd71: begin
+        vote_o         = vote_in_t'(144'h3a6caa478305a5713710e996144a173e6dec);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h04920000000000000000000019100);
+      end
       8'd72: begin
         vote_o         = vote_in_t'(144'hfd7b5b135b3713d5e08115651264811652b0);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000004000000);
+        health_in_o    = health_in_t'(95'h3003001003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03ffffffff0);
+        health_state_o = health_state_t'(113'h0d920000000000000000000000000);
       end
       8'd73: begin
         vote_o         = vote_in_t'(144'hf77f7f0b4ba84bac90f8ec3b1be06ab5611c);
-        health_in_o    = health_in_t'(95'h0a8283e2da8c683c52017c20);
-        health_cfg_o   = health_cfg_t'(44'hd8ff207421d);
-        health_state_o = health_state_t'(113'h15a4020f7afce0c1c0000000418ef);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001fece);
       end
       8'd74: begin
         vote_o         = vote_in_t'(144'h90f476f0542189d12a4459440924d640ad4c);
-        health_in_o    = health_in_t'(95'h2137b424a6630c1cbd2d7801);
-        health_cfg_o   = health_cfg_t'(44'had937bcbf59);
-        health_state_o = health_state_t'(113'h04d9edfc3e0466b200000010119fb);
+        health_in_o    = health_in_t'(95'h301a2266d89aec3cbe048c10);
+        health_cfg_o   = health_cfg_t'(44'h7c80cf0397a);
+        health_state_o = health_state_t'(113'h00001e063e7e530d60000000431f6);
       end
       8'd75: begin
         vote_o         = vote_in_t'(144'h9e7d1ff7fe000d920a25018203efaff7bae8);
-        health_in_o    = health_in_t'(95'h2804300445a661620e086808);
-        health_cfg_o   = health_cfg_t'(44'h3f82fbae9d7);
-        health_state_o = health_state_t'(113'h08a4063e7e02f7382000000020c01);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001fc56);
       end
       8'd76: begin
         vote_o         = vote_in_t'(144'hc0162388160e1d26e1d3c84cf9f96673fb64);
-        health_in_o    = health_in_t'(95'h205f61661600240c2a805800);
-        health_cfg_o   = health_cfg_t'(44'h02256f61fa7);
-        health_state_o = health_state_t'(113'h153604001e06d621a000000020660);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001f894);
       end
       8'd77: begin
         vote_o         = vote_in_t'(144'hb05d12dfe013370e179cc1cbdd5e2f5b7948);
-        health_in_o    = health_in_t'(95'h280605aa0692b4043e49ff01);
-        health_cfg_o   = health_cfg_t'(44'h05f0ec32eca);
-        health_state_o = health_state_t'(113'h049bf5fc1e7ee6c020000001061f9);
+        health_in_o    = health_in_t'(95'h3003001003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000000000);
+        health_state_o = health_state_t'(113'h0d920000000000000000000000000);
       end
       8'd78: begin
         vote_o         = vote_in_t'(144'hfa6faa384476e21cf954cb18fce04e5426a4);
-        health_in_o    = health_in_t'(95'h22460633aa4970089c103c01);
-        health_cfg_o   = health_cfg_t'(44'h8cb1b2e3471);
-        health_state_o = health_state_t'(113'h0ab63fffffff06360b803cd713300);
+        health_in_o    = health_in_t'(95'h200e1025e6d890201d603001);
+        health_cfg_o   = health_cfg_t'(44'h00fa6172cf9);
+        health_state_o = health_state_t'(113'h00001e0e020e5841e000002010001);
       end
       8'd79: begin
         vote_o         = vote_in_t'(144'h66e7b23df64502381641101953fff77bf5f0);
-        health_in_o    = health_in_t'(95'h20931ae12b00243e1e042461);
-        health_cfg_o   = health_cfg_t'(44'hc6bac592ae7);
-        health_state_o = health_state_t'(113'h0aabf8fe1e04d6ba00004000090ae);
-      end
-      8'd80: begin
-        vote_o         = vote_in_t'(144'hc25163c7cbaffc98d2044059244aa64f172c);
-        health_in_o    = health_in_t'(95'h365200e084803e5c2e01c41a);
-        health_cfg_o   = health_cfg_t'(44'h03e9393e034);
-        health_state_o = health_state_t'(113'h111601fc1fe2f63e000000002aaf3);
-      end
-      8'd81: begin
-        vote_o         = vote_in_t'(144'he967df04e0b806cbda7f7b48e05aaf04c8e1);
-        health_in_o    = health_in_t'(95'h2c1b64311251611e1c10a800);
-        health_cfg_o   = health_cfg_t'(44'h033ed3af9a5);
-        health_state_o = health_state_t'(113'h16da4cf83ea0e605f7c629f5fa403);
-      end
-      8'd82: begin
-        vote_o         = vote_in_t'(144'hedf2869034a9931d2d54248e0825db1553c8);
-        health_in_o    = health_in_t'(95'h2032a62e22a0722052410003);
-        health_cfg_o   = health_cfg_t'(44'h0f4ba28fd27);
-        health_state_o = health_state_t'(113'h09b43e0ffc04a730000000004117f);
-      end
-      8'd83: begin
-        vote_o         = vote_in_t'(144'he0c2559127f0550f0df439a0d22e801549a4);
-        health_in_o    = health_in_t'(95'h34274464360ce9172e8c2400);
-        health_cfg_o   = health_cfg_t'(44'hff358433987);
-        health_state_o = health_state_t'(113'h0ec83ffe1ffeb8388010000004520);
-      end
-      8'd84: begin
-        vote_o         = vote_in_t'(144'h5277dd7aff3bcd72fffacf77fe22401219aa);
-        health_in_o    = health_in_t'(95'h205a08220210003c0e801000);
-        health_cfg_o   = health_cfg_t'(44'h29b62719f4c);
-        health_state_o = health_state_t'(113'h165a0f005a06e61e1483cb039a001);
-      end
-      8'd85: begin
-        vote_o         = vote_in_t'(144'hfb7699dde8008888abfce9fde930880c6b70);
-        health_in_o    = health_in_t'(95'h010021c20680580e0d015005);
-        health_cfg_o   = health_cfg_t'(44'h3f711c31b4c);
-        health_state_o = health_state_t'(113'h08a404081602a819a0000000158ec);
-      end
-      8'd86: begin
-        vote_o         = vote_in_t'(144'h980a14014a4a58044e6fdfdd5eeefd6f7f28);
-        health_in_o    = health_in_t'(95'h2803302b5301340816010c00);
-        health_cfg_o   = health_cfg_t'(44'h681cebf4d9e);
-        health_state_o = health_state_t'(113'h06a27e0605fe60c18000000081d28);
-      end
-      8'd87: begin
-        vote_o         = vote_in_t'(144'h9b9e734aa66888b97c2a5a8bdf5dbbf412ca);
-        health_in_o    = health_in_t'(95'h2002002043127c301a06cc01);
-        health_cfg_o   = health_cfg_t'(44'h7f2af4ef825);
-        health_state_o = health_state_t'(113'h04c5fe05fc6cc69e1ac19c1e282f2);
-      end
-      8'd88: begin
-        vote_o         = vote_in_t'(144'h96e8936cd2c8b90587a6d64a79bb3f10ffe8);
-        health_in_o    = health_in_t'(95'h296260201286102c1f603001);
-        health_cfg_o   = health_cfg_t'(44'h00fa6172cf9);
-        health_state_o = health_state_t'(113'h16581e0e020e5841e000002010001);
-      end
-      8'd89: begin
-        vote_o         = vote_in_t'(144'hc8f3f08e6ba3aadcc99bb2293d38057596f5);
-        health_in_o    = health_in_t'(95'h0282903022582c3c0e002808);
-        health_cfg_o   = health_cfg_t'(44'h27112594922);
-        health_state_o = health_state_t'(113'h1523440efffef7c20008000008e01);
-      end
-      8'd90: begin
-        vote_o         = vote_in_t'(144'hc17d0e154180ed5b00e590ee75b2c605ffe4);
-        health_in_o    = health_in_t'(95'h298e208043c6541c3601f060);
-        health_cfg_o   = health_cfg_t'(44'hcda70ed3fb3);
-        health_state_o = health_state_t'(113'h14921e01fe069339e05ba67fc2d0f);
-      end
-      8'd91: begin
-        vote_o         = vote_in_t'(144'h800ecd5f6a1eb856604f43999bbc963daec4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h15a20000000000000000000018023);
       end
-      8'd92: begin
-        vote_o         = vote_in_t'(144'hb82e5db2be6cd4db1b65dc9a3b43618c21ee);
-        health_in_o    = health_in_t'(95'h38823c24285800bc1f000800);
-        health_cfg_o   = health_cfg_t'(44'hd5876979a9a);
-        health_state_o = health_state_t'(113'h16da7e3e7ffc57b94010000000026);
+      8'd80: begin
+        vote_o         = vote_in_t'(144'hc25163c7cbaffc98d2044059244aa64f172c);
+        health_in_o    = health_in_t'(95'h30044ca1a280183e0a055801);
+        health_cfg_o   = health_cfg_t'(44'h0f1e6a839cc);
+        health_state_o = health_state_t'(113'h000015fdfd5c4739c000000028912);
       end
-      8'd93: begin
-        vote_o         = vote_in_t'(144'hbd428a3bad436aa29510125ac7d38e3409e4);
-        health_in_o    = health_in_t'(95'h28475a29230ca0148e713800);
-        health_cfg_o   = health_cfg_t'(44'h0311f251e4d);
-        health_state_o = health_state_t'(113'h14b640380606d6b1a00000010140f);
+      8'd81: begin
+        vote_o         = vote_in_t'(144'he967df04e0b806cbda7f7b48e05aaf04c8e1);
+        health_in_o    = health_in_t'(95'h26520823ce0a38159e000803);
+        health_cfg_o   = health_cfg_t'(44'h21936ffa403);
+        health_state_o = health_state_t'(113'h000006fe1fff0719ccbdb14c48675);
       end
-      8'd94: begin
-        vote_o         = vote_in_t'(144'hf7dbffdbee0204ca08880998420805da44ac);
-        health_in_o    = health_in_t'(95'h268252c44a030c3e1e218c20);
-        health_cfg_o   = health_cfg_t'(44'h0ff534214cd);
-        health_state_o = health_state_t'(113'h12b403fc1ffd0705c0004000103fe);
+      8'd82: begin
+        vote_o         = vote_in_t'(144'hedf2869034a9931d2d54248e0825db1553c8);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0492000000000000000000000b77f);
       end
-      8'd95: begin
-        vote_o         = vote_in_t'(144'hddb29ee6afd7f20389f2c43479db669e89e4);
+      8'd83: begin
+        vote_o         = vote_in_t'(144'he0c2559127f0550f0df439a0d22e801549a4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h15a2000000000000000000001c052);
       end
+      8'd84: begin
+        vote_o         = vote_in_t'(144'h5277dd7aff3bcd72fffacf77fe22401219aa);
+        health_in_o    = health_in_t'(95'h002288a0660d94241c012403);
+        health_cfg_o   = health_cfg_t'(44'h4103e26fff4);
+        health_state_o = health_state_t'(113'h0000040498fe4609edfb5183a793b);
+      end
+      8'd85: begin
+        vote_o         = vote_in_t'(144'hfb7699dde8008888abfce9fde930880c6b70);
+        health_in_o    = health_in_t'(95'h03320b7101106c101e91d000);
+        health_cfg_o   = health_cfg_t'(44'h9a57a853c6c);
+        health_state_o = health_state_t'(113'h0001fd58020ee2c1b4ee9f6802d96);
+      end
+      8'd86: begin
+        vote_o         = vote_in_t'(144'h980a14014a4a58044e6fdfdd5eeefd6f7f28);
+        health_in_o    = health_in_t'(95'h26ea01682288243c47907400);
+        health_cfg_o   = health_cfg_t'(44'h3f449e2a00d);
+        health_state_o = health_state_t'(113'h00000e00ff4f07c0ff3c1448802e8);
+      end
+      8'd87: begin
+        vote_o         = vote_in_t'(144'h9b9e734aa66888b97c2a5a8bdf5dbbf412ca);
+        health_in_o    = health_in_t'(95'h282742ab344124355c02c481);
+        health_cfg_o   = health_cfg_t'(44'hff147b6c392);
+        health_state_o = health_state_t'(113'h0000fbfea41ee83de78399ba205fe);
+      end
+      8'd88: begin
+        vote_o         = vote_in_t'(144'h96e8936cd2c8b90587a6d64a79bb3f10ffe8);
+        health_in_o    = health_in_t'(95'h2a669b08234406161c450c0a);
+        health_cfg_o   = health_cfg_t'(44'h01adb334098);
+        health_state_o = health_state_t'(113'h00010bfe023ec6c21e84ebfbd40bb);
+      end
+      8'd89: begin
+        vote_o         = vote_in_t'(144'hc8f3f08e6ba3aadcc99bb2293d38057596f5);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a200000000000000000000100ad);
+      end
+      8'd90: begin
+        vote_o         = vote_in_t'(144'hc17d0e154180ed5b00e590ee75b2c605ffe4);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001e0a9);
+      end
+      8'd91: begin
+        vote_o         = vote_in_t'(144'h800ecd5f6a1eb856604f43999bbc963daec4);
+        health_in_o    = health_in_t'(95'h3003001003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03f0f0f0f00);
+        health_state_o = health_state_t'(113'h0d920000000000000000000000000);
+      end
+      8'd92: begin
+        vote_o         = vote_in_t'(144'hb82e5db2be6cd4db1b65dc9a3b43618c21ee);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001f080);
+      end
+      8'd93: begin
+        vote_o         = vote_in_t'(144'hbd428a3bad436aa29510125ac7d38e3409e4);
+        health_in_o    = health_in_t'(95'h204225769a049c3534013c41);
+        health_cfg_o   = health_cfg_t'(44'h3f47f13a440);
+        health_state_o = health_state_t'(113'h0000bdfe0e06c2b5563dc2e6103be);
+      end
+      8'd94: begin
+        vote_o         = vote_in_t'(144'hf7dbffdbee0204ca08880998420805da44ac);
+        health_in_o    = health_in_t'(95'h265641023782443c2e087c01);
+        health_cfg_o   = health_cfg_t'(44'h531e15141b2);
+        health_state_o = health_state_t'(113'h0000fffe7e7ee8386fbbb87620c01);
+      end
+      8'd95: begin
+        vote_o         = vote_in_t'(144'hddb29ee6afd7f20389f2c43479db669e89e4);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h04920000000000000000000012d0f);
+      end
       8'd96: begin
         vote_o         = vote_in_t'(144'h9f9959bc06b1ea72e9e7a1c4578dcc0281e4);
-        health_in_o    = health_in_t'(95'h25a22cf86f29b0210c80a401);
-        health_cfg_o   = health_cfg_t'(44'h00482ee4e89);
-        health_state_o = health_state_t'(113'h05140e067e7e559180000000060f4);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0492000000000000000000001ef1f);
       end
       8'd97: begin
         vote_o         = vote_in_t'(144'hdacc0cb842571cb5f1e0e350f8cbfc5a97f0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h15a2000000000000000000001f894);
+        health_state_o = health_state_t'(113'h0db20000000000000000000000000);
       end
       8'd98: begin
         vote_o         = vote_in_t'(144'h81126f993d4b376e78c9180ef36e1cfdb2d0);
-        health_in_o    = health_in_t'(95'h21908a20044030053e6bcc00);
-        health_cfg_o   = health_cfg_t'(44'h70bbfe867b1);
-        health_state_o = health_state_t'(113'h113800020406c731e0000000220f0);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h04920000000000000000000004bfe);
       end
       8'd99: begin
         vote_o         = vote_in_t'(144'he2028508439eb78ff40a050026009008e6ce);
-        health_in_o    = health_in_t'(95'h3003001003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000000000);
-        health_state_o = health_state_t'(113'h0d920000000000000000000000000);
+        health_in_o    = health_in_t'(95'h30324020826b84096a001801);
+        health_cfg_o   = health_cfg_t'(44'h02985294b41);
+        health_state_o = health_state_t'(113'h0001d80e0eff06b18000800000277);
       end
       8'd100: begin
         vote_o         = vote_in_t'(144'hde310022c3f9c1736eb5f148cafc03b52e00);
-        health_in_o    = health_in_t'(95'h26c958297fc80a1556000c21);
-        health_cfg_o   = health_cfg_t'(44'h0589f37b5c6);
-        health_state_o = health_state_t'(113'h16d63e0e0e6d083d4c8f30a9720f4);
+        health_in_o    = health_in_t'(95'h2b1b228630822c385d039403);
+        health_cfg_o   = health_cfg_t'(44'h01e4312d4ba);
+        health_state_o = health_state_t'(113'h0001fff2017ee841c40047730a073);
       end
       8'd101: begin
         vote_o         = vote_in_t'(144'hb9c210060406902a21421022a480902ca250);
-        health_in_o    = health_in_t'(95'h35ae01b0360574389a240000);
-        health_cfg_o   = health_cfg_t'(44'h0171d37bbd6);
-        health_state_o = health_state_t'(113'h1148047e89ff03c081db9292860c9);
+        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h05b60000000000001000000020000);
       end
       8'd102: begin
         vote_o         = vote_in_t'(144'hde41420003ffdbff9a62410a93ffefffdde4);
-        health_in_o    = health_in_t'(95'h3233752202921c2cf6054801);
-        health_cfg_o   = health_cfg_t'(44'h84678f45bb3);
-        health_state_o = health_state_t'(113'h05947e04027ed8398040000001107);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0492000000000000000000001fb02);
       end
       8'd103: begin
         vote_o         = vote_in_t'(144'hcb90408b778c21662ccfc5641293d7f104ca);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0492000000000000000000001ef1f);
+        health_state_o = health_state_t'(113'h0492000000000000000000001bb3f);
       end
       8'd104: begin
         vote_o         = vote_in_t'(144'hda8bac996acee0d30a17cfcf9553c3c99c30);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000000000000);
+        health_in_o    = health_in_t'(95'h301a90ed0a25743c06010c00);
+        health_cfg_o   = health_cfg_t'(44'h00ff8002834);
+        health_state_o = health_state_t'(113'h0000021ffe1ec83c9fb94e458962f);
       end
       8'd105: begin
         vote_o         = vote_in_t'(144'hca79e11a7d131fc325729ff4ee9420a09484);
-        health_in_o    = health_in_t'(95'h2952077ad38774389c0d8028);
-        health_cfg_o   = health_cfg_t'(44'h0284120dd41);
-        health_state_o = health_state_t'(113'h08b32e3efffe47413ffffffff290f);
+        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0492000000000000000000001f5f8);
       end
       8'd106: begin
         vote_o         = vote_in_t'(144'ha03c3460e08e92abe3df3f016554795ed7e9);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0492000000000000000000001fb02);
+        health_state_o = health_state_t'(113'h15a2000000000000000000001ffa7);
       end
       8'd107: begin
         vote_o         = vote_in_t'(144'hc862e3a70a5956fe3f8867ab0d34cb6fe7e0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0492000000000000000000001bb3f);
+        health_in_o    = health_in_t'(95'h2c0290a446a1302c0a23a400);
+        health_cfg_o   = health_cfg_t'(44'hc63959fd5bf);
+        health_state_o = health_state_t'(113'h0001fc1ffe0ee834eeb49989dc9e6);
       end
       8'd108: begin
         vote_o         = vote_in_t'(144'h84b598d3427553f7c1c7742f806e22876504);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h15a2000000000000000000001f080);
+        health_in_o    = health_in_t'(95'h240620b4651b40005a156401);
+        health_cfg_o   = health_cfg_t'(44'h0026f5f8ffd);
+        health_state_o = health_state_t'(113'h1129fe040e16e611c00000005c6fb);
       end
       8'd109: begin
         vote_o         = vote_in_t'(144'hdd9d5437982fa51ed5a2689543800c6141ec);
-        health_in_o    = health_in_t'(95'h328780b982d9e83494005401);
-        health_cfg_o   = health_cfg_t'(44'h056d984e39a);
-        health_state_o = health_state_t'(113'h0ad5e6078e3e47b580000000122ca);
+        health_in_o    = health_in_t'(95'h291246b12200040008023c01);
+        health_cfg_o   = health_cfg_t'(44'h7f00343bba4);
+        health_state_o = health_state_t'(113'h06dbfc067e1f084184000000020f6);
       end
       8'd110: begin
         vote_o         = vote_in_t'(144'h4e0f2d6019d30f28ba34c23e834a8d028de4);
-        health_in_o    = health_in_t'(95'h2d020b20b3e5147c5c028c00);
-        health_cfg_o   = health_cfg_t'(44'hd43e5557647);
-        health_state_o = health_state_t'(113'h0caa0004000ef830c8e8fead077f9);
+        health_in_o    = health_in_t'(95'h24e0c8656088a00ef2034005);
+        health_cfg_o   = health_cfg_t'(44'h03c254247f7);
+        health_state_o = health_state_t'(113'h10d23e73fdfee836000000021b40f);
       end
       8'd111: begin
         vote_o         = vote_in_t'(144'hd8b521bb68a87fcd344a4c2b1454a82d13ed);
-        health_in_o    = health_in_t'(95'h2247503812505c243f035000);
-        health_cfg_o   = health_cfg_t'(44'h0f60ba01fda);
-        health_state_o = health_state_t'(113'h0e340201feff07bdc00040000047f);
+        health_in_o    = health_in_t'(95'h29021464582228101818fc10);
+        health_cfg_o   = health_cfg_t'(44'he7468b7453a);
+        health_state_o = health_state_t'(113'h0dc2fe0607fc07381fffffffe25ee);
       end
       8'd112: begin
         vote_o         = vote_in_t'(144'h9ec99b62a93c08b37a9691988bf97f6eb030);
-        health_in_o    = health_in_t'(95'h201a02e242a854143284b801);
-        health_cfg_o   = health_cfg_t'(44'he603df5ddac);
-        health_state_o = health_state_t'(113'h04920ffe067f0809960aaee0c4c3f);
+        health_in_o    = health_in_t'(95'h281649e0a20a1015d2052841);
+        health_cfg_o   = health_cfg_t'(44'h079476ca17b);
+        health_state_o = health_state_t'(113'h0ab63efefe44c7298ec97f9564a51);
       end
       8'd113: begin
         vote_o         = vote_in_t'(144'hc500220e9f8337a9a0d3c7028ae22ec3c524);
-        health_in_o    = health_in_t'(95'h26e70c28a2911e3c1a123c10);
-        health_cfg_o   = health_cfg_t'(44'ha2eca8c8988);
-        health_state_o = health_state_t'(113'h15c406d00602e3b99895a24924000);
+        health_in_o    = health_in_t'(95'h3e2a0a792600043938494801);
+        health_cfg_o   = health_cfg_t'(44'h057c8ff31dc);
+        health_state_o = health_state_t'(113'h0000003eac7e760a0ebe934b00403);
       end
       8'd114: begin
         vote_o         = vote_in_t'(144'he8177c23df349d204838f28ac0a1cd7c0350);
-        health_in_o    = health_in_t'(95'h24a6d230032a08082e422401);
-        health_cfg_o   = health_cfg_t'(44'h45585e5f51d);
-        health_state_o = health_state_t'(113'h05320ffc0746b73200000200118f8);
+        health_in_o    = health_in_t'(95'h20432109be04f40a1a28a401);
+        health_cfg_o   = health_cfg_t'(44'h04563304dfd);
+        health_state_o = health_state_t'(113'h1616000e7e0ee725a957efa29883c);
       end
       8'd115: begin
         vote_o         = vote_in_t'(144'h79c615a843b5c32bdff60f8baa9d8d9300a9);
-        health_in_o    = health_in_t'(95'h1916b9202b361def1e247b09);
-        health_cfg_o   = health_cfg_t'(44'hcda9e1bef93);
-        health_state_o = health_state_t'(113'h08da0e7e0e0606c20080000019601);
+        health_in_o    = health_in_t'(95'h2a96003cba432c201e007815);
+        health_cfg_o   = health_cfg_t'(44'h0538bd1afc8);
+        health_state_o = health_state_t'(113'h10a60083fc00f6b9c00000003a07f);
       end
       8'd116: begin
         vote_o         = vote_in_t'(144'hbc05d2a662bbe92fc28e606ddf87d92b4bf0);
-        health_in_o    = health_in_t'(95'h31820f365b9930341886ee02);
-        health_cfg_o   = health_cfg_t'(44'hfffada26da9);
-        health_state_o = health_state_t'(113'h1127f2fe043ee7a569978a410a123);
+        health_in_o    = health_in_t'(95'h321398206718353c5c30f001);
+        health_cfg_o   = health_cfg_t'(44'h71bdc7e018b);
+        health_state_o = health_state_t'(113'h16da7eba7e7f061a049ec831b05f2);
       end
       8'd117: begin
         vote_o         = vote_in_t'(144'hd0ad031a69a04e11cd6101a2e82a89a1a093);
-        health_in_o    = health_in_t'(95'h21864631909a1c2c06412801);
-        health_cfg_o   = health_cfg_t'(44'h07ff116c524);
-        health_state_o = health_state_t'(113'h0cabfefe7e06e615c0001000044b4);
+        health_in_o    = health_in_t'(95'h206f12fc1211103938416c00);
+        health_cfg_o   = health_cfg_t'(44'h0168a7e4640);
+        health_state_o = health_state_t'(113'h09920402021e773a00000000034fd);
       end
       8'd118: begin
         vote_o         = vote_in_t'(144'hf9426a20c6a36fb5a606eeaeb73c0ccf4fe4);
-        health_in_o    = health_in_t'(95'h028a80a6768b28341c01ec01);
-        health_cfg_o   = health_cfg_t'(44'h01f1a3170bc);
-        health_state_o = health_state_t'(113'h16ba3ffe0606c821dffffffff1807);
+        health_in_o    = health_in_t'(95'h281648229e02ec3a56008801);
+        health_cfg_o   = health_cfg_t'(44'h03ff3c4ac8d);
+        health_state_o = health_state_t'(113'h049494027e06e589dfffffffe161f);
       end
       8'd119: begin
         vote_o         = vote_in_t'(144'hbd1f44322e17dd39a13a23457e62f084ff0c);
-        health_in_o    = health_in_t'(95'h2a9a9ce52a10581c1111e800);
-        health_cfg_o   = health_cfg_t'(44'he39dfadb2af);
-        health_state_o = health_state_t'(113'h16531603fe3ee63e11ffc59c3a17f);
+        health_in_o    = health_in_t'(95'h288651210a0a306820017801);
+        health_cfg_o   = health_cfg_t'(44'h031fc5f5ed3);
+        health_state_o = health_state_t'(113'h08a9fdd9c602d739c6246017c48ae);
       end
       8'd120: begin
         vote_o         = vote_in_t'(144'hd36dc60b1bb39517b7a6877dbf15d2bce8a4);
-        health_in_o    = health_in_t'(95'h2b964a31d5861c7593038c04);
-        health_cfg_o   = health_cfg_t'(44'h2b26507bd24);
-        health_state_o = health_state_t'(113'h10b9820e1fe087b9800000003a00f);
+        health_in_o    = health_in_t'(95'h20b3463022044c3cca003401);
+        health_cfg_o   = health_cfg_t'(44'h04a21e89a30);
+        health_state_o = health_state_t'(113'h0ccaffaa07fed7a5d992305328002);
       end
       8'd121: begin
         vote_o         = vote_in_t'(144'ha02dd1f3735f1866d1f664d056290de599d5);
-        health_in_o    = health_in_t'(95'h1a0bb074031018241e000c00);
-        health_cfg_o   = health_cfg_t'(44'h0bfb6385438);
-        health_state_o = health_state_t'(113'h165a3ffefe3f02387bc5366de1403);
+        health_in_o    = health_in_t'(95'h361a28a642a128383a837400);
+        health_cfg_o   = health_cfg_t'(44'h03506cf0662);
+        health_state_o = health_state_t'(113'h14ab6ae055fe36a1bffffffff157f);
       end
       8'd122: begin
         vote_o         = vote_in_t'(144'haf7e7e7fffff7f33bd7ffe6fbceefee5fba4);
-        health_in_o    = health_in_t'(95'h301c40a2121048147c037000);
-        health_cfg_o   = health_cfg_t'(44'h0fc6ac07473);
-        health_state_o = health_state_t'(113'h04a2d7fc0400583e00000000415f4);
+        health_in_o    = health_in_t'(95'h2633043592b24c988a022c00);
+        health_cfg_o   = health_cfg_t'(44'h0f70b57dee0);
+        health_state_o = health_state_t'(113'h0d5a043e7c064614be733172e8402);
       end
       8'd123: begin
         vote_o         = vote_in_t'(144'hb2728e52732d1bf25b540b9e8b47d1af47f0);
-        health_in_o    = health_in_t'(95'h39065c2817e44c041e00b480);
-        health_cfg_o   = health_cfg_t'(44'h433d589cbf7);
-        health_state_o = health_state_t'(113'h16580e03ac04e23a00000000270b7);
+        health_in_o    = health_in_t'(95'h32264281972cb41016166001);
+        health_cfg_o   = health_cfg_t'(44'h0066e3ce81a);
+        health_state_o = health_state_t'(113'h051228060400e841e94b1bdbc086d);
       end
       8'd124: begin
         vote_o         = vote_in_t'(144'had348e2f87a6d250275f17621e496a925be8);
-        health_in_o    = health_in_t'(95'h2023c0248ab8163c1f602c00);
-        health_cfg_o   = health_cfg_t'(44'h00b479eedf7);
-        health_state_o = health_state_t'(113'h0ddb2e067eac3639c000002010254);
+        health_in_o    = health_in_t'(95'h18ca293943d1988c2e11a801);
+        health_cfg_o   = health_cfg_t'(44'h04bf445bbe3);
+        health_state_o = health_state_t'(113'h08b5fe7e027ef6a21c5f3dcbd3c00);
       end
       8'd125: begin
         vote_o         = vote_in_t'(144'ha608084012201c0034201c4816081c0025e4);
-        health_in_o    = health_in_t'(95'h387045bb5bac282c5a041c00);
-        health_cfg_o   = health_cfg_t'(44'h01eb95b6f55);
-        health_state_o = health_state_t'(113'h0d98021afe02c631e080000002400);
+        health_in_o    = health_in_t'(95'h2411806eb3b1342c0a00d801);
+        health_cfg_o   = health_cfg_t'(44'h5aeb66e3bab);
+        health_state_o = health_state_t'(113'h16141e3ffc1ef73de83ba5c7d04fd);
       end
       8'd126: begin
         vote_o         = vote_in_t'(144'h848125680800292418010c48040089041be8);
-        health_in_o    = health_in_t'(95'h25d032641010483e9c017c00);
-        health_cfg_o   = health_cfg_t'(44'h00914c93850);
-        health_state_o = health_state_t'(113'h16d60e00041ec2221d2418376801f);
+        health_in_o    = health_in_t'(95'h2a9230a44a24733d9e502400);
+        health_cfg_o   = health_cfg_t'(44'h0bb9297de2c);
+        health_state_o = health_state_t'(113'h16d7fe0e1e1ef831a0000010040c2);
       end
       8'd127: begin
         vote_o         = vote_in_t'(144'h8a69d6c0645e90f94d32dbace7032d836dce);
-        health_in_o    = health_in_t'(95'h214b00270202040e3ec5b001);
-        health_cfg_o   = health_cfg_t'(44'h040def75c94);
-        health_state_o = health_state_t'(113'h153afe28061f0280e00000401903f);
+        health_in_o    = health_in_t'(95'h2c13920549880124fe016c01);
+        health_cfg_o   = health_cfg_t'(44'h07f0532f6b6);
+        health_state_o = health_state_t'(113'h10d6967fd004e8320400000002603);
       end
       8'd128: begin
         vote_o         = vote_in_t'(144'hc840008243d7f69f7e45008002c5000350c9);
-        health_in_o    = health_in_t'(95'h214328a09a8ddc389a00e800);
-        health_cfg_o   = health_cfg_t'(44'h04c392e2ad5);
-        health_state_o = health_state_t'(113'h16da00fefe7ed625c000000102a89);
+        health_in_o    = health_in_t'(95'h380e30252d07c3641c114321);
+        health_cfg_o   = health_cfg_t'(44'h03b7632df42);
+        health_state_o = health_state_t'(113'h0d5a3e7f4600e740e1000000050ae);
       end
       8'd129: begin
         vote_o         = vote_in_t'(144'hf7683682194285b8cadb19494eee9eed02a8);
-        health_in_o    = health_in_t'(95'h35c3a0a018a2383a1c006c01);
-        health_cfg_o   = health_cfg_t'(44'hd511271eb3e);
-        health_state_o = health_state_t'(113'h16baae023fff0685000000003ca1f);
+        health_in_o    = health_in_t'(95'h201301204ae87c3e35210001);
+        health_cfg_o   = health_cfg_t'(44'h1fc2fb1a5c3);
+        health_state_o = health_state_t'(113'h06ca075804fe25b5dffffffff26fb);
       end
       8'd130: begin
         vote_o         = vote_in_t'(144'hf08ab2e1960ccea0e40345b674a4c14fe5a0);
-        health_in_o    = health_in_t'(95'h27ca2e688a4528bc07400c01);
-        health_cfg_o   = health_cfg_t'(44'h0533f54b562);
-        health_state_o = health_state_t'(113'h0553fe7e1e7eb1c1e000002000610);
+        health_in_o    = health_in_t'(95'h206608ad32803c155e004000);
+        health_cfg_o   = health_cfg_t'(44'hfad388cdeb5);
+        health_state_o = health_state_t'(113'h16da1e03fcfee6381fffffffe09ff);
       end
       8'd131: begin
         vote_o         = vote_in_t'(144'hcb5c0d64790c7eb1d873238b1993f45439ea);
-        health_in_o    = health_in_t'(95'h228b01684738551e16262c15);
-        health_cfg_o   = health_cfg_t'(44'hd7b8de01be9);
-        health_state_o = health_state_t'(113'h09141ffe027ee829a0000000247df);
+        health_in_o    = health_in_t'(95'h21e3022992042c3b07240000);
+        health_cfg_o   = health_cfg_t'(44'h94598eb3117);
+        health_state_o = health_state_t'(113'h0dca075c0e02e00200000000424aa);
       end
       8'd132: begin
         vote_o         = vote_in_t'(144'h94240486096dfef67c0580807beffee67e12);
-        health_in_o    = health_in_t'(95'h222b673add29183c18006428);
-        health_cfg_o   = health_cfg_t'(44'h04a25ec7091);
-        health_state_o = health_state_t'(113'h12a9fdfc067ec83800000002186a5);
+        health_in_o    = health_in_t'(95'h3c0310320a60142e9300a000);
+        health_cfg_o   = health_cfg_t'(44'hfeed68bf07a);
+        health_state_o = health_state_t'(113'h11920e7fdc00a732004000000480f);
       end
       8'd133: begin
         vote_o         = vote_in_t'(144'hacfcca369b68eb28d5009791542b194b1de4);
-        health_in_o    = health_in_t'(95'h2a422022ca88101c9c214c01);
-        health_cfg_o   = health_cfg_t'(44'h73f15068590);
-        health_state_o = health_state_t'(113'h1158067e4a7ef7c19ffffffff610e);
+        health_in_o    = health_in_t'(95'h258acbf81792780c2c080000);
+        health_cfg_o   = health_cfg_t'(44'h843ba3a5b75);
+        health_state_o = health_state_t'(113'h05363606061e06b99fffffffe32f0);
       end
       8'd134: begin
         vote_o         = vote_in_t'(144'h9701a8bbbd7b4d66e1a0049c40e11f42cdf0);
-        health_in_o    = health_in_t'(95'h3b52a0b12260c43cb7911400);
-        health_cfg_o   = health_cfg_t'(44'h01437f28c9f);
-        health_state_o = health_state_t'(113'h14d21e060598f038ffffffffe033f);
+        health_in_o    = health_in_t'(95'h202240220a00302816216880);
+        health_cfg_o   = health_cfg_t'(44'hcb5b65a9e82);
+        health_state_o = health_state_t'(113'h0613120201fd0731bfffffffe3cfe);
       end
       8'd135: begin
         vote_o         = vote_in_t'(144'h52013a8cbd3716e4302a3b90103e6723cbee);
-        health_in_o    = health_in_t'(95'h0094846a00485c7d16001c51);
-        health_cfg_o   = health_cfg_t'(44'h0045a5723ed);
-        health_state_o = health_state_t'(113'h15aa061efef5063885edb82f600fa);
+        health_in_o    = health_in_t'(95'h2196120e8392280c0e002c21);
+        health_cfg_o   = health_cfg_t'(44'hf963b75a92d);
+        health_state_o = health_state_t'(113'h08975551ff4a11354d6a4260a0407);
       end
       8'd136: begin
         vote_o         = vote_in_t'(144'hb3edfffa79fddfd77c094800002188021050);
-        health_in_o    = health_in_t'(95'h200701241bc8a8000a114801);
-        health_cfg_o   = health_cfg_t'(44'h6b212d11699);
-        health_state_o = health_state_t'(113'h14ba02a8fe0ee705bc7dcc9aea501);
+        health_in_o    = health_in_t'(95'h008220243075181ca60060f9);
+        health_cfg_o   = health_cfg_t'(44'h9c0448f9fee);
+        health_state_o = health_state_t'(113'h093800901e6ae1958000000022007);
       end
       8'd137: begin
         vote_o         = vote_in_t'(144'hc2c2266ad7eb71c5ff489178146153a58af0);
-        health_in_o    = health_in_t'(95'h218600a5e2f9b43b36004020);
-        health_cfg_o   = health_cfg_t'(44'hfe652eb1f16);
-        health_state_o = health_state_t'(113'h14d607dcffff07bc2a586c3410001);
+        health_in_o    = health_in_t'(95'h30721b721b051c0518200901);
+        health_cfg_o   = health_cfg_t'(44'hcacbd172c1b);
+        health_state_o = health_state_t'(113'h119a040000ff0641e17cab47c89f9);
       end
       8'd138: begin
         vote_o         = vote_in_t'(144'ha6a2bb3d1925af34356c84d5da6cde589742);
-        health_in_o    = health_in_t'(95'h238621201201c42edc093d10);
-        health_cfg_o   = health_cfg_t'(44'hbb4365aa4b4);
-        health_state_o = health_state_t'(113'h0523fd2a1ffe663a0400000004954);
+        health_in_o    = health_in_t'(95'h3f0225a003002c241c006824);
+        health_cfg_o   = health_cfg_t'(44'h406a571f89c);
+        health_state_o = health_state_t'(113'h1654a81e0a1e7239600000002929f);
       end
       8'd139: begin
         vote_o         = vote_in_t'(144'hd2c13dd5f68c1aeb340a4e3a59a0250501ec);
-        health_in_o    = health_in_t'(95'h240d142022a8003412010400);
-        health_cfg_o   = health_cfg_t'(44'hfee91f1fecc);
-        health_state_o = health_state_t'(113'h16b63e1ea8fe67080080000005303);
+        health_in_o    = health_in_t'(95'h20828031060834785e117000);
+        health_cfg_o   = health_cfg_t'(44'hfe4498a8bcb);
+        health_state_o = health_state_t'(113'h0dc23e040fff03b6000000001147b);
       end
       8'd140: begin
         vote_o         = vote_in_t'(144'hddf0a4b636bc029496a39a27d8e996d20587);
-        health_in_o    = health_in_t'(95'h248a84ba0220340c06804c01);
-        health_cfg_o   = health_cfg_t'(44'h4970de5cec1);
-        health_state_o = health_state_t'(113'h161801fc0e06e0414000040010602);
+        health_in_o    = health_in_t'(95'h20390221021838361e001001);
+        health_cfg_o   = health_cfg_t'(44'h2592ac33b22);
+        health_state_o = health_state_t'(113'h164a0efa0e3ef7c1bd4d0a6ad40ff);
       end
       8'd141: begin
         vote_o         = vote_in_t'(144'hd0b15369ccdd88e19a53a050631d7fe8fda6);
-        health_in_o    = health_in_t'(95'h00421021038a081c0801f805);
-        health_cfg_o   = health_cfg_t'(44'h029acd58395);
-        health_state_o = health_state_t'(113'h0622047f3e00f7b84000000009afd);
+        health_in_o    = health_in_t'(95'h28221c20864a54260420d413);
+        health_cfg_o   = health_cfg_t'(44'he93d5c754ec);
+        health_state_o = health_state_t'(113'h00007e1e07fcc441800000004083f);
       end
       8'd142: begin
         vote_o         = vote_in_t'(144'hc56a3f16573f05ea6cfa4c58eb5cb9abafe4);
-        health_in_o    = health_in_t'(95'h21e20b22601a3c18ae0a2cb5);
-        health_cfg_o   = health_cfg_t'(44'hed21494f888);
-        health_state_o = health_state_t'(113'h0916000e7e00c6353c7c5d93000ed);
+        health_in_o    = health_in_t'(95'h00005010439c981c3500c417);
+        health_cfg_o   = health_cfg_t'(44'h0480d557225);
+        health_state_o = health_state_t'(113'h04d683741e5aa7398020000007669);
       end
       8'd143: begin
         vote_o         = vote_in_t'(144'hfa2aed762c99895bf7c34f5f1615d9f1a3ac);
-        health_in_o    = health_in_t'(95'h241701228404202856201804);
-        health_cfg_o   = health_cfg_t'(44'h0199cea1cf4);
-        health_state_o = health_state_t'(113'h069a021efe1f053180080000021c0);
+        health_in_o    = health_in_t'(95'h38fc881048c004bd0e05f92b);
+        health_cfg_o   = health_cfg_t'(44'h00d75bda862);
+        health_state_o = health_state_t'(113'h11263f40063ed2ade100000018000);
       end
       8'd144: begin
         vote_o         = vote_in_t'(144'h8223104230cda81b817fde57f66ce7769fe4);
-        health_in_o    = health_in_t'(95'h2492fe2b4102041c0a20fc00);
-        health_cfg_o   = health_cfg_t'(44'h34a45615c22);
-        health_state_o = health_state_t'(113'h15a60e02fe06f809a000800005544);
+        health_in_o    = health_in_t'(95'h2c52186212210c1d1f033001);
+        health_cfg_o   = health_cfg_t'(44'h46b4587259a);
+        health_state_o = health_state_t'(113'h16b87efffc7ef535000800001a45f);
       end
       8'd145: begin
         vote_o         = vote_in_t'(144'hce4b129e0124e01174a0b04c640d9726c1fc);
-        health_in_o    = health_in_t'(95'h26d60566422568141b458100);
-        health_cfg_o   = health_cfg_t'(44'hc3099fccdb2);
-        health_state_o = health_state_t'(113'h049202fffe02d78600866747c02bf);
+        health_in_o    = health_in_t'(95'h210288a0a674a4341821a404);
+        health_cfg_o   = health_cfg_t'(44'h04ac767b585);
+        health_state_o = health_state_t'(113'h14b9f4540e06c7c1b32273fdf2002);
       end
       8'd146: begin
         vote_o         = vote_in_t'(144'h6608e09895a38e053bce2e4e7abe6b2cef72);
-        health_in_o    = health_in_t'(95'h28464239ae00a05c1881f401);
-        health_cfg_o   = health_cfg_t'(44'ha3de8cffd2f);
-        health_state_o = health_state_t'(113'h0522060405fef7b18040000010600);
+        health_in_o    = health_in_t'(95'h222b40b28240ba3c3f003c05);
+        health_cfg_o   = health_cfg_t'(44'hfe805ca154d);
+        health_state_o = health_state_t'(113'h16da7ffe0e06c1c0e000020001201);
       end
       8'd147: begin
         vote_o         = vote_in_t'(144'h525fa6337acb42f5110b93abdf742c8723e8);
-        health_in_o    = health_in_t'(95'h288201a05bd87c2296020081);
-        health_cfg_o   = health_cfg_t'(44'hff57c334c4c);
-        health_state_o = health_state_t'(113'h09d200063ffe862dfffffffff8aa8);
+        health_in_o    = health_in_t'(95'h2b0221200605dc9e1e00d440);
+        health_cfg_o   = health_cfg_t'(44'h02a1fa81bcc);
+        health_state_o = health_state_t'(113'h0001fc0e063ef1c1a6ccf3e8440ff);
       end
       8'd148: begin
         vote_o         = vote_in_t'(144'hf6b757656eee1dc6a171bdd94e027a41cc3a);
-        health_in_o    = health_in_t'(95'h010398a14e00082e1e10bc00);
-        health_cfg_o   = health_cfg_t'(44'h841ad112686);
-        health_state_o = health_state_t'(113'h125bfefe7e4c669920100000080fc);
+        health_in_o    = health_in_t'(95'h2610a0306002103c16037c00);
+        health_cfg_o   = health_cfg_t'(44'h8f8fd044e17);
+        health_state_o = health_state_t'(113'h0000061ffefed629b260047cf561f);
       end
       8'd149: begin
         vote_o         = vote_in_t'(144'he2fae7c0f4eedaba0cebe446aea81b0cdbec);
-        health_in_o    = health_in_t'(95'h2067d5600b2a303c34407000);
-        health_cfg_o   = health_cfg_t'(44'h1f8c0e9c443);
-        health_state_o = health_state_t'(113'h0e93fdfd6c1ef63da0000000209f8);
+        health_in_o    = health_in_t'(95'h3102c1c30a8c001f066acc00);
+        health_cfg_o   = health_cfg_t'(44'h1f81dfa26c8);
+        health_state_o = health_state_t'(113'h0d24038ffc00e4bdc000000030900);
       end
       8'd150: begin
         vote_o         = vote_in_t'(144'hbf7771e9075cd31431e5376134e426c3e3fc);
-        health_in_o    = health_in_t'(95'h25c2412462c4003c9e2d3003);
-        health_cfg_o   = health_cfg_t'(44'h19bfee2294d);
-        health_state_o = health_state_t'(113'h16b9fc3efe22e631a00000003c20b);
+        health_in_o    = health_in_t'(95'h2842a1b23849683418817401);
+        health_cfg_o   = health_cfg_t'(44'h482ff6e0db1);
+        health_state_o = health_state_t'(113'h0492fe03fc7ef1b81fffffffe3ef4);
       end
       8'd151: begin
         vote_o         = vote_in_t'(144'hcbceef3fdde8e7ffec00400f85dfd5ffdfd2);
-        health_in_o    = health_in_t'(95'h1e12586f2e20783eac028000);
-        health_cfg_o   = health_cfg_t'(44'hfe52dbf7518);
-        health_state_o = health_state_t'(113'h09220ed5ff56143980000080021fd);
+        health_in_o    = health_in_t'(95'h208e242083d498335e007801);
+        health_cfg_o   = health_cfg_t'(44'h006f4bd27a8);
+        health_state_o = health_state_t'(113'h0eb407663ffcd80da000000001088);
       end
       8'd152: begin
         vote_o         = vote_in_t'(144'hb00ef9a42ce57330166e9a5ef9ec35d24660);
-        health_in_o    = health_in_t'(95'h102601008e87d0000661e010);
-        health_cfg_o   = health_cfg_t'(44'h038801a6ec7);
-        health_state_o = health_state_t'(113'h16b204e5fc44d6c18000000000803);
+        health_in_o    = health_in_t'(95'h301c50a44411447af6027fc1);
+        health_cfg_o   = health_cfg_t'(44'h013d7ab64c7);
+        health_state_o = health_state_t'(113'h152afffcfe0637358000000020401);
       end
       8'd153: begin
         vote_o         = vote_in_t'(144'h8fb0254fda1b5e19863f1be86999b407b9e4);
-        health_in_o    = health_in_t'(95'h053220e442341e189d02a400);
-        health_cfg_o   = health_cfg_t'(44'h01759c88b07);
-        health_state_o = health_state_t'(113'h0cbafff3fc3c1741baef745d024af);
+        health_in_o    = health_in_t'(95'h2642882c027a241c1ec06001);
+        health_cfg_o   = health_cfg_t'(44'h00efde36939);
+        health_state_o = health_state_t'(113'h00003e061e1ec4921fffffffec11d);
       end
       8'd154: begin
         vote_o         = vote_in_t'(144'hd2035f58a82467f251fc7888594347545cea);
-        health_in_o    = health_in_t'(95'h380a08a117a068268e013801);
-        health_cfg_o   = health_cfg_t'(44'h0177e86941b);
-        health_state_o = health_state_t'(113'h0ac20656040ee81541000000004cd);
+        health_in_o    = health_in_t'(95'h358b60b4d203741cae908c00);
+        health_cfg_o   = health_cfg_t'(44'h03738969442);
+        health_state_o = health_state_t'(113'h16da063e3e16c7a9e000040009af6);
       end
       8'd155: begin
         vote_o         = vote_in_t'(144'hfef5ecc2909b72f140713d8c6a969dbc11f0);
-        health_in_o    = health_in_t'(95'h311e40218351095d38401c2b);
-        health_cfg_o   = health_cfg_t'(44'ha287b00f64d);
-        health_state_o = health_state_t'(113'h049804fffc94e3c1ff917781c1844);
+        health_in_o    = health_in_t'(95'h34048a622202f4743e10c000);
+        health_cfg_o   = health_cfg_t'(44'h00aafab9568);
+        health_state_o = health_state_t'(113'h16da3e3fd1fc66b5f73a3f1be8050);
       end
       8'd156: begin
         vote_o         = vote_in_t'(144'hf778fdfffc00180e4327bffe6fb7ddee65ec);
-        health_in_o    = health_in_t'(95'h2a2259330276bc2c1b800000);
-        health_cfg_o   = health_cfg_t'(44'h059c8e7aeba);
-        health_state_o = health_state_t'(113'h08a27e047e0ef839c000000400703);
+        health_in_o    = health_in_t'(95'h211248b887a4342617512000);
+        health_cfg_o   = health_cfg_t'(44'hcc463441583);
+        health_state_o = health_state_t'(113'h00007ffce80e2839600010000f100);
       end
       8'd157: begin
         vote_o         = vote_in_t'(144'hc2439127d41fdfdc7916353e4fc46e155f12);
-        health_in_o    = health_in_t'(95'h20020c2210bc0f700b843c00);
-        health_cfg_o   = health_cfg_t'(44'h000f7e1e08d);
-        health_state_o = health_state_t'(113'h0eca8cfe0ffe53b46000001008600);
+        health_in_o    = health_in_t'(95'h205644a5863869140e03c001);
+        health_cfg_o   = health_cfg_t'(44'h1f2277128ca);
+        health_state_o = health_state_t'(113'h09223ffd12004835e0a45a5198a0a);
       end
       8'd158: begin
         vote_o         = vote_in_t'(144'h86b072102f9058ad743ce5c82b765aca99f0);
-        health_in_o    = health_in_t'(95'h20c75038e60568380e096401);
-        health_cfg_o   = health_cfg_t'(44'h0150e0039f5);
-        health_state_o = health_state_t'(113'h11a80603fc0eb841800002000871f);
+        health_in_o    = health_in_t'(95'h28029823700394781e002409);
+        health_cfg_o   = health_cfg_t'(44'h00a0dc28cc5);
+        health_state_o = health_state_t'(113'h149370881f130635e5b7a548c0082);
       end
       8'd159: begin
         vote_o         = vote_in_t'(144'hccffdbfd7acff9fd7c0208a80236fafd7c6c);
-        health_in_o    = health_in_t'(95'h090e79a0882a5c5c16c2c800);
-        health_cfg_o   = health_cfg_t'(44'h053a1cef669);
-        health_state_o = health_state_t'(113'h061774047e1f06c1e020000015100);
+        health_in_o    = health_in_t'(95'h200018224b08d03c0498d400);
+        health_cfg_o   = health_cfg_t'(44'h1364d2a5541);
+        health_state_o = health_state_t'(113'h08a40e7e1e02d7b99f20080b2521f);
       end
       8'd160: begin
         vote_o         = vote_in_t'(144'h55cd7ce741d7d2d9b717dd41db3e6b3e2624);
-        health_in_o    = health_in_t'(95'h31022ee00a8b385c5a226011);
-        health_cfg_o   = health_cfg_t'(44'hb6e75b67825);
-        health_state_o = health_state_t'(113'h162629d5e43f02b9e45a9c395d453);
+        health_in_o    = health_in_t'(95'h319a0a252374500212058a01);
+        health_cfg_o   = health_cfg_t'(44'h7f216c2a1d7);
+        health_state_o = health_state_t'(113'h0526041e3efe95b167ef2bec00656);
       end
       8'd161: begin
         vote_o         = vote_in_t'(144'hf0102a118bf77ebffef77ffdfc210cb991ed);
-        health_in_o    = health_in_t'(95'h0202022017a67c3c14044400);
-        health_cfg_o   = health_cfg_t'(44'h517e98774b4);
-        health_state_o = health_state_t'(113'h14aa05fe0e0e3536089f72ecf5c1a);
+        health_in_o    = health_in_t'(95'h22262121020acc390d00c801);
+        health_cfg_o   = health_cfg_t'(44'hea6edd7314b);
+        health_state_o = health_state_t'(113'h0924043e1e030831d97bfc45424e5);
       end
       8'd162: begin
         vote_o         = vote_in_t'(144'h8cf07785810f9daadec56d3a573c8aea89e4);
-        health_in_o    = health_in_t'(95'h22a4c42084c220381401ca8e);
-        health_cfg_o   = health_cfg_t'(44'h84478fe6968);
-        health_state_o = health_state_t'(113'h0c940e0e06fe7789e0000100053ff);
+        health_in_o    = health_in_t'(95'h093088091a807cbe78032021);
+        health_cfg_o   = health_cfg_t'(44'h2ed868c9976);
+        health_state_o = health_state_t'(113'h16a9fe1ffc02c419ed4914cf90807);
       end
       8'd163: begin
         vote_o         = vote_in_t'(144'hb33004d463a9805b8d2f85591985d7e6a6aa);
-        health_in_o    = health_in_t'(95'h2eaa916016c0043c92072800);
-        health_cfg_o   = health_cfg_t'(44'h03173458159);
-        health_state_o = health_state_t'(113'h08d4fe1e7e1ee63a04252a388c400);
+        health_in_o    = health_in_t'(95'h309610228f0018180080c408);
+        health_cfg_o   = health_cfg_t'(44'h02d2b23aefa);
+        health_state_o = health_state_t'(113'h04a23e020604f631fc4d889250058);
       end
       8'd164: begin
         vote_o         = vote_in_t'(144'h83f8fd7f1dfdfd5e9d10204618503c020a8e);
-        health_in_o    = health_in_t'(95'h34c200b21363000d1a009401);
-        health_cfg_o   = health_cfg_t'(44'h00ee743ff65);
-        health_state_o = health_state_t'(113'h0ea8fe1e007e37420000004007e50);
+        health_in_o    = health_in_t'(95'h14870061a22cf81c12b00009);
+        health_cfg_o   = health_cfg_t'(44'hff538e564e1);
+        health_state_o = health_state_t'(113'h11c4ffbefe06f7b5a134ecbec9700);
       end
       8'd165: begin
         vote_o         = vote_in_t'(144'hb2efffefdca511c007ef5bff86ef53db86a0);
-        health_in_o    = health_in_t'(95'h21cad0293660382e1a02cc41);
-        health_cfg_o   = health_cfg_t'(44'h03aba3bba03);
-        health_state_o = health_state_t'(113'h12cbd0047eff03c1ca2d1a20e0af0);
+        health_in_o    = health_in_t'(95'h2001ce384a0901000d448801);
+        health_cfg_o   = health_cfg_t'(44'h3fd5aaefc68);
+        health_state_o = health_state_t'(113'h08aa07fbfe1ef83d9e93d7e8a12f1);
       end
       8'd166: begin
         vote_o         = vote_in_t'(144'h85cbbbcc977c35e42b537822d538e229c588);
-        health_in_o    = health_in_t'(95'h3030b661828b243058000440);
-        health_cfg_o   = health_cfg_t'(44'h3f439903529);
-        health_state_o = health_state_t'(113'h0ea201be0e0302c1eebf245cd087f);
+        health_in_o    = health_in_t'(95'h34c32ba313024c7c0601cc00);
+        health_cfg_o   = health_cfg_t'(44'h7f0dc06fca1);
+        health_state_o = health_state_t'(113'h125aa83e0e1f07b9e9b0ecd5e406a);
       end
       8'd167: begin
         vote_o         = vote_in_t'(144'h9210fa3259a3d87673c1599c9d59758a9085);
-        health_in_o    = health_in_t'(95'h20012430179b883e54134c09);
-        health_cfg_o   = health_cfg_t'(44'hb1a589c659d);
-        health_state_o = health_state_t'(113'h149a7e1c0204e6c18004000005cfe);
+        health_in_o    = health_in_t'(95'h249272698222143d06110800);
+        health_cfg_o   = health_cfg_t'(44'h007cf1b58bb);
+        health_state_o = health_state_t'(113'h06981e063ffef129d0ac4734870fe);
       end
       8'd168: begin
         vote_o         = vote_in_t'(144'hef30c5d2059dc8bdf4f1f950ac0647fb6daa);
-        health_in_o    = health_in_t'(95'h3b13e4cc4483ec399e055000);
-        health_cfg_o   = health_cfg_t'(44'h00e3077bc03);
-        health_state_o = health_state_t'(113'h16da7f481eff06361f34c45bc0e02);
+        health_in_o    = health_in_t'(95'h24120532f27c101014006000);
+        health_cfg_o   = health_cfg_t'(44'h02c1ee55b3d);
+        health_state_o = health_state_t'(113'h1092fffc7e3e87a1e000000044591);
       end
       8'd169: begin
         vote_o         = vote_in_t'(144'h8851f7f16384874e9ee14503fab8640a3df0);
-        health_in_o    = health_in_t'(95'h358c12a8b601b02c0e2c30b2);
-        health_cfg_o   = health_cfg_t'(44'h1fd6fece5ab);
-        health_state_o = health_state_t'(113'h059a023e0e04d6bc7a9b533b4047f);
+        health_in_o    = health_in_t'(95'h394314015ae121221918c550);
+        health_cfg_o   = health_cfg_t'(44'h037c5f152bc);
+        health_state_o = health_state_t'(113'h16d30efe1e7e66c1bfffffffe0a07);
       end
       8'd170: begin
         vote_o         = vote_in_t'(144'hc8924b0678b90789a3ba3c84097aa4a227ec);
-        health_in_o    = health_in_t'(95'h208b452806109809cc001001);
-        health_cfg_o   = health_cfg_t'(44'h042b48affeb);
-        health_state_o = health_state_t'(113'h11c471fc8c00f8400000000020062);
+        health_in_o    = health_in_t'(95'h20c245a93280262cc0444400);
+        health_cfg_o   = health_cfg_t'(44'h0428d3f2e3e);
+        health_state_o = health_state_t'(113'h06920007f922c435c000000023003);
       end
       8'd171: begin
         vote_o         = vote_in_t'(144'h6da72402921f8b44ca23346ad3c6ff619fea);
-        health_in_o    = health_in_t'(95'h2c8610304f68249e1e214040);
-        health_cfg_o   = health_cfg_t'(44'h3fc95f8b3f9);
-        health_state_o = health_state_t'(113'h09140efe0404f02dbfffffffe22fe);
+        health_in_o    = health_in_t'(95'h238205b58408100d1e04c401);
+        health_cfg_o   = health_cfg_t'(44'h6b1767ad819);
+        health_state_o = health_state_t'(113'h16da1e0e1e0503c1b63129bcab49b);
       end
       8'd172: begin
         vote_o         = vote_in_t'(144'h8dd00f0a8bf6ae5529b82d7bc98964812044);
-        health_in_o    = health_in_t'(95'h28862420211cac1c3e619800);
-        health_cfg_o   = health_cfg_t'(44'h1f5b80856a6);
-        health_state_o = health_state_t'(113'h0a9202003f56b725e001000002002);
+        health_in_o    = health_in_t'(95'h2a2aaf22d282242d3601509c);
+        health_cfg_o   = health_cfg_t'(44'h00b20061d51);
+        health_state_o = health_state_t'(113'h069405fc1ffd0682000000040f5fd);
       end
       8'd173: begin
         vote_o         = vote_in_t'(144'hd464881038802004c860200018e00010fac8);
-        health_in_o    = health_in_t'(95'h202a28753351002616080804);
-        health_cfg_o   = health_cfg_t'(44'h0347a66c819);
-        health_state_o = health_state_t'(113'h05b606ac7f44a83d40040000180fa);
+        health_in_o    = health_in_t'(95'h21139128eac63ca11222dc40);
+        health_cfg_o   = health_cfg_t'(44'hfe945225a93);
+        health_state_o = health_state_t'(113'h05240ffe3e0507b9ffffffffe147f);
       end
       8'd174: begin
         vote_o         = vote_in_t'(144'h05e3d29dbfb5056687bc80db58a005521fe8);
-        health_in_o    = health_in_t'(95'h3c008f7c8200303dfe0d8c10);
-        health_cfg_o   = health_cfg_t'(44'h1893fabe02d);
-        health_state_o = health_state_t'(113'h165a00066e06c741d5077918ea523);
+        health_in_o    = health_in_t'(95'h2447b4a40749b424cd096801);
+        health_cfg_o   = health_cfg_t'(44'h02decff7ce3);
+        health_state_o = health_state_t'(113'h09520e79ffd066818400000002aff);
       end
       8'd175: begin
         vote_o         = vote_in_t'(144'h8807fd7ab3ef15f55b3ed2c512960f7d7544);
-        health_in_o    = health_in_t'(95'h33599a2403a2c83c55001800);
-        health_cfg_o   = health_cfg_t'(44'h476b9dc5b2d);
-        health_state_o = health_state_t'(113'h16dbfc020e0ee7b18617bc06a04b3);
+        health_in_o    = health_in_t'(95'h2a3a91344b04100c1e00bc00);
+        health_cfg_o   = health_cfg_t'(44'h013b66f4e55);
+        health_state_o = health_state_t'(113'h14ba040e0e6d06b1bfffffffeaa62);
       end
       8'd176: begin
         vote_o         = vote_in_t'(144'h8d7eb2fdc18fcd0bcc47d0c0f5eac37e4b40);
-        health_in_o    = health_in_t'(95'h260e4da48b2018122201f400);
-        health_cfg_o   = health_cfg_t'(44'h7f7fb677b5b);
-        health_state_o = health_state_t'(113'h069bfe1fe91ac7b18cde7704228d8);
+        health_in_o    = health_in_t'(95'h2162d481aa089c1c16206404);
+        health_cfg_o   = health_cfg_t'(44'h7e813663565);
+        health_state_o = health_state_t'(113'h165b82040e028635f20a9ccd84c58);
       end
       8'd177: begin
         vote_o         = vote_in_t'(144'hb29d28ac8ccd3e287b6b80098ca799dd9848);
-        health_in_o    = health_in_t'(95'h310202225b094c3d0c48e000);
-        health_cfg_o   = health_cfg_t'(44'hfa3f1c26182);
-        health_state_o = health_state_t'(113'h09d9fc00ffacd005e40000001b0d8);
+        health_in_o    = health_in_t'(95'h31093a30c0145c2f0a42c005);
+        health_cfg_o   = health_cfg_t'(44'h036cd3f3dfb);
+        health_state_o = health_state_t'(113'h0000e0046406b035dee149897b1aa);
       end
       8'd178: begin
         vote_o         = vote_in_t'(144'hf5c60cab080411c4f42f9cc1922909512ff0);
-        health_in_o    = health_in_t'(95'h24234822068090388140ec01);
-        health_cfg_o   = health_cfg_t'(44'h606d7bd481e);
-        health_state_o = health_state_t'(113'h0a987fffa63ee615d2fc71c520007);
+        health_in_o    = health_in_t'(95'h2e07c21a2442201558026c00);
+        health_cfg_o   = health_cfg_t'(44'h02843ffe0d0);
+        health_state_o = health_state_t'(113'h0001c67e3efea721e000001006402);
       end
       8'd179: begin
         vote_o         = vote_in_t'(144'h84086eee619828e1df8beda857d417e6d782);
-        health_in_o    = health_in_t'(95'h184230a84351b49c9a12d405);
-        health_cfg_o   = health_cfg_t'(44'h6cca8c23727);
-        health_state_o = health_state_t'(113'h08a3fc1ffcfe883da000000018846);
+        health_in_o    = health_in_t'(95'h2a6200c20e107c3d89296c00);
+        health_cfg_o   = health_cfg_t'(44'h070267f52c0);
+        health_state_o = health_state_t'(113'h14b803ffa4fe5635c010000010007);
       end
       8'd180: begin
         vote_o         = vote_in_t'(144'hcd76cd8c01f4d30279303eb0d0011a46deb0);
-        health_in_o    = health_in_t'(95'h22a5093c0a8c2c017640cc00);
-        health_cfg_o   = health_cfg_t'(44'hd6a18695a64);
-        health_state_o = health_state_t'(113'h162a0e05fe3ee73e000000000153f);
+        health_in_o    = health_in_t'(95'h290314340645ed014e413001);
+        health_cfg_o   = health_cfg_t'(44'haaa1f2163b2);
+        health_state_o = health_state_t'(113'h10ba2c7e01fd07321fffffffe527b);
       end
       8'd181: begin
         vote_o         = vote_in_t'(144'hbffca961b36b9edacd4d3804ef47cd0217f0);
-        health_in_o    = health_in_t'(95'h21023462d66018200fd16c00);
-        health_cfg_o   = health_cfg_t'(44'h0292dda00a1);
-        health_state_o = health_state_t'(113'h0513fe3e0e04f331d000000011056);
+        health_in_o    = health_in_t'(95'h2d42702b0150187617256401);
+        health_cfg_o   = health_cfg_t'(44'h008478f418d);
+        health_state_o = health_state_t'(113'h0545fe05fc06d6000f228fe4cc601);
       end
       8'd182: begin
         vote_o         = vote_in_t'(144'h9653294050d560f8276f12910d5b2be83e24);
-        health_in_o    = health_in_t'(95'h246e902a7bd729349a00a009);
-        health_cfg_o   = health_cfg_t'(44'h00e4f9a2d94);
-        health_state_o = health_state_t'(113'h05237207fefef39db6d32a1a43006);
+        health_in_o    = health_in_t'(95'h2062a1245b873c080e204001);
+        health_cfg_o   = health_cfg_t'(44'h04d48924668);
+        health_state_o = health_state_t'(113'h161a0e041efee0006171337788057);
       end
       8'd183: begin
         vote_o         = vote_in_t'(144'hfe0eae3692f68d60b89e437f58eb194e93ae);
-        health_in_o    = health_in_t'(95'h2c821328468a1c383a12e831);
-        health_cfg_o   = health_cfg_t'(44'h038cafc2e19);
-        health_state_o = health_state_t'(113'h08a50e04fe0702b420f5d03781841);
+        health_in_o    = health_in_t'(95'h24a2b12003314c28fe0c5c81);
+        health_cfg_o   = health_cfg_t'(44'h05fae41c89e);
+        health_state_o = health_state_t'(113'h06d61ffe7e04d729c0f44fc4242d5);
       end
       8'd184: begin
         vote_o         = vote_in_t'(144'hc42b2979b27b6730ef066510c1cec596fc8e);
-        health_in_o    = health_in_t'(95'h3122e8608237380c164bf405);
-        health_cfg_o   = health_cfg_t'(44'h020165346d6);
-        health_state_o = health_state_t'(113'h0d147e047e0ec7b5600000003e1a8);
+        health_in_o    = health_in_t'(95'h08d30e03318a4c2820040800);
+        health_cfg_o   = health_cfg_t'(44'h6a63bb2ff5b);
+        health_state_o = health_state_t'(113'h09221efffe36f730e55f24fe7110f);
       end
       8'd185: begin
         vote_o         = vote_in_t'(144'hd44407a14355f7ffc7550009015107b805e4);
-        health_in_o    = health_in_t'(95'h142208f10a2a002c4e0e6c00);
-        health_cfg_o   = health_cfg_t'(44'h05b27656178);
-        health_state_o = health_state_t'(113'h15581e053c3e77419fffffffe00fe);
+        health_in_o    = health_in_t'(95'h220201232a8c00302c006c00);
+        health_cfg_o   = health_cfg_t'(44'h596e1a7cc1b);
+        health_state_o = health_state_t'(113'h0ed7fe000606d6321190293dc40f8);
       end
       8'd186: begin
         vote_o         = vote_in_t'(144'h8b7d74a7f77f3ca7f4302007552820071580);
-        health_in_o    = health_in_t'(95'h311a83e18340a03a3aad4800);
-        health_cfg_o   = health_cfg_t'(44'h07877478b10);
-        health_state_o = health_state_t'(113'h165b1a021efed7bd90b0e1a7cd87c);
+        health_in_o    = health_in_t'(95'h20a39c2d2149383e1a02cc41);
+        health_cfg_o   = health_cfg_t'(44'h03aba3bba03);
+        health_state_o = health_state_t'(113'h0001d0047eff03c1ca2d1a20e0af0);
       end
       8'd187: begin
         vote_o         = vote_in_t'(144'h9edbffdfafbb7fefec080906aefbefefef30);
-        health_in_o    = health_in_t'(95'h2342eca080009029d800980c);
-        health_cfg_o   = health_cfg_t'(44'h8833dd17bb4);
-        health_state_o = health_state_t'(113'h051a063e8c010541bed1365fcf2fa);
+        health_in_o    = health_in_t'(95'h33973e8437010c3472061c01);
+        health_cfg_o   = health_cfg_t'(44'h843f633ad57);
+        health_state_o = health_state_t'(113'h00003e3e0280f6220000000099043);
       end
       8'd188: begin
         vote_o         = vote_in_t'(144'hb6fbff7fbbdffb79be0ac8081288ca2880d0);
-        health_in_o    = health_in_t'(95'h2a1680585e61083c1a507000);
-        health_cfg_o   = health_cfg_t'(44'h913d60fd536);
-        health_state_o = health_state_t'(113'h16580402020706bda00004000e124);
+        health_in_o    = health_in_t'(95'h274209a9b600481c1c0c4801);
+        health_cfg_o   = health_cfg_t'(44'h07a900f35e6);
+        health_state_o = health_state_t'(113'h0ad9fd7c060437159fffffffe22d8);
       end
       8'd189: begin
         vote_o         = vote_in_t'(144'hc8c8a40d805c7b35532b3314e68b4e16fa84);
-        health_in_o    = health_in_t'(95'h2c022980d20124205a00ed00);
-        health_cfg_o   = health_cfg_t'(44'h02690664c8d);
-        health_state_o = health_state_t'(113'h0694fe040e00d7bce00000004101f);
+        health_in_o    = health_in_t'(95'h204238c9021001243802ce27);
+        health_cfg_o   = health_cfg_t'(44'he9b81b7de01);
+        health_state_o = health_state_t'(113'h0494c40efe3ec4392fa48f95a008e);
       end
       8'd190: begin
         vote_o         = vote_in_t'(144'hf46113590f3e90255f6daff97b8096ad4e08);
-        health_in_o    = health_in_t'(95'h328e1804430906141c817001);
-        health_cfg_o   = health_cfg_t'(44'h005ca1e1c72);
-        health_state_o = health_state_t'(113'h06d6000e7e066641d5cde2e248000);
+        health_in_o    = health_in_t'(95'h3e0228a0528098289e189801);
+        health_cfg_o   = health_cfg_t'(44'h1ffa93722dc);
+        health_state_o = health_state_t'(113'h16da7e020404f7b1e0000400010f0);
       end
       8'd191: begin
         vote_o         = vote_in_t'(144'hc31ad8d9d01c3ec10e0dd6a2de2c1d927b52);
-        health_in_o    = health_in_t'(95'h24a48141e2492c340c017803);
-        health_cfg_o   = health_cfg_t'(44'h82d815fe0c3);
-        health_state_o = health_state_t'(113'h08a3c60ffe7ed7a606bbc8e7c701e);
+        health_in_o    = health_in_t'(95'h220e00624e124c3689403003);
+        health_cfg_o   = health_cfg_t'(44'h01e5f74cb6c);
+        health_state_o = health_state_t'(113'h0622021e020102a9d8603b8ca4a70);
       end
       8'd192: begin
         vote_o         = vote_in_t'(144'ha12f467b64a0e1fb7853093183e8298f9e92);
-        health_in_o    = health_in_t'(95'h361c3820720104b89a00a818);
-        health_cfg_o   = health_cfg_t'(44'h017c2b640e5);
-        health_state_o = health_state_t'(113'h061a065a7e3ef5c100000001034c1);
+        health_in_o    = health_in_t'(95'h192214f3ae51743c5e000009);
+        health_cfg_o   = health_cfg_t'(44'hcdfa6340a1b);
+        health_state_o = health_state_t'(113'h00001efe003e51341ffffffff20e6);
       end
       8'd193: begin
         vote_o         = vote_in_t'(144'hb6b5a96d147f0b825ce1f0c9f159b4583fc8);
-        health_in_o    = health_in_t'(95'h29830660220914296a092400);
-        health_cfg_o   = health_cfg_t'(44'hf951c21f5c2);
-        health_state_o = health_state_t'(113'h14a3fdfe000e21c20e631403c39b0);
+        health_in_o    = health_in_t'(95'h3f86082a025404240e034000);
+        health_cfg_o   = health_cfg_t'(44'h00314eb78c2);
+        health_state_o = health_state_t'(113'h16d80602021f081ddffffffff100f);
       end
       8'd194: begin
         vote_o         = vote_in_t'(144'hf2dadbffb4fad3ffec5293bc25fedbfff6cc);
-        health_in_o    = health_in_t'(95'h308a04a6a74404184811c401);
-        health_cfg_o   = health_cfg_t'(44'h683b21bca5f);
-        health_state_o = health_state_t'(113'h09aa0006dcfef739c000000404ff8);
+        health_in_o    = health_in_t'(95'h251acb61024002215008e005);
+        health_cfg_o   = health_cfg_t'(44'h059a7153e60);
+        health_state_o = health_state_t'(113'h062a077a0202c7320000200010003);
       end
       8'd195: begin
         vote_o         = vote_in_t'(144'hd05bf2faa4edbca9d194f617293d591ca644);
-        health_in_o    = health_in_t'(95'h281a02279242ac1e5e208010);
-        health_cfg_o   = health_cfg_t'(44'h3f2dc8aba97);
-        health_state_o = health_state_t'(113'h16da9e06bc06d83d8000002004055);
+        health_in_o    = health_in_t'(95'h26a76220c210243c07a26825);
+        health_cfg_o   = health_cfg_t'(44'h0fc2de94ef2);
+        health_state_o = health_state_t'(113'h05581e07fc2a023df008543c416f5);
       end
       8'd196: begin
         vote_o         = vote_in_t'(144'hc0bc0ae4bd4e95ecdbc9862ba7520e8eb9ec);
-        health_in_o    = health_in_t'(95'h2d663028aba0c41f124a7000);
-        health_cfg_o   = health_cfg_t'(44'h071c8d132b1);
-        health_state_o = health_state_t'(113'h10a2047e3ffe3731c000000051897);
+        health_in_o    = health_in_t'(95'h2007223006097c348e042821);
+        health_cfg_o   = health_cfg_t'(44'hffaabd50591);
+        health_state_o = health_state_t'(113'h08a6061e7fb307bda338b9d09c0fb);
       end
       8'd197: begin
         vote_o         = vote_in_t'(144'hf2b61771520602324224163550bc134503e4);
-        health_in_o    = health_in_t'(95'h29be60042a22b83cd4045628);
-        health_cfg_o   = health_cfg_t'(44'h755b2464abf);
-        health_state_o = health_state_t'(113'h0a15fc03fefed5308001000000c07);
+        health_in_o    = health_in_t'(95'h24e20daca30630289e203000);
+        health_cfg_o   = health_cfg_t'(44'h00dcdcd6235);
+        health_state_o = health_state_t'(113'h0938d800040497399ee7031384a16);
       end
       8'd198: begin
         vote_o         = vote_in_t'(144'h9b8ffcbf5bbff5577b9fdf77fb0414000be4);
-        health_in_o    = health_in_t'(95'h2422216827902834b6613c01);
-        health_cfg_o   = health_cfg_t'(44'h3fca36d1e16);
-        health_state_o = health_state_t'(113'h0543fc01fe0ee541bffffffff4981);
+        health_in_o    = health_in_t'(95'h231019244625381997004101);
+        health_cfg_o   = health_cfg_t'(44'h02a22628e40);
+        health_state_o = health_state_t'(113'h09181ffeffe4354180000100000f6);
       end
       8'd199: begin
         vote_o         = vote_in_t'(144'hf37098a55341c6c53e6a4d76c50f06dae3e8);
-        health_in_o    = health_in_t'(95'h238ef0258b82042a1aa00c00);
-        health_cfg_o   = health_cfg_t'(44'h318e72027d4);
-        health_state_o = health_state_t'(113'h05d60404fe06c834f2d51d29de2fc);
+        health_in_o    = health_in_t'(95'h2b02042618582e3842828c01);
+        health_cfg_o   = health_cfg_t'(44'hc5be761723d);
+        health_state_o = health_state_t'(113'h16d8fe7c04feb62215284288e2cff);
       end
       8'd200: begin
         vote_o         = vote_in_t'(144'h813732beb9a541b2dbd272ec933459de23e9);
-        health_in_o    = health_in_t'(95'h2c2211279a8064065e287801);
-        health_cfg_o   = health_cfg_t'(44'h00471251b4c);
-        health_state_o = health_state_t'(113'h052bfcfe05445139e040000005a30);
+        health_in_o    = health_in_t'(95'h2483822240027c341ca4f840);
+        health_cfg_o   = health_cfg_t'(44'h01f4f8dce41);
+        health_state_o = health_state_t'(113'h0aa47e040204e0b1e00000000417f);
       end
       8'd201: begin
         vote_o         = vote_in_t'(144'h57f12ee03dbefa1bbbc8b92f575da8434904);
-        health_in_o    = health_in_t'(95'h03b220202a40603830105001);
-        health_cfg_o   = health_cfg_t'(44'hfef680aabf8);
-        health_state_o = health_state_t'(113'h08a5907e1e9871401aace94301a80);
+        health_in_o    = health_in_t'(95'h380ea02027d3603c0c003400);
+        health_cfg_o   = health_cfg_t'(44'h12c147fa8cf);
+        health_state_o = health_state_t'(113'h14947f1603fcf0b1c00000002c801);
       end
       8'd202: begin
         vote_o         = vote_in_t'(144'hf670b6b0e7ed1c8d351d4433a620d4e3ff8c);
-        health_in_o    = health_in_t'(95'h20b78a240a80642c0784e401);
-        health_cfg_o   = health_cfg_t'(44'h05854d680e4);
-        health_state_o = health_state_t'(113'h04c403fe0004d836000000004658b);
+        health_in_o    = health_in_t'(95'h20f2cdb14655487d16103001);
+        health_cfg_o   = health_cfg_t'(44'h050ff7f5d8a);
+        health_state_o = health_state_t'(113'h16d8581e92fa233da0000010016ff);
       end
       8'd203: begin
         vote_o         = vote_in_t'(144'h8ba9864ab92e8094235258898d9d0bbfc310);
-        health_in_o    = health_in_t'(95'h2986e4238722a61cde010000);
-        health_cfg_o   = health_cfg_t'(44'h0253694d44b);
-        health_state_o = health_state_t'(113'h16560202421f0641cbe0b466f46cf);
+        health_in_o    = health_in_t'(95'h21008db563e801182d015c21);
+        health_cfg_o   = health_cfg_t'(44'h5ae56a3be8f);
+        health_state_o = health_state_t'(113'h08b40e0e0cfec6b98000000090502);
       end
       8'd204: begin
         vote_o         = vote_in_t'(144'heb8a332c3cdd91b3ab70a0f6f0e394372504);
-        health_in_o    = health_in_t'(95'h251680309629a81c3c010c01);
-        health_cfg_o   = health_cfg_t'(44'h86406d705ce);
-        health_state_o = health_state_t'(113'h0ad81ffeedfce841bb33048e683f6);
+        health_in_o    = health_in_t'(95'h3b6615244301500c0d01f805);
+        health_cfg_o   = health_cfg_t'(44'h059b8492324);
+        health_state_o = health_state_t'(113'h08a4fffc0620e8395b88706a0a178);
       end
       8'd205: begin
         vote_o         = vote_in_t'(144'hb6a6fe9d740452903404508906bc7ef9f780);
-        health_in_o    = health_in_t'(95'h2442743527306c2808279001);
-        health_cfg_o   = health_cfg_t'(44'h8012500ae72);
-        health_state_o = health_state_t'(113'h113204fe0696d135a4bd4b826ac3f);
+        health_in_o    = health_in_t'(95'h240204a04a4c642c34417001);
+        health_cfg_o   = health_cfg_t'(44'h037c99721b5);
+        health_state_o = health_state_t'(113'h0e2a7e047e0203420c062335919f1);
       end
       8'd206: begin
         vote_o         = vote_in_t'(144'hdc8f939423ad6ca258356570f8e9dfc4d1f0);
+        health_in_o    = health_in_t'(95'h3210d2205a04707e3e500800);
+        health_cfg_o   = health_cfg_t'(44'h591c65bee3c);
+        health_state_o = health_state_t'(113'h16c7a81e1f9af5c0d65b248ce1a00);
+      end
+      8'd207: begin
+        vote_o         = vote_in_t'(144'ha46c521a871b23f95f5de1db8e16902802b0);
+        health_in_o    = health_in_t'(95'h2329502e02507c1bba004002);
+        health_cfg_o   = health_cfg_t'(44'h01749df1396);
+        health_state_o = health_state_t'(113'h0512068e19fd07310000000054cec);
+      end
+      8'd208: begin
+        vote_o         = vote_in_t'(144'h819baa470744f4be744a6b89c35c7143ef08);
+        health_in_o    = health_in_t'(95'h2c42a530f864fa2cbe047001);
+        health_cfg_o   = health_cfg_t'(44'h03ba983c949);
+        health_state_o = health_state_t'(113'h051202063efe32c1800000004813f);
+      end
+      8'd209: begin
+        vote_o         = vote_in_t'(144'ha704a1678a7341012a2337a090c8fba2a8ee);
+        health_in_o    = health_in_t'(95'h206169383a50047c13348c01);
+        health_cfg_o   = health_cfg_t'(44'h1631b28baa4);
+        health_state_o = health_state_t'(113'h09ca0e3efe6cd6b06fc40a3de01fc);
+      end
+      8'd210: begin
+        vote_o         = vote_in_t'(144'ha908df95264064389200bc508a5c19fa4cec);
+        health_in_o    = health_in_t'(95'h201a84e11703602c1c808400);
+        health_cfg_o   = health_cfg_t'(44'hbda1d2fa14e);
+        health_state_o = health_state_t'(113'h0d3afe05f20640b009c0ecb4c3440);
+      end
+      8'd211: begin
+        vote_o         = vote_in_t'(144'hd616d9cbe4d41fe15e14cbc8ae61738d356a);
+        health_in_o    = health_in_t'(95'h2c4a80e03201643e3e15dc00);
+        health_cfg_o   = health_cfg_t'(44'hc7f16ae26eb);
+        health_state_o = health_state_t'(113'h16ba067ffe3ef721cd7a49fd6049c);
+      end
+      8'd212: begin
+        vote_o         = vote_in_t'(144'hf01617881b9e6a8111744fcbbb747bedcb84);
+        health_in_o    = health_in_t'(95'h2116626102587c3d5c80e400);
+        health_cfg_o   = health_cfg_t'(44'h3f1eb5f231b);
+        health_state_o = health_state_t'(113'h165a48b007fd07415fffffffec41f);
+      end
+      8'd213: begin
+        vote_o         = vote_in_t'(144'h070040660ce5ce2e452dac187b8fd83199e8);
+        health_in_o    = health_in_t'(95'h30e308684a122c3d1440a901);
+        health_cfg_o   = health_cfg_t'(44'h0bc147c9464);
+        health_state_o = health_state_t'(113'h16da3ffe4606c6b1a0000100082de);
+      end
+      8'd214: begin
+        vote_o         = vote_in_t'(144'h9d37fbefe9e26b6d9d168cc4103b859ea5e0);
+        health_in_o    = health_in_t'(95'h2673906116020c1cbe216ca1);
+        health_cfg_o   = health_cfg_t'(44'h95c11a150a4);
+        health_state_o = health_state_t'(113'h0eda040e6c7ee8399ffffffff0102);
+      end
+      8'd215: begin
+        vote_o         = vote_in_t'(144'hb24696918add2717a2d7824f0420bcf935ee);
+        health_in_o    = health_in_t'(95'h3043820002110c2c8e048c00);
+        health_cfg_o   = health_cfg_t'(44'h07c76721517);
+        health_state_o = health_state_t'(113'h16da00fe01aac701fd8b581d64af2);
+      end
+      8'd216: begin
+        vote_o         = vote_in_t'(144'hc6a44e9ff73ee923b307de57b008d6ae7304);
+        health_in_o    = health_in_t'(95'h206314f0c840f06aba310c01);
+        health_cfg_o   = health_cfg_t'(44'h00cc6904acb);
+        health_state_o = health_state_t'(113'h0a1afffe0206e734a4a7870d4afff);
+      end
+      8'd217: begin
+        vote_o         = vote_in_t'(144'h8891b0bc26dbd20be8be47a52b0c36cdddec);
+        health_in_o    = health_in_t'(95'h200300a306720c245f082c00);
+        health_cfg_o   = health_cfg_t'(44'hff369b0ff68);
+        health_state_o = health_state_t'(113'h09a8063ffc1ee32a000000001900f);
+      end
+      8'd218: begin
+        vote_o         = vote_in_t'(144'h09238794b62483e89ddaa31a703770dce1f0);
+        health_in_o    = health_in_t'(95'h0c02457043001c1e5e301401);
+        health_cfg_o   = health_cfg_t'(44'h999d8704ccf);
+        health_state_o = health_state_t'(113'h09c87e1e043f0639bfffffffe4dd7);
+      end
+      8'd219: begin
+        vote_o         = vote_in_t'(144'h948e884cfef38c8ba451b594819e143b9a30);
+        health_in_o    = health_in_t'(95'h210a4c20be22941c5e705400);
+        health_cfg_o   = health_cfg_t'(44'h00bd73cccb6);
+        health_state_o = health_state_t'(113'h049a7efe1e1e63b200200000000f6);
+      end
+      8'd220: begin
+        vote_o         = vote_in_t'(144'hc81f93c648c0d29a56bde2719b86b7d3cbe8);
+        health_in_o    = health_in_t'(95'h23062e200002ae6e96069401);
+        health_cfg_o   = health_cfg_t'(44'hc0993cb522a);
+        health_state_o = health_state_t'(113'h05167e1e01265691a000000020603);
+      end
+      8'd221: begin
+        vote_o         = vote_in_t'(144'hfd4317ac2e1676798735954ff42d1fbdd4c8);
+        health_in_o    = health_in_t'(95'h288246600201d9643e21ec00);
+        health_cfg_o   = health_cfg_t'(44'h0090a944d96);
+        health_state_o = health_state_t'(113'h12d87fb60400e7302000000031046);
+      end
+      8'd222: begin
+        vote_o         = vote_in_t'(144'hd0f57c169128f36f1bde98750d2bbcfd630c);
+        health_in_o    = health_in_t'(95'h3438705222223a081e400902);
+        health_cfg_o   = health_cfg_t'(44'h1f3b0baa67f);
+        health_state_o = health_state_t'(113'h14a4ff627e0ec03a0000000041811);
+      end
+      8'd223: begin
+        vote_o         = vote_in_t'(144'hd3fc1d9a8f20f3a3a5f2a30f9072a3e7442c);
+        health_in_o    = health_in_t'(95'h23e24000148468344c086c00);
+        health_cfg_o   = health_cfg_t'(44'h3f9cce7383f);
+        health_state_o = health_state_t'(113'h053a0ffe0ffcd83dffffffffe0541);
+      end
+      8'd224: begin
+        vote_o         = vote_in_t'(144'he7c3dc9bf4fd1a2fc51d6008feffdd70f4a4);
+        health_in_o    = health_in_t'(95'h201238212721042c1451bc01);
+        health_cfg_o   = health_cfg_t'(44'h4fabf0545c3);
+        health_state_o = health_state_t'(113'h16c40ffcbe7e50bda000040002c00);
+      end
+      8'd225: begin
+        vote_o         = vote_in_t'(144'hbaaedb8526e055e979fdbed091cfb99c7de4);
+        health_in_o    = health_in_t'(95'h2063417683880c3842000001);
+        health_cfg_o   = health_cfg_t'(44'h59a1588e559);
+        health_state_o = health_state_t'(113'h05520400a400d33200000400000f7);
+      end
+      8'd226: begin
+        vote_o         = vote_in_t'(144'hb17a0da90fdc078c4edffcbc8566de2df7f8);
+        health_in_o    = health_in_t'(95'h3822222c82c0112c3e200808);
+        health_cfg_o   = health_cfg_t'(44'haac8a36ac61);
+        health_state_o = health_state_t'(113'h16d80205fc04e83e0000000042401);
+      end
+      8'd227: begin
+        vote_o         = vote_in_t'(144'hbbfb7efeeec1129643ebdbfee7ef5ffee7f0);
+        health_in_o    = health_in_t'(95'h3503d50082d1a03c1e007a00);
+        health_cfg_o   = health_cfg_t'(44'hd8df629e10e);
+        health_state_o = health_state_t'(113'h15dbbe023e00d740c00000041001f);
+      end
+      8'd228: begin
+        vote_o         = vote_in_t'(144'h71db9a2dad051b749ab5bf27db8da8466831);
+        health_in_o    = health_in_t'(95'h0274032262c1303c0611c801);
+        health_cfg_o   = health_cfg_t'(44'ha3dea25d2ff);
+        health_state_o = health_state_t'(113'h0d978eaa041f079c6f1b2eb564541);
+      end
+      8'd229: begin
+        vote_o         = vote_in_t'(144'hf756cfe41237d58c32013734466f7debc30e);
+        health_in_o    = health_in_t'(95'h2aeaba36211e2df807482811);
+        health_cfg_o   = health_cfg_t'(44'h03d98482d88);
+        health_state_o = health_state_t'(113'h059abc3ff3fe641d88000000000d8);
+      end
+      8'd230: begin
+        vote_o         = vote_in_t'(144'hc1997db65b0114b19ca7055a06f41c6f45f2);
+        health_in_o    = health_in_t'(95'h28a780980700ec183e412c01);
+        health_cfg_o   = health_cfg_t'(44'h077ef9189cd);
+        health_state_o = health_state_t'(113'h11320ffc067e8841e000000200bf5);
+      end
+      8'd231: begin
+        vote_o         = vote_in_t'(144'h5d20b4cdc32ff6da45cab1a9e175e69f9560);
+        health_in_o    = health_in_t'(95'h11fe8a3422891c298c00b0a0);
+        health_cfg_o   = health_cfg_t'(44'h0308c45700c);
+        health_state_o = health_state_t'(113'h05a402fea87ec831c0100000010f2);
+      end
+      8'd232: begin
+        vote_o         = vote_in_t'(144'hf2bc3a379ed9da2b342682b1deb6b8df208c);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000060800000000000000);
       end
-      8'd207: begin
-        vote_o         = vote_in_t'(144'ha46c521a871b23f95f5de1db8e16902802b0);
+      8'd233: begin
+        vote_o         = vote_in_t'(144'ha241fa16d247f08f20d01752810f2e76660c);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000081800000000000000);
       end
-      8'd208: begin
-        vote_o         = vote_in_t'(144'h819baa470744f4be744a6b89c35c7143ef08);
+      8'd234: begin
+        vote_o         = vote_in_t'(144'hf3cfe8f8156a704704fb68fbfc7b241283e8);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000092000000000000000);
       end
-      8'd209: begin
-        vote_o         = vote_in_t'(144'ha704a1678a7341012a2337a090c8fba2a8ee);
+      8'd235: begin
+        vote_o         = vote_in_t'(144'h873cc5fa0328db7457c0fe19ab5507f95f88);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000000a2800000000000000);
       end
-      8'd210: begin
-        vote_o         = vote_in_t'(144'ha908df95264064389200bc508a5c19fa4cec);
+      8'd236: begin
+        vote_o         = vote_in_t'(144'h80245e2251737945fc004ba6e71c6023a804);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000000b3000000000000000);
       end
-      8'd211: begin
-        vote_o         = vote_in_t'(144'hd616d9cbe4d41fe15e14cbc8ae61738d356a);
+      8'd237: begin
+        vote_o         = vote_in_t'(144'hf62027a96e38ecd62663efebf2bed86cdbf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000000d4000000000000000);
       end
-      8'd212: begin
-        vote_o         = vote_in_t'(144'hf01617881b9e6a8111744fcbbb747bedcb84);
+      8'd238: begin
+        vote_o         = vote_in_t'(144'heaee331e1ecf1af54e994c39f7abfdba896a);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000000e4800000000000000);
       end
-      8'd213: begin
-        vote_o         = vote_in_t'(144'h070040660ce5ce2e452dac187b8fd83199e8);
+      8'd239: begin
+        vote_o         = vote_in_t'(144'hc23524e25f7ce0a3b5d6cb9109f9fcde6bc4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000016800000000000000);
       end
-      8'd214: begin
-        vote_o         = vote_in_t'(144'h9d37fbefe9e26b6d9d168cc4103b859ea5e0);
+      8'd240: begin
+        vote_o         = vote_in_t'(144'he9adcf92a7457c18bb74d3dd27620c0009ef);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000027000000000000000);
       end
-      8'd215: begin
-        vote_o         = vote_in_t'(144'hb24696918add2717a2d7824f0420bcf935ee);
+      8'd241: begin
+        vote_o         = vote_in_t'(144'hcec08125418003a12a8080652bf0bbedee24);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000037800000000000000);
       end
-      8'd216: begin
-        vote_o         = vote_in_t'(144'hc6a44e9ff73ee923b307de57b008d6ae7304);
+      8'd242: begin
+        vote_o         = vote_in_t'(144'h921e7877de75c966ec94844811e942deada9);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000060800000000000000);
       end
-      8'd217: begin
-        vote_o         = vote_in_t'(144'h8891b0bc26dbd20be8be47a52b0c36cdddec);
+      8'd243: begin
+        vote_o         = vote_in_t'(144'hef0e802057ffceab5fba882205fa060943fa);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000081800000000000000);
       end
-      8'd218: begin
-        vote_o         = vote_in_t'(144'h09238794b62483e89ddaa31a703770dce1f0);
+      8'd244: begin
+        vote_o         = vote_in_t'(144'hfa33641530c059df37c5e85acd05e39b63c4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000000c3800000000000000);
       end
-      8'd219: begin
-        vote_o         = vote_in_t'(144'h948e884cfef38c8ba451b594819e143b9a30);
+      8'd245: begin
+        vote_o         = vote_in_t'(144'h055c2c8db91531610ccec0c95e341528d664);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h01000003e80);
         health_state_o = health_state_t'(113'h051400aa000000000000000000000);
       end
-      8'd220: begin
-        vote_o         = vote_in_t'(144'hc81f93c648c0d29a56bde2719b86b7d3cbe8);
+      8'd246: begin
+        vote_o         = vote_in_t'(144'hac58357f3728be8be8028e0e66146936c78c);
+        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h051400a8000200000000000000000);
+      end
+      8'd247: begin
+        vote_o         = vote_in_t'(144'h7ea22008717edfd87dccd890a59cce62ed7f);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h02000003e80);
         health_state_o = health_state_t'(113'h051400a8000200000000000000000);
       end
-      8'd221: begin
-        vote_o         = vote_in_t'(144'hfd4317ac2e1676798735954ff42d1fbdd4c8);
+      8'd248: begin
+        vote_o         = vote_in_t'(144'h81c7d326c961c80dc007480782d01d39e7c8);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051400ac000600000000000000000);
       end
-      8'd222: begin
-        vote_o         = vote_in_t'(144'hd0f57c169128f36f1bde98750d2bbcfd630c);
+      8'd249: begin
+        vote_o         = vote_in_t'(144'hdc41f437bb5ee9785c8a5e53665a44dc6fed);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051400a4000e00000000000000000);
       end
-      8'd223: begin
-        vote_o         = vote_in_t'(144'hd3fc1d9a8f20f3a3a5f2a30f9072a3e7442c);
+      8'd250: begin
+        vote_o         = vote_in_t'(144'hb8103480081014a08fdbfff8bf5fbfbdde84);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
-      8'd224: begin
-        vote_o         = vote_in_t'(144'he7c3dc9bf4fd1a2fc51d6008feffdd70f4a4);
+      8'd251: begin
+        vote_o         = vote_in_t'(144'hc40d88bca44d2e4a629f8e1d2d1e9b39c1ec);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h05140094003e00000000000000000);
       end
-      8'd225: begin
-        vote_o         = vote_in_t'(144'hbaaedb8526e055e979fdbed091cfb99c7de4);
+      8'd252: begin
+        vote_o         = vote_in_t'(144'hc4ee350c3717adc3f5d1ef875246c9cdcfe4);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
-      8'd226: begin
-        vote_o         = vote_in_t'(144'hb17a0da90fdc078c4edffcbc8566de2df7f8);
+      8'd253: begin
+        vote_o         = vote_in_t'(144'hc5d062327a6098f9cc789a5feb210c964c90);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
-      8'd227: begin
-        vote_o         = vote_in_t'(144'hbbfb7efeeec1129643ebdbfee7ef5ffee7f0);
+      8'd254: begin
+        vote_o         = vote_in_t'(144'hebfcc67ef705a0c4f3aa32994761220b63e8);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
       end
-      8'd228: begin
-        vote_o         = vote_in_t'(144'h71db9a2dad051b749ab5bf27db8da8466831);
+      8'd255: begin
+        vote_o         = vote_in_t'(144'h8e005008118074050795fdfd978effbdd718);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
-      end
-      8'd229: begin
-        vote_o         = vote_in_t'(144'hf756cfe41237d58c32013734466f7debc30e);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
-      end
-      8'd230: begin
-        vote_o         = vote_in_t'(144'hc1997db65b0114b19ca7055a06f41c6f45f2);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
-      end
-      8'd231: begin
-        vote_o         = vote_in_t'(144'h5d20b4cdc32ff6da45cab1a9e175e69f9560);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000000020000);
-      end
-      8'd232: begin
-        vote_o         = vote_in_t'(144'hf2bc3a379ed9da2b342682b1deb6b8df208c);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000000040000);
-      end
-      8'd233: begin
-        vote_o         = vote_in_t'(144'ha241fa16d247f08f20d01752810f2e76660c);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000000060000);
-      end
-      8'd234: begin
-        vote_o         = vote_in_t'(144'hf3cfe8f8156a704704fb68fbfc7b241283e8);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb600000000000000000000a0000);
-      end
-      8'd235: begin
-        vote_o         = vote_in_t'(144'h873cc5fa0328db7457c0fe19ab5507f95f88);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000000120000);
-      end
-      8'd236: begin
-        vote_o         = vote_in_t'(144'h80245e2251737945fc004ba6e71c6023a804);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000000220000);
-      end
-      8'd237: begin
-        vote_o         = vote_in_t'(144'hf62027a96e38ecd62663efebf2bed86cdbf0);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000000420000);
-      end
-      8'd238: begin
-        vote_o         = vote_in_t'(144'heaee331e1ecf1af54e994c39f7abfdba896a);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000000820000);
-      end
-      8'd239: begin
-        vote_o         = vote_in_t'(144'hc23524e25f7ce0a3b5d6cb9109f9fcde6bc4);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000001020000);
-      end
-      8'd240: begin
-        vote_o         = vote_in_t'(144'he9adcf92a7457c18bb74d3dd27620c0009ef);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000002020000);
-      end
-      8'd241: begin
-        vote_o         = vote_in_t'(144'hcec08125418003a12a8080652bf0bbedee24);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000008020000);
-      end
-      8'd242: begin
-        vote_o         = vote_in_t'(144'h921e7877de75c966ec94844811e942deada9);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000010020000);
-      end
-      8'd243: begin
-        vote_o         = vote_in_t'(144'hef0e802057ffceab5fba882205fa060943fa);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000020020000);
-      end
-      8'd244: begin
-        vote_o         = vote_in_t'(144'hfa33641530c059df37c5e85acd05e39b63c4);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000040020000);
-      end
-      8'd245: begin
-        vote_o         = vote_in_t'(144'h055c2c8db91531610ccec0c95e341528d664);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000080020000);
-      end
-      8'd246: begin
-        vote_o         = vote_in_t'(144'hac58357f3728be8be8028e0e66146936c78c);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000100020000);
-      end
-      8'd247: begin
-        vote_o         = vote_in_t'(144'h7ea22008717edfd87dccd890a59cce62ed7f);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000000200020000);
-      end
-      8'd248: begin
-        vote_o         = vote_in_t'(144'h81c7d326c961c80dc007480782d01d39e7c8);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000000400020000);
-      end
-      8'd249: begin
-        vote_o         = vote_in_t'(144'hdc41f437bb5ee9785c8a5e53665a44dc6fed);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000000800020000);
-      end
-      8'd250: begin
-        vote_o         = vote_in_t'(144'hb8103480081014a08fdbfff8bf5fbfbdde84);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000001000020000);
-      end
-      8'd251: begin
-        vote_o         = vote_in_t'(144'hc40d88bca44d2e4a629f8e1d2d1e9b39c1ec);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000002000020000);
-      end
-      8'd252: begin
-        vote_o         = vote_in_t'(144'hc4ee350c3717adc3f5d1ef875246c9cdcfe4);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0d960000000000000004000020000);
-      end
-      8'd253: begin
-        vote_o         = vote_in_t'(144'hc5d062327a6098f9cc789a5feb210c964c90);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000008000020000);
-      end
-      8'd254: begin
-        vote_o         = vote_in_t'(144'hebfcc67ef705a0c4f3aa32994761220b63e8);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000010000020000);
-      end
-      8'd255: begin
-        vote_o         = vote_in_t'(144'h8e005008118074050795fdfd978effbdd718);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0db20000000000000020000020000);
       end
       default: ;
     endcase

@@ -5,6 +5,8 @@ Each row holds one voter input word and one health manager decision: its inputs,
 its static inputs and its whole starting state, laid out as the packed structs
 of ery_pkg (first field highest). Candidate rows are drawn from a fixed seed
 after directed rows for the counters, the degraded timer and the quorum edges.
+A health row whose channel state codes are all 0 starts its decision from the
+live state and static inputs.
 
 With --select, the candidates are fault-simulated on the synthesized netlists
 of copy A (dv/selftest/stuck_at.py, in its own venv) with the comparator as the
@@ -145,6 +147,8 @@ class Decision:
         self.resync = 0
         self.restart = 0
         self.tripped = rng.getrandbits(1)
+        # every state code 0 starts the decision from the live state and static inputs
+        self.live = False
 
     def rows(self):
         inputs = [(0, 1)]  # decide comes from the executor
@@ -156,7 +160,7 @@ class Decision:
                    (self.running, 1), (self.donor, 2)]
         inputs += [(self.isolate, 4), (self.resync, 4), (self.restart, 1), (self.tripped, 1)]
         cfg = [(self.persist_limit, 8), (self.degraded_cycles, 32), (self.auto_resync, 4)]
-        state = [(v, 3) for v in reversed(self.state)]
+        state = [(0 if self.live else v, 3) for v in reversed(self.state)]
         state += [(v, 8) for v in reversed(self.persist)]
         state += [(v, 5) for v in reversed(self.probation)]
         state += [(self.remaining, 32), (self.pending, NUM_EVENTS), (self.drops, 8)]
@@ -213,6 +217,17 @@ def health_random(rng, scenario):
     d.isolate = bits(rng, 4, 0.03 if quiet else 0.15)
     d.resync = bits(rng, 4, 0.05 if quiet else 0.25)
     d.restart = int(rng.random() < (0.03 if quiet else 0.3))
+    return d
+
+
+def health_live(rng):
+    """A decision from the live state, with the loaded fields that it ignores drawn at random."""
+    d = health_random(rng, 'startup')
+    d.live = True
+    d.rx = [rx_status(rng, rng.random() < 0.8) for _ in range(NUM_CHAN)]
+    d.hash_major = bits(rng, 4, 0.7)
+    d.demand_major = bits(rng, 4, 0.7)
+    d.restart = int(rng.random() < 0.2)
     return d
 
 
@@ -281,6 +296,8 @@ def health_directed(rng):
         d.pending = ((1 << NUM_EVENTS) - 1) & ~((1 << slot) - 1)
         d.drops = rng.getrandbits(8)
         rows.append(d)
+    # decisions from the live state
+    rows += [health_live(rng) for _ in range(32)]
     return rows
 
 
@@ -293,8 +310,11 @@ def candidates(count, seed):
     votes = vote_directed(rng)
     votes += [vote_random(rng) for _ in range(count - len(votes))]
     decisions = health_directed(rng)
-    decisions += [health_random(rng, SCENARIOS[i % len(SCENARIOS)])
-                  for i in range(count - len(decisions))]
+    for i in range(count - len(decisions)):
+        if i % 8 == 7:
+            decisions.append(health_live(rng))
+        else:
+            decisions.append(health_random(rng, SCENARIOS[i % len(SCENARIOS)]))
     return votes[:count], [d.rows() for d in decisions[:count]]
 
 
