@@ -256,9 +256,21 @@ inputs (persistence limit, degraded-timer setting, automatic resync)
 and its whole decision state (channel states, probation and persistence
 counts, degraded timer, pending records and the dropped-record count).
 The start mode of a decision is derived from the start channel states
-and is not stored, so no pattern can load an undefined mode. Each test
-multiplexer sits directly at the port, and its live leg is no wider
-than the live input or state register that it replaces.
+and is not stored, so no pattern can load an undefined mode.
+
+A pattern is ORed into the live inputs of a copy instead of being
+selected by the test enable, because a stuck test enable must never
+mask a live input. ``ery_top`` holds the voter input word at zero
+between vote words and the decision inputs at zero between decisions,
+and ``ery_selftest`` holds every pattern at zero outside a test of its
+unit. Assertions in both copies check the two conditions. A stuck-at-0
+of a live input pin is then the only fault of the input path that no
+pattern can reach. The health manager picks its start state and static
+inputs from the pattern whenever the pattern's channel state codes are
+not all 0, and from the live registers otherwise. A row with all codes
+0 therefore runs a decision from the live state, which exercises the
+live side of that multiplexer, and the test enable only holds the
+record registers.
 
 The health manager's live state and record registers hold while the
 test port is on, and a test decision never reaches its outputs. Each

@@ -1146,7 +1146,14 @@ degraded-timer setting, automatic resync) and the whole decision state:
 channel states, probation and persistence counts, degraded timer,
 pending records and dropped-record count. The rows load only the
 channel state codes 1 to 5, and the start mode of a decision follows
-from its channel states.
+from its channel states. A health row whose four channel state codes
+are all 0 loads neither state nor static inputs, and its decision starts
+from the live state and the live static inputs.
+
+Each copy takes a pattern by OR into its live inputs. The live voter
+input word is all zero between vote words, the live decision inputs are
+all zero between decisions, and every pattern is all zero outside a
+test of its unit, so a live input is never masked by the test port.
 
 While the test port is on, the health managers' live state and record
 registers hold and their outputs keep the live values. A test decision

@@ -1347,23 +1347,29 @@ measured, the checks not yet run and the weaknesses found so far.
    * - Item
      - Reason
    * - self-test stuck-at coverage
-     - target 90%, not reached. The voter reaches 79.98% of copy A
-       (4,148 of 5,186 faults) and 81.59% of copy B (4,608 of 5,648),
-       all faults and clock pins included (``make stuck-at``). Every
-       fault of copy A outside the live leg of its 144-bit test
-       multiplexer (771), the test enable (83) and the reset (184) is
-       detected, and 6 of copy B are not. Those classes cannot be
-       reached through the test port, so no pattern set brings the voter
-       to 90% with the input multiplexer at full width. The health
-       manager has no figure from ``make stuck-at``, because its fault
-       simulation over the 256-row table did not finish on the shared
-       machine. The selection's own single-pass simulation left 4,503 of
-       the 15,418 simulated faults of copy A undetected, the 900 clock
-       pin faults not counted. The fault-free netlists of both copies of
-       each unit showed no difference on any of the 771 clocks of the
-       whole table (``make stuck-at-pair-voter stuck-at-pair-health``).
-       The planted stuck-at M052 in copy B is run against
-       ``diag_selftest`` by ``make mutants-ci``
+     - target 90%, reached by the voter and not by the health manager,
+       all faults and clock pins included (``make stuck-at``). The voter
+       reaches 92.02% of copy A (3,804 of 4,134 faults) and 92.75% of
+       copy B (4,283 of 4,618). Copy A leaves the stuck-at-0 of the 144
+       live input pins, which are all zero while a pattern is injected,
+       184 reset faults and 2 faults of the test enable, which the voter
+       reads only in assertions. Copy B leaves the same and 5 of logic.
+       The health manager reaches 72.77% of copy A (11,727 of 16,116)
+       and 74.24% of copy B (12,232 of 16,476). Copy A leaves 2,736 of
+       logic, 609 of the reset, 437 of the state and static-input
+       multiplexers, 318 of clock pins, 158 of the live input pins, 78
+       of the test enable, 45 tied and 8 not compared. Copy B leaves
+       2,748, 609, 257, 318, 158, 101, 45 and 8 of the same classes. Most
+       of the logic class sits in the registers that hold the live
+       decision result and the records through a test, with their hold
+       and commit paths. Each of them keeps one value for the whole job,
+       so only one polarity of its faults can show, and a commit never
+       happens in a test. Rows that start from the live state reach the
+       live side of the state multiplexer only in the values of the reset
+       state that the simulation starts from. The fault-free netlists of
+       both copies of each unit showed no difference on any of the 771
+       clocks of the whole table (``make stuck-at-pair-voter
+       stuck-at-pair-health``)
    * - 2,000-cycle fault campaign
      - ``campaign_long`` (``make test-long``, eight seeds of 250 cycles)
        ran once on the shared machine under heavy load, on a build that
