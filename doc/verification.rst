@@ -1356,9 +1356,9 @@ measured, the checks not yet run and the weaknesses found so far.
        reads only in assertions. Copy B leaves the same and 5 of logic.
        The health manager reaches 72.77% of copy A (11,727 of 16,116)
        and 74.24% of copy B (12,232 of 16,476). Copy A leaves 2,736 of
-       logic, 609 of the reset, 437 of the state and static-input
-       multiplexers, 318 of clock pins, 158 of the live input pins, 78
-       of the test enable, 45 tied and 8 not compared. Copy B leaves
+       logic, 609 of the reset, 437 at gates that read a live input pin
+       or the state port, 318 of clock pins, 158 of the live input pins,
+       78 of the test enable, 45 tied and 8 not compared. Copy B leaves
        2,748, 609, 257, 318, 158, 101, 45 and 8 of the same classes. Most
        of the logic class sits in the registers that hold the live
        decision result and the records through a test, with their hold
