@@ -272,6 +272,18 @@ not all 0, and from the live registers otherwise. A row with all codes
 live side of that multiplexer, and the test enable only holds the
 record registers.
 
+The assertions do not protect the silicon, and the pattern source is
+shared. A stuck pattern bit or test enable ahead of the fan-out forces
+the same input in both copies, which the comparator cannot see, and on
+a demand bit it could hold an output energized. ``ery_selftest``
+therefore checks its own test port outputs, which are the nets that fan
+out to the copies, on every clock. Every pattern must be zero while the
+test enable of its unit is low, and a test enable may be high only
+during a self-test job that the scheduler started for that unit and
+that has budget left. The job window is kept in a register of its own,
+set by the start pulse and cleared by done. A violation is registered
+and drives ``TC_DUP`` on the next clock.
+
 The health manager's live state and record registers hold while the
 test port is on, and a test decision never reaches its outputs. Each
 copy presents a next-state vector instead, the value that every held

@@ -881,7 +881,8 @@ The system trips when any cause is latched.
      - window watchdog
    * - 4
      - ``TC_DUP``
-     - voter or health copies differ (present while so)
+     - voter or health copies differ, or the self-test port is active
+       outside a test (present while so)
    * - 5
      - ``TC_ECC``
      - uncorrectable error in data in use
@@ -1154,6 +1155,11 @@ Each copy takes a pattern by OR into its live inputs. The live voter
 input word is all zero between vote words, the live decision inputs are
 all zero between decisions, and every pattern is all zero outside a
 test of its unit, so a live input is never masked by the test port.
+Because one pattern source feeds both copies, the self-test unit also
+checks the test port nets on every clock. A pattern bit that is set
+while the test enable of its unit is low, or a test enable that is high
+outside a self-test job with budget left that the scheduler started for
+that unit, is a trip cause (``TC_DUP``) from the next clock on.
 
 While the test port is on, the health managers' live state and record
 registers hold and their outputs keep the live values. A test decision

@@ -19,7 +19,8 @@ module ery_selftest
     output health_in_t           health_test_in_o,
     output health_cfg_t          health_test_cfg_o,
     output health_state_t        health_test_state_o,
-    output logic                 health_busy_o
+    output logic                 health_busy_o,
+    output logic                 test_port_fault_o
 );
 
   // a health decision takes three clocks before the next may be sampled
@@ -76,6 +77,12 @@ module ery_selftest
   logic                           step_end;
   logic                           drain_end;
   logic                           decide;
+  logic                           job_q;
+  logic                           voter_allowed;
+  logic                           health_allowed;
+  logic                           voter_port_fault;
+  logic                           health_port_fault;
+  logic                           test_port_fault_q;
 
   assign param     = param_t'(entry_i.param);
   assign step_fits = budget_left_i >= StepBudget;
@@ -194,6 +201,31 @@ module ery_selftest
     health_test_state_o     = health_test_en_o ? table_health_state : '0;
   end
 
+  // Check the test port nets that fan out to both copies. A stuck pattern bit or enable here
+  // forces the same input in both copies, so the comparator cannot see it. The job window
+  // comes from the scheduler's start and budget, not from the step sequence.
+  assign voter_allowed = job_q && entry_i.target[TargetVoter] && (budget_left_i != '0);
+  assign health_allowed = job_q && entry_i.target[TargetHealth] && (budget_left_i != '0);
+  assign voter_port_fault = voter_test_en_o ? !voter_allowed : (voter_test_in_o != '0);
+  assign health_port_fault = health_test_en_o ? !health_allowed :
+      (health_test_in_o != '0) || (health_test_cfg_o != '0) || (health_test_state_o != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q             <= 1'b0;
+      test_port_fault_q <= 1'b0;
+    end else begin
+      if (start_i) begin
+        job_q <= 1'b1;
+      end else if (done_o) begin
+        job_q <= 1'b0;
+      end
+      test_port_fault_q <= voter_port_fault || health_port_fault;
+    end
+  end
+
+  assign test_port_fault_o = test_port_fault_q;
+
   // a test result stays on the voter outputs two clocks after the test port is released,
   // and the health consumers keep the latched decision one clock longer than the test
   assign voter_busy_o = voter_test_en_o || (voter_tail_q != '0);
@@ -230,6 +262,7 @@ module ery_selftest
   `ERY_ASSERT(HealthCfgIdle_A, !health_test_en_o |-> (health_test_cfg_o == '0), clk_i, rst_ni)
   `ERY_ASSERT(HealthStateIdle_A, !health_test_en_o |-> (health_test_state_o == '0), clk_i, rst_ni)
   `ERY_ASSERT(ReleasedAtDone_A, done_o |-> !voter_test_en_o && !health_test_en_o, clk_i, rst_ni)
+  `ERY_ASSERT(NoPortFault_A, !test_port_fault_o, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(DoneKnown_A, done_o, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(TestEnKnown_A, {voter_test_en_o, health_test_en_o}, clk_i, rst_ni)
   `ERY_ASSERT(ResultKnown_A, done_o |-> !$isunknown(result_o), clk_i, rst_ni)

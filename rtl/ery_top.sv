@@ -294,6 +294,7 @@ module ery_top
   logic selftest_done;
   job_result_e selftest_result;
   logic [ChanIdWidth-1:0] selftest_chan;
+  logic selftest_port_fault;
   logic march_start;
   logic march_done;
   job_result_e march_result;
@@ -770,7 +771,8 @@ module ery_top
     .health_test_in_o   (health_test_in),
     .health_test_cfg_o  (health_test_cfg),
     .health_test_state_o(health_test_state),
-    .health_busy_o      (health_busy)
+    .health_busy_o      (health_busy),
+    .test_port_fault_o  (selftest_port_fault)
   );
 
   // Vote pass word with its group options. Every field is zero between vote words, because
@@ -886,7 +888,7 @@ module ery_top
     trip_cause[TC_NO_VOTER]   = health_a.trip_no_voter;
     trip_cause[TC_DEGRADED]   = health_a.trip_degraded;
     trip_cause[TC_HASH_SPLIT] = health_a.trip_hash_split;
-    trip_cause[TC_DUP]        = dup_mismatch;
+    trip_cause[TC_DUP]        = dup_mismatch || selftest_port_fault;
     trip_cause[TC_ECC]        = sweep_ecc_trip || xcheck_uncorr || analog_uncorr ||
                                 agreed_uncorr || atab_uncorr || regfile_uncorr ||
                                 march_trip || proof_ecc_uncorr || resync_ecc_uncorr ||

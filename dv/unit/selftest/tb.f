@@ -7,4 +7,5 @@ rtl/ery_voter.sv
 rtl/ery_dup_cmp.sv
 rtl/ery_selftest_table.sv
 rtl/ery_selftest.sv
+dv/unit/selftest/tb.vlt
 dv/unit/selftest/tb_selftest.sv

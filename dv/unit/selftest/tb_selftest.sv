@@ -29,6 +29,7 @@ module tb_selftest;
   health_cfg_t health_test_cfg;
   health_state_t health_test_state;
   logic health_busy;
+  logic test_port_fault;
   logic mismatch;
 
   health_out_t health_a;
@@ -71,7 +72,8 @@ module tb_selftest;
       .health_test_in_o   (health_test_in),
       .health_test_cfg_o  (health_test_cfg),
       .health_test_state_o(health_test_state),
-      .health_busy_o      (health_busy)
+      .health_busy_o      (health_busy),
+      .test_port_fault_o  (test_port_fault)
   );
 
   // both copies as the top level wires them
@@ -212,6 +214,7 @@ module tb_selftest;
   // monitor: what the job drove and saw
 
   logic in_job = 1'b0;
+  logic probing = 1'b0;
   int job_clocks;
   int voter_clocks;
   int health_clocks;
@@ -269,14 +272,17 @@ module tb_selftest;
           in_job <= 1'b0;
         end
       end else begin
-        if (voter_test_en || health_test_en) fail("test port enabled outside a job");
+        if ((voter_test_en || health_test_en) && !probing) fail("test port enabled outside a job");
         if (done) fail("done outside a job");
       end
       // the copies OR the patterns into their live inputs
-      if (!voter_test_en && (voter_test_in !== '0)) fail("voter pattern outside a test");
-      if (!health_test_en && ((health_test_in !== '0) || (health_test_cfg !== '0) ||
-                              (health_test_state !== '0))) begin
-        fail("health pattern outside a test");
+      if (!probing) begin
+        if (!voter_test_en && (voter_test_in !== '0)) fail("voter pattern outside a test");
+        if (!health_test_en && ((health_test_in !== '0) || (health_test_cfg !== '0) ||
+                                (health_test_state !== '0))) begin
+          fail("health pattern outside a test");
+        end
+        if (test_port_fault !== 1'b0) fail("test port check tripped");
       end
     end
   end
@@ -377,6 +383,32 @@ module tb_selftest;
              job_clocks);
   endtask
 
+  // A stuck test port net is forced for two clocks around these tasks, with the design's own
+  // test port assertions off meanwhile.
+  task automatic probe_begin(string name);
+    if (test_port_fault !== 1'b0) fail($sformatf("%s: trip request before the fault", name));
+    $assertoff(0);
+    probing = 1'b1;
+  endtask
+
+  // the trip request comes on the clock after the fault and stays while it lasts
+  task automatic probe_check(string name);
+    clock();
+    if (test_port_fault !== 1'b1) fail($sformatf("%s: no trip request", name));
+    clock();
+    if (test_port_fault !== 1'b1) fail($sformatf("%s: trip request not held", name));
+  endtask
+
+  task automatic probe_end(string name);
+    clock();
+    if (test_port_fault !== 1'b0) fail($sformatf("%s: trip request after release", name));
+    // a forced enable may leave a pattern's result in the copies for a few clocks
+    clock(4);
+    probing = 1'b0;
+    $asserton(0);
+    $display("%s: trip request seen", name);
+  endtask
+
   job_result_e last_result;
   always @(posedge clk) if (done) last_result <= result;
 
@@ -441,6 +473,33 @@ module tb_selftest;
     live_decide();
 
     run_job("after the faults", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
+
+    // stuck test port nets ahead of the fan-out to both copies
+    probe_begin("voter demand pattern bit");
+    force dut.voter_test_in_o.word.demand[0][7] = 1'b1;
+    probe_check("voter demand pattern bit");
+    release dut.voter_test_in_o.word.demand[0][7];
+    probe_end("voter demand pattern bit");
+
+    probe_begin("health state pattern bit");
+    force dut.health_test_state_o.drops[0] = 1'b1;
+    probe_check("health state pattern bit");
+    release dut.health_test_state_o.drops[0];
+    probe_end("health state pattern bit");
+
+    probe_begin("voter test enable");
+    force dut.voter_test_en_o = 1'b1;
+    probe_check("voter test enable");
+    release dut.voter_test_en_o;
+    probe_end("voter test enable");
+
+    probe_begin("health test enable");
+    force dut.health_test_en_o = 1'b1;
+    probe_check("health test enable");
+    release dut.health_test_en_o;
+    probe_end("health test enable");
+    live_decide();
+    run_job("after the port faults", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
 
     if (errors == 0) begin
       $display("TEST PASSED");
