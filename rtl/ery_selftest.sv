@@ -3,24 +3,24 @@
 module ery_selftest
   import ery_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 start_i,
-    input  job_entry_t           entry_i,
-    input  logic          [11:0] budget_left_i,
-    input  logic                 mismatch_i,
-    output logic                 done_o,
-    output job_result_e          result_o,
-    output logic          [ 1:0] chan_o,
-    output logic                 voter_test_en_o,
-    output vote_in_t             voter_test_in_o,
-    output logic                 voter_busy_o,
-    output logic                 health_test_en_o,
-    output health_in_t           health_test_in_o,
-    output health_cfg_t          health_test_cfg_o,
-    output health_state_t        health_test_state_o,
-    output logic                 health_busy_o,
-    output logic                 test_port_fault_o
+               input  logic                 clk_i,
+               input  logic                 rst_ni,
+               input  logic                 start_i,
+               input  job_entry_t           entry_i,
+               input  logic          [11:0] budget_left_i,
+               input  logic                 mismatch_i,
+               output logic                 done_o,
+               output job_result_e          result_o,
+               output logic          [ 1:0] chan_o,
+    (* keep *) output logic                 voter_test_en_o,
+    (* keep *) output vote_in_t             voter_test_in_o,
+               output logic                 voter_busy_o,
+    (* keep *) output logic                 health_test_en_o,
+    (* keep *) output health_in_t           health_test_in_o,
+    (* keep *) output health_cfg_t          health_test_cfg_o,
+    (* keep *) output health_state_t        health_test_state_o,
+               output logic                 health_busy_o,
+               output logic                 test_port_fault_o
 );
 
   // a health decision takes three clocks before the next may be sampled
@@ -203,7 +203,9 @@ module ery_selftest
 
   // Check the test port nets that fan out to both copies. A stuck pattern bit or enable here
   // forces the same input in both copies, so the comparator cannot see it. The job window
-  // comes from the scheduler's start and budget, not from the step sequence.
+  // comes from the scheduler's start and budget, not from the step sequence. The ports are
+  // kept nets, because synthesis would otherwise prove the pattern half of the check constant
+  // and remove it.
   assign voter_allowed = job_q && entry_i.target[TargetVoter] && (budget_left_i != '0);
   assign health_allowed = job_q && entry_i.target[TargetHealth] && (budget_left_i != '0);
   assign voter_port_fault = voter_test_en_o ? !voter_allowed : (voter_test_in_o != '0);

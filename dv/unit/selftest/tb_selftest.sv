@@ -474,28 +474,34 @@ module tb_selftest;
 
     run_job("after the faults", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
 
-    // stuck test port nets ahead of the fan-out to both copies
+    // Stuck test port nets ahead of the fan-out to both copies. Each net is forced back to its
+    // idle value before the release, because a released variable keeps the forced value until
+    // its combinational block runs again.
     probe_begin("voter demand pattern bit");
     force dut.voter_test_in_o.word.demand[0][7] = 1'b1;
     probe_check("voter demand pattern bit");
+    force dut.voter_test_in_o.word.demand[0][7] = 1'b0;
     release dut.voter_test_in_o.word.demand[0][7];
     probe_end("voter demand pattern bit");
 
     probe_begin("health state pattern bit");
     force dut.health_test_state_o.drops[0] = 1'b1;
     probe_check("health state pattern bit");
+    force dut.health_test_state_o.drops[0] = 1'b0;
     release dut.health_test_state_o.drops[0];
     probe_end("health state pattern bit");
 
     probe_begin("voter test enable");
     force dut.voter_test_en_o = 1'b1;
     probe_check("voter test enable");
+    force dut.voter_test_en_o = 1'b0;
     release dut.voter_test_en_o;
     probe_end("voter test enable");
 
     probe_begin("health test enable");
     force dut.health_test_en_o = 1'b1;
     probe_check("health test enable");
+    force dut.health_test_en_o = 1'b0;
     release dut.health_test_en_o;
     probe_end("health test enable");
     live_decide();
