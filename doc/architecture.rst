@@ -282,7 +282,10 @@ test enable of its unit is low, and a test enable may be high only
 during a self-test job that the scheduler started for that unit and
 that has budget left. The job window is kept in a register of its own,
 set by the start pulse and cleared by done. A violation is registered
-and drives ``TC_DUP`` on the next clock.
+and drives ``TC_DUP`` on the next clock. The test port outputs carry
+the ``keep`` attribute. Without it, synthesis proves that a pattern
+gated by its enable is zero while the enable is low, and removes the
+pattern half of the check.
 
 The health manager's live state and record registers hold while the
 test port is on, and a test decision never reaches its outputs. Each
