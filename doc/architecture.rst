@@ -306,6 +306,12 @@ service and in self-test, including the command acknowledge, the
 records and the next-state vectors. Copy B is compared in complement.
 It is the only point of observation of the patterns.
 
+Each copy is instantiated with the ``keep_hierarchy`` attribute. Flat
+synthesis found copy B of the voter to hold the complement of copy A and
+merged the two, so none of the 183 registers of copy B was left for the
+comparator (``make synth``). With the attribute, both copies of each
+unit keep all their registers.
+
 While a test runs and for one clock after it, the SYNC builder, the
 resync engine, the safe-state cause check and the output controller
 read the health result from registers in ``ery_top`` that follow copy A

@@ -679,7 +679,9 @@ module ery_top
     end
   end
 
-  // copy B holds its state complemented
+  // Copy B holds its state complemented. Every copy keeps its hierarchy, because flat
+  // synthesis merged the voter copy B into copy A and left nothing to compare.
+  (* keep_hierarchy *)
   ery_health #(
     .Complement(1'b0)
   ) u_health_a (
@@ -704,6 +706,7 @@ module ery_top
     .next_o              (health_next_a)
   );
 
+  (* keep_hierarchy *)
   ery_health #(
     .Complement(1'b1)
   ) u_health_b (
@@ -791,6 +794,7 @@ module ery_top
     end
   end
 
+  (* keep_hierarchy *)
   ery_voter #(
     .Complement(1'b0)
   ) u_voter_a (
@@ -803,6 +807,7 @@ module ery_top
     .out_o    (vote_a)
   );
 
+  (* keep_hierarchy *)
   ery_voter #(
     .Complement(1'b1)
   ) u_voter_b (
