@@ -256,9 +256,36 @@ inputs (persistence limit, degraded-timer setting, automatic resync)
 and its whole decision state (channel states, probation and persistence
 counts, degraded timer, pending records and the dropped-record count).
 The start mode of a decision is derived from the start channel states
-and is not stored, so no pattern can load an undefined mode. Each test
-multiplexer sits directly at the port, and its live leg is no wider
-than the live input or state register that it replaces.
+and is not stored, so no pattern can load an undefined mode.
+
+A pattern is ORed into the live inputs of a copy instead of being
+selected by the test enable, because a stuck test enable must never
+mask a live input. ``ery_top`` holds the voter input word at zero
+between vote words and the decision inputs at zero between decisions,
+and ``ery_selftest`` holds every pattern at zero outside a test of its
+unit. Assertions in both copies check the two conditions. A stuck-at-0
+of a live input pin is then the only fault of the input path that no
+pattern can reach. The health manager picks its start state and static
+inputs from the pattern whenever the pattern's channel state codes are
+not all 0, and from the live registers otherwise. A row with all codes
+0 therefore runs a decision from the live state, which exercises the
+live side of that multiplexer, and the test enable only holds the
+record registers.
+
+The assertions do not protect the silicon, and the pattern source is
+shared. A stuck pattern bit or test enable ahead of the fan-out forces
+the same input in both copies, which the comparator cannot see, and on
+a demand bit it could hold an output energized. ``ery_selftest``
+therefore checks its own test port outputs, which are the nets that fan
+out to the copies, on every clock. Every pattern must be zero while the
+test enable of its unit is low, and a test enable may be high only
+during a self-test job that the scheduler started for that unit and
+that has budget left. The job window is kept in a register of its own,
+set by the start pulse and cleared by done. A violation is registered
+and drives ``TC_DUP`` on the next clock. The test port outputs carry
+the ``keep`` attribute. Without it, synthesis proves that a pattern
+gated by its enable is zero while the enable is low, and removes the
+pattern half of the check.
 
 The health manager's live state and record registers hold while the
 test port is on, and a test decision never reaches its outputs. Each
@@ -278,6 +305,12 @@ the test port is released.
 service and in self-test, including the command acknowledge, the
 records and the next-state vectors. Copy B is compared in complement.
 It is the only point of observation of the patterns.
+
+Each copy is instantiated with the ``keep_hierarchy`` attribute. Flat
+synthesis found copy B of the voter to hold the complement of copy A and
+merged the two, so none of the 183 registers of copy B was left for the
+comparator (``make synth``). With the attribute, both copies of each
+unit keep all their registers.
 
 While a test runs and for one clock after it, the SYNC builder, the
 resync engine, the safe-state cause check and the output controller

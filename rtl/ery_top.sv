@@ -295,6 +295,7 @@ module ery_top
   logic selftest_done;
   job_result_e selftest_result;
   logic [ChanIdWidth-1:0] selftest_chan;
+  logic selftest_port_fault;
   logic march_start;
   logic march_done;
   job_result_e march_result;
@@ -659,17 +660,24 @@ module ery_top
     cmp.demand_major = demand_major;
     cmp.input_attr   = input_attr;
     cmp.analog_attr  = analog_attr;
-
-    health_in           = '0;
-    health_in.decide    = decide;
-    health_in.rx_status = rx_status;
-    health_in.cmp       = cmp;
-    health_in.resync    = resync_result;
-    health_in.cmd       = sw_cmd;
-    health_in.tripped   = tripped;
   end
 
-  // copy B holds its state complemented
+  // zero between decisions, because the health managers OR a self-test pattern into it
+  always_comb begin
+    health_in = '0;
+    if (decide) begin
+      health_in.decide    = 1'b1;
+      health_in.rx_status = rx_status;
+      health_in.cmp       = cmp;
+      health_in.resync    = resync_result;
+      health_in.cmd       = sw_cmd;
+      health_in.tripped   = tripped;
+    end
+  end
+
+  // Copy B holds its state complemented. Every copy keeps its hierarchy, because flat
+  // synthesis merged the voter copy B into copy A and left nothing to compare.
+  (* keep_hierarchy *)
   ery_health #(
     .Complement(1'b0)
   ) u_health_a (
@@ -694,6 +702,7 @@ module ery_top
     .next_o              (health_next_a)
   );
 
+  (* keep_hierarchy *)
   ery_health #(
     .Complement(1'b1)
   ) u_health_b (
@@ -761,24 +770,29 @@ module ery_top
     .health_test_in_o   (health_test_in),
     .health_test_cfg_o  (health_test_cfg),
     .health_test_state_o(health_test_state),
-    .health_busy_o      (health_busy)
+    .health_busy_o      (health_busy),
+    .test_port_fault_o  (selftest_port_fault)
   );
 
-  // vote pass word with its group options
+  // Vote pass word with its group options. Every field is zero between vote words, because
+  // the voters OR a self-test pattern into this word.
   assign cfg_group_1oo2 = core_cfg.group_1oo2;
 
   always_comb begin
-    vote_in                  = '0;
-    vote_in.valid            = sweep_valid && (sweep_word.pass == PASS_VOTE);
-    vote_in.word.group       = sweep_word.addr[GroupWidth-1:0];
-    vote_in.word.demand      = sweep_word.data;
-    vote_in.word.last        = sweep_word.last;
-    vote_in.voting           = health_a.voting;
-    vote_in.mode             = health_a.mode;
-    vote_in.group_1oo2       = cfg_group_1oo2[sweep_word.addr[GroupWidth-1:0]];
-    vote_in.group_trip       = group_trip[sweep_word.addr[GroupWidth-1:0]];
+    vote_in = '0;
+    if (sweep_valid && (sweep_word.pass == PASS_VOTE)) begin
+      vote_in.valid       = 1'b1;
+      vote_in.word.group  = sweep_word.addr[GroupWidth-1:0];
+      vote_in.word.demand = sweep_word.data;
+      vote_in.word.last   = sweep_word.last;
+      vote_in.voting      = health_a.voting;
+      vote_in.mode        = health_a.mode;
+      vote_in.group_1oo2  = cfg_group_1oo2[sweep_word.addr[GroupWidth-1:0]];
+      vote_in.group_trip  = group_trip[sweep_word.addr[GroupWidth-1:0]];
+    end
   end
 
+  (* keep_hierarchy *)
   ery_voter #(
     .Complement(1'b0)
   ) u_voter_a (
@@ -791,6 +805,7 @@ module ery_top
     .out_o    (vote_a)
   );
 
+  (* keep_hierarchy *)
   ery_voter #(
     .Complement(1'b1)
   ) u_voter_b (
@@ -876,7 +891,7 @@ module ery_top
     trip_cause[TC_NO_VOTER]   = health_a.trip_no_voter;
     trip_cause[TC_DEGRADED]   = health_a.trip_degraded;
     trip_cause[TC_HASH_SPLIT] = health_a.trip_hash_split;
-    trip_cause[TC_DUP]        = dup_mismatch;
+    trip_cause[TC_DUP]        = dup_mismatch || selftest_port_fault;
     trip_cause[TC_ECC]        = sweep_ecc_trip || xcheck_uncorr || analog_uncorr ||
                                 agreed_uncorr || atab_uncorr || regfile_uncorr ||
                                 march_trip || proof_ecc_uncorr || resync_ecc_uncorr ||
