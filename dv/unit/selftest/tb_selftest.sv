@@ -401,7 +401,9 @@ module tb_selftest;
   // test port assertions off meanwhile.
   task automatic probe_begin(string name);
     if (test_port_fault !== 1'b0) fail($sformatf("%s: trip request before the fault", name));
+`ifndef __ICARUS__
     $assertoff(0);
+`endif
     probing = 1'b1;
   endtask
 
@@ -419,7 +421,9 @@ module tb_selftest;
     // a forced enable may leave a pattern's result in the copies for a few clocks
     clock(4);
     probing = 1'b0;
+`ifndef __ICARUS__
     $asserton(0);
+`endif
     $display("%s: trip request seen", name);
   endtask
 
