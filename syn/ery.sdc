@@ -51,10 +51,10 @@ if {$has_tck} {
     set_false_path -from [get_clocks $launch] -to $sync_clears
   }
 
-  # TRST is timed against TCK and the system reset against clk. Each reaches the other
-  # domain's flops only as the asynchronous assertion of a reset synchronizer, whose
-  # release leaves from the synchronizer's last stage and is timed there.
-  set_false_path -from [get_ports -quiet trst_ni] -to [get_clocks clk]
+  # TRST reaches every flop through a reset synchronizer, and the system reset reaches the
+  # TCK side the same way. Their assertion is asynchronous, and their release leaves from
+  # the synchronizer's last stage, where it is timed.
+  set_false_path -from [get_ports -quiet trst_ni]
   set_false_path -from [get_ports -quiet rst_ni] -to [get_clocks tck]
   # The FIFO storage is read on TCK only once its write pointer has passed the gray
   # synchronizer, so the word is stable for two TCK periods by then.
