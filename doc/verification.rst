@@ -1029,14 +1029,20 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 46 rows. Rows M006, M020, M021 and M044 left it because
-the lines they were drawn on are gone, and M004 was moved to the same
-statement after a change of spacing. Of the 20 rows drawn for the new
-units, 17 were killed, M039 is waived (it changes a parity that has no
-load), M043 is proved equivalent and M049 survives. M040 is killed by
-the march bench check that a job takes exactly the steps its budget
-covers, and M044 by the tracker bench check that a write is answered
-with read data 0.
+The table holds 48 rows. Rows M006, M020, M021, M044 and M052 left it
+because the lines they were drawn on are gone, and M004 was moved to the
+same statement after a change of spacing. M054 plants the fault of M044
+again on the line that now forms the tracker's read data, and M053
+plants a stuck-at in health manager copy B again, on the start state
+that only a self-test pattern selects. Two rows are waived (M002 and
+M039, ``dv/mutants/waived.txt``) and two are proved equivalent (M005 and
+M043, ``dv/mutants/equivalent.txt``). Every unit with rows is listed in
+``dv/mutants/ci_units.txt``, so ``make mutants-ci`` runs the whole table.
+
+M040 is killed by the march bench check that a job takes exactly the
+steps its budget covers, M054 by the tracker bench check that a write is
+answered with read data 0, and M053 by ``diag_selftest``, where the two
+copies differ during the job and ``TC_DUP`` trips.
 M043 cannot change a result: an overwrite never meets an empty
 read-ahead with a fetch in flight, because a full ring with nothing read
 ahead wants a fetch, which goes before the ring writer. The argument
@@ -1044,17 +1050,16 @@ holds for any ring of two or more records, so eqy proves it with
 ``SoeDepth`` reduced to 16, in 219 partitions (13 minutes on the shared
 machine, ``make mutants-prove``). The proof starts the read-ahead count,
 the unread count and the fetch flag from reset and proves them in one
-partition. With every row of the recorder killed or proved, ``soe`` runs
-in ``make mutants-ci``. M005 is proved equivalent (48 minutes, ``make
-mutants-prove``), and M010 is killed by a test of the health manager's
-self-test port.
+partition. M005 is proved equivalent (48 minutes, ``make
+mutants-prove``).
 
 Layout and gate level
 ---------------------
 
-The block synthesizes to 210,943 cells (37,693 registers) and meets the
-64 MHz clock with 0.41 ns to spare by the estimate of synthesis
-(``make synth``). That is past the 40,000 cells up to which the block may
+The block synthesizes to 226,079 cells (37,873 registers) and meets the
+64 MHz clock with 0.25 ns to spare by the estimate of synthesis
+(``make synth``), the latest path running from ``om_tx_tready_i`` into
+the output frame CRC. That is past the 40,000 cells up to which the block may
 be laid out whole, so it is placed and routed unit by unit. Every unit
 instantiated by ``ery_top`` is synthesized alone and taken through the
 OpenROAD flow on IHP SG13G2 from one config (``syn/config.mk``) and one
@@ -1079,8 +1084,10 @@ each step are listed in ``tools/README.rst``.
        -5 % of the period on ``tdo_o`` and ``tdo_oe_o``
    * - false paths
      - only from one clock into the first stage of a synchronizer, into
-       the clear pins of a reset synchronizer, and from the keystream
-       FIFO storage to ``tck_i``
+       the clear pins of a reset synchronizer, from the keystream FIFO
+       storage to ``tck_i``, from ``trst_ni`` and from ``rst_ni`` to
+       ``tck_i``. The last two reach their flops only through reset
+       synchronizers, whose release is timed from their last stage
    * - corners
      - slow (1.08 V, 125 C) and fast (1.32 V, -40 C), hold repaired with
        a margin of 0.2 ns

@@ -72,6 +72,7 @@ module ery_tb_cover;
   `ERY_COVER(ResyncMismatch_C, resync_ended && resync_code == RS_MISMATCH, clk, rst_n)
   `ERY_COVER(ResyncPairLost_C, resync_ended && resync_code == RS_PAIR_LOST, clk, rst_n)
   `ERY_COVER(ResyncIsolate_C, resync_ended && resync_code == RS_ISOLATE, clk, rst_n)
+  `ERY_COVER(ResyncBufferEcc_C, resync_ended && resync_code == RS_BUFFER_ECC, clk, rst_n)
 
   // trip causes, each newly latched
   logic [NumTripCauses-1:0] cause_new;

@@ -11,6 +11,11 @@ resync, online diagnostics run in each cycle's idle time, and events
 and proof-test results are recorded for software and for an encrypted
 JTAG diagnostic port.
 
+This is release 1.0. Every feature below is built, wired into `ery_top`
+and tested at the top level. The targets still missed are marked in the
+results table below, and `doc/verification.rst` lists them with every
+known weakness.
+
 ```
  ch_rx[0..3] -> chan_rx x4 -> image_store x4 -> sweep -+-> compare ---+
         |                             ^                +-> xcheck ----+-> health A/B
@@ -36,11 +41,12 @@ JTAG diagnostic port.
   and a 256-point analog mid-value selector with deviation filters and trip
   hysteresis.
 - Health managers and voters in two copies, the second with complemented
-  state, compared on every clock, with a self-test port driven by stored
-  patterns between cycles.
+  state, compared on every clock, including both next-state vectors.
+  Between cycles, stored self-test patterns are injected into both copies
+  from the whole decision state, and a pattern seen outside a test trips.
 - A resync engine: a donor's snapshot of up to 64 KiB streamed in
   credit-paced chunks through a two-chunk SECDED buffer, checked by
-  CRC-64 against the healthy pair, committed or aborted with nine counted
+  CRC-64 against the healthy pair, committed or aborted with ten counted
   reasons, then 16 clean probation cycles.
 - A diagnostics scheduler for 128 jobs in idle time within their budgets:
   output pulse tests, voter and health self-test, march slices over every
