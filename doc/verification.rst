@@ -1516,21 +1516,36 @@ measured, the checks not yet run and the weaknesses found so far.
    * - previous IV at gate level
      - the register that keeps the previous IV across a reset has no
        reset, so that an IV repeated across resets is found. From an
-       all-unknown start, the netlist of ``make synth`` leaves
-       ``trng_ready_o`` unknown after reset (``make gls``), while every
-       other control output is known. ``smoke`` and ``trip_software``
-       print their pass at gate level but fail this check
+       all-unknown start, the netlist of ``make synth`` turns
+       ``trng_ready_o`` unknown at the first compare with the previous
+       IV, ten clocks after ``rst_ni`` is released (``make gls``), while
+       every other control output is known. A reset of that register, or
+       of a flag marking it valid, would act at every later reset too and
+       lose the check, so the compare stays undefined in a simulation
+       from X and is defined in silicon. ``smoke`` and ``trip_software``
+       pass at gate level, and the known-output check fails on this one
+       output (``gls_smoke``)
+   * - TAP start state at gate level
+     - with TRST tied high, TCK stopped and every register unknown,
+       ``port_power_up`` on the netlist keeps the TAP state and
+       ``tdo_oe_o`` unknown after five TMS ones, because the netlist's
+       next-state logic cannot resolve an unknown state the way the
+       RTL's case default does. Silicon starts the TAP in a defined if
+       arbitrary state, which the five TMS ones clear (``gls_power_up``,
+       one probe run)
    * - CI time
      - ``.ci/run`` aims at half an hour and is kept under one hour. The
        rehearsal of this landing is given under Coverage, Results
    * - Icarus Verilog
-     - ``make test-icarus`` passes 26 of the 29 unit benches under
-       Icarus Verilog 13, with the concurrent assertions left out.
-       ``analog_sel`` and ``resync`` do not build
-       (``icarus_benches``), ``diag_port`` fails from its unknown start
+     - target missed after two attempts. ``make test-icarus`` passes 26
+       of the 29 unit benches under Icarus Verilog 13, with the
+       concurrent assertions left out, and ``ery_top`` elaborates there.
+       ``analog_sel`` and ``resync`` do not build (``icarus_benches``),
+       ``diag_port`` fails its check of known control outputs after
+       power-up while printing each of them as known, not yet triaged
        (``icarus_diag_port``), and the top-level testbench does not
-       build (``icarus_top``), so the top-level tests run under
-       Verilator only. Results are given under Run time, Icarus Verilog
+       build (``icarus_top``), so no top-level test runs under Icarus.
+       Results are given under Run time, Icarus Verilog
    * - layout checks
      - every unit is routed without router DRC violations and proved
        equal to its RTL, but no DRC, LVS or antenna check beyond the
