@@ -1568,6 +1568,13 @@ measured, the checks not yet run and the weaknesses found so far.
      - a flush while the TAP is in reset can leave one TCK flop
        metastable; keystream underrun is reachable only with a stalled
        ``clk_i``
+   * - output link after reset
+     - in ``soe_ring`` the first ``tlast`` on the output link came three
+       clocks after reset was released, too soon for a whole trip frame,
+       so a one-beat cut frame may be sent after reset where the
+       specification cuts only a frame in flight. The output-module
+       model accepts a cut frame at any time, so no test fails on it.
+       Not analysed yet
    * - trip frame under a stalled output link
      - a beat already offered must be held until it transfers, so the
        trip frame cannot be offered while the module holds ``tready``
