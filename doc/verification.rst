@@ -1106,7 +1106,15 @@ with their default parameters.
 the reports. It fails on a missing report, an unparsed line or a unit
 that does not pass.
 
-All 24 units pass (``make pnr``, one unit at a time on 4 threads).
+All 24 units pass (``make pnr``, one unit at a time on 3 or 4 threads).
+The nine units whose RTL changed for release 1.0 (``safe_state``,
+``voter``, ``selftest``, ``out_ctrl``, ``health``, ``diag_port``,
+``proof_track``, ``resync``, ``soe``) were laid out again on the released
+tree. The other fifteen rows are from the tree before it, whose RTL of
+those units differs only in an assertion of the reset synchronizer and
+in functions added to the package. The worst setup slack is 0.680 ns
+(``agreed_store``, slow corner) and the worst hold slack 0.134 ns
+(``agreed_store``, fast corner).
 Cells count every instance but fill cells, including taps and the
 buffers added by the flow, and the area is that of these cells and the
 macros. Slack is the worst of each corner in ns after routing.
@@ -1151,14 +1159,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``safe_state``
-     - 1,265
+     - 1,246
      - 0
-     - 17,723
+     - 17,656
      - 0.60
-     - 5.592
-     - 0.361
-     - 5.828
-     - 0.197
+     - 5.579
+     - 0.409
+     - 5.820
+     - 0.205
      - 0
      - 0
      - yes
@@ -1175,14 +1183,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``voter``
-     - 1,411
+     - 1,217
      - 0
-     - 19,429
-     - 0.60
-     - 9.316
-     - 0.479
-     - 10.109
-     - 0.212
+     - 17,954
+     - 0.61
+     - 9.523
+     - 0.361
+     - 10.195
+     - 0.199
      - 0
      - 0
      - yes
@@ -1235,14 +1243,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``selftest``
-     - 2,905
+     - 13,441
      - 0
-     - 25,354
-     - 0.56
-     - 2.975
-     - 0.691
-     - 5.741
-     - 0.207
+     - 116,403
+     - 0.48
+     - 0.944
+     - 0.694
+     - 5.675
+     - 0.210
      - 0
      - 0
      - yes
@@ -1259,14 +1267,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``health``
-     - 4,199
+     - 3,948
      - 0
-     - 61,710
-     - 0.60
-     - 5.260
-     - 0.248
-     - 5.681
-     - 0.191
+     - 54,998
+     - 0.61
+     - 1.533
+     - 0.395
+     - 4.184
+     - 0.196
      - 0
      - 0
      - yes
@@ -1307,14 +1315,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``diag_port``
-     - 7,053
+     - 6,922
      - 0
-     - 114,971
-     - 0.68
-     - 4.706
-     - 0.266
-     - 5.456
-     - 0.180
+     - 114,928
+     - 0.67
+     - 3.334
+     - 0.411
+     - 5.382
+     - 0.191
      - 0
      - 0
      - yes
@@ -1331,38 +1339,38 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``resync``
-     - 12,922
+     - 13,268
      - 2
-     - 392,556
+     - 398,821
      - 0.34
-     - 1.185
-     - 0.148
-     - 4.787
-     - 0.179
+     - 1.065
+     - 0.245
+     - 5.011
+     - 0.183
      - 0
      - 0
      - yes
    * - ``out_ctrl``
-     - 13,385
+     - 13,920
      - 0
-     - 202,413
-     - 0.56
-     - 2.311
-     - 0.296
-     - 5.443
-     - 0.181
+     - 210,895
+     - 0.55
+     - 2.505
+     - 0.287
+     - 5.538
+     - 0.182
      - 0
      - 0
      - yes
    * - ``proof_track``
-     - 14,406
+     - 14,934
      - 2
-     - 408,411
+     - 410,688
      - 0.34
-     - 2.115
-     - 0.283
-     - 4.529
-     - 0.180
+     - 1.767
+     - 0.235
+     - 4.569
+     - 0.169
      - 0
      - 0
      - yes
@@ -1391,14 +1399,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``soe``
-     - 34,519
+     - 33,922
      - 3
-     - 1,653,420
+     - 1,648,580
      - 0.32
-     - 0.668
-     - 0.241
-     - 4.593
-     - 0.197
+     - 0.870
+     - 0.207
+     - 4.487
+     - 0.199
      - 0
      - 0
      - yes
