@@ -1036,7 +1036,11 @@
   logic [NumChan-1:0][4:0] dup_probation;
 
   // one output of copy B differs from copy A on exactly one rising edge
+  // The forces reach nets of the RTL hierarchy, which a flat netlist does not hold.
   task automatic force_copy_b(int unsigned kind, int unsigned chan);
+`ifdef ERY_GLS
+    tb_fail("copy B forces need the RTL hierarchy");
+`else
     @(negedge clk);
     case (kind)
       0: begin
@@ -1066,6 +1070,7 @@
       2: release u_dut.persist_count_b;
       default: release u_dut.probation_count_b;
     endcase
+`endif
   endtask
 
   // the comparator of the duplicated voter and health manager
@@ -1128,9 +1133,13 @@
     wait_clocks(4000);
     reg_write(RegIrqStatus, '1);
     @(negedge clk);
+`ifdef ERY_GLS
+    tb_fail("the configuration force needs the RTL hierarchy");
+`else
     stuck = u_dut.u_regfile.u_cfg.core_active;
     stuck.degraded_cycles ^= 32'h1 << (2 + seed % 8);
     force u_dut.u_regfile.u_cfg.core_active = stuck;
+`endif
     if (!out_enable) tb_fail("outputs disabled before the next crc job");
 
     // the job after the next boundary finds it; evaluation can start once the window is open
@@ -1140,7 +1149,9 @@
         CrcJobBudget + 3 + TripLatencyMax;
     while (out_enable && clk_count < latest + cfg_period) @(posedge clk);
     fell = clk_count;
+`ifndef ERY_GLS
     release u_dut.u_regfile.u_cfg.core_active;
+`endif
     if (out_enable) begin
       tb_fail("the configuration crc job did not trip");
       return;
