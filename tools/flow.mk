@@ -203,7 +203,7 @@ gls: | pdk-root
 	@mkdir -p $(GLS_DIR)
 	@sed 's/u_dut\.\(u_[A-Za-z0-9_.]*\[[^ ]*\.u_macro\)\.u_model/u_dut.\\\1 .u_model/g' \
 	  dv/top/tb_top.sv > $(GLS_DIR)/tb_top.sv
-	@{ echo "+incdir+rtl"; echo "+incdir+dv/top"; \
+	@{ echo "+incdir+rtl"; echo "+incdir+dv/top"; echo "+define+ERY_GLS"; \
 	  grep -E 'pkg\.sv$$' $(TOP_FILES); \
 	  echo $(CELL_MODELS) $(SRAM_MODELS) $(BUILD)/synth/$(TOP).v dv/gls/ery_gls_known.sv | tr ' ' '\n'; \
 	  grep -vE '^(-f|\+incdir)|\.vlt$$' dv/top/tb.f | \
