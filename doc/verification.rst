@@ -1510,17 +1510,20 @@ measured, the checks not yet run and the weaknesses found so far.
        clocks of the whole table (``make stuck-at-pair-voter
        stuck-at-pair-health``)
    * - 2,000-cycle fault campaign
-     - ``campaign_long`` (``make test-long``, eight seeds of 250 cycles)
-       ran once on the shared machine under heavy load, on a build that
-       still had the early resync commit, and was stopped after about 30
-       minutes at 570 campaign cycles in all. It injected 28 faults (6
-       CRC, 4 sequence, 6 late, 4 hash, 4 persistent demand and 4
-       persistent input disagreements), with no isolation miss and no
-       voted output that differed from the fault-free vote. The early
-       commit put the model one decision behind at every rejoin, so the
-       model errors of that run measure that fault. The campaign has not
-       been run since the fix, and the 2,000-cycle figure is still open.
-       Seeds 3 and 6 are left out of its list
+     - ``make test-long`` (eight seeds of ``campaign_long``, 44 minutes on
+       the shared machine, on the tree of this release before the
+       self-test access check was merged) ran 1,965 safety cycles in
+       all, short of the 2,000 asked because each seed ends a few cycles
+       before its 250. It injected 114 faults (22 CRC, 14 sequence, 25
+       late, 15 state hash, 21 persistent demand and 17 persistent input
+       disagreements) with 114 resyncs started and 102 committed: no
+       isolation miss, and no
+       voted output that differed from the fault-free vote. Five seeds
+       (2, 7, 8, 9, 10) fail on reference-model mismatches. Each first
+       mismatch is the donor of a resync, where the block takes a
+       lower-numbered voting channel than the model, and the model's
+       channel states and voted outputs differ from the block after it
+       (``campaign_long``). Not triaged between the block and the model
    * - previous IV at gate level
      - the register that keeps the previous IV across a reset has no
        reset, so that an IV repeated across resets is found. From an
