@@ -1,12 +1,15 @@
 module ery_health_props
   import ery_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input health_in_t  in_i,
-    input logic        test_en_i,
-    input health_out_t health_o,
-    input logic        decide_done_o
+    input logic          clk_i,
+    input logic          rst_ni,
+    input health_in_t    in_i,
+    input logic          test_en_i,
+    input health_in_t    test_in_i,
+    input health_cfg_t   test_cfg_i,
+    input health_state_t test_state_i,
+    input health_out_t   health_o,
+    input logic          decide_done_o
 );
 
   localparam int unsigned CountWidth = $clog2(NumChan + 1);
@@ -91,7 +94,9 @@ module ery_health_props
     if (!started_q) begin
       assume (!rst_ni);
     end
+    // the test port is idle, as the self-test unit holds it and its check trips otherwise
     assume (!test_en_i);
+    assume (test_in_i == '0 && test_cfg_i == '0 && test_state_i == '0);
     if (in_i.decide) begin
       assume (started_q && quiet_q >= 5'(Spacing));
     end
@@ -119,6 +124,9 @@ bind ery_health ery_health_props u_health_props (
     .rst_ni       (rst_ni),
     .in_i         (in_i),
     .test_en_i    (test_en_i),
+    .test_in_i    (test_in_i),
+    .test_cfg_i   (test_cfg_i),
+    .test_state_i (test_state_i),
     .health_o     (health_o),
     .decide_done_o(decide_done_o)
 );
