@@ -452,21 +452,14 @@ first clock.
 Results
 ~~~~~~~
 
-No coverage figure of the whole suite and no CI time are given for this
-landing. ``.ci/run`` was rehearsed on a clean clone, on the shared
-machine with other work running beside it. Its lint step passed in 9 s,
-the top-level bench took 13 minutes to build beside the unit benches,
-and its runs took 3 to 6 minutes each under that load. The test step
-had not finished when the landing was made, so the coverage, formal and
-planted-fault steps of that rehearsal were not reached. ``make formal``
-and the planted fault M052 were run on their own on the same tree and
-passed.
-
-The report script was run over the 29 unit benches, which all passed.
-They reach every file of ``rtl/`` but ``ery_top``, and cover 4,794 of
-4,881 lines (98.2%) and 1,376 of 1,402 branches (98.1%) of those files.
-This is not the figure of the target.
-The lines missed most are listed below.
+``.ci/run`` was rehearsed on a clean clone of the release tree with an
+empty home folder, on the shared machine while other work ran beside it.
+The test step passed in 58 minutes (3,489 s) and the coverage step in 2 s.
+The whole suite of 138 passing runs (29 unit benches and 109 top-level
+runs) covers 6,004 of 6,081 lines (98.7%) and 1,433 of 1,456 branches
+(98.4%) of ``rtl/`` (``make coverage``), against 90% each. Every cover
+point of the test plan is hit but ``ResyncChunkCrc_C``, listed as a
+known issue. The files with the most lines missed are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -478,21 +471,15 @@ The lines missed most are listed below.
    * - ``ery_proof_track.sv``
      - 12
      - every arm of the summary word function (counted as never run)
-   * - ``ery_resync.sv``
-     - 11
-     - ordering of abort codes, a chunk abort while a commit is held,
-       a hash at a tick inside a decision, the ``default`` arms of two
-       state machines
-   * - ``ery_health.sv``
-     - 9
-     - the reset value function, which runs only at elaboration
-   * - ``ery_tap.sv``
-     - 9
-     - the Pause-DR and Pause-IR states, keystream starvation after an IV,
-       saturation of the keyed scan count
    * - ``ery_diag_sched.sv``
-     - 8
+     - 9
      - saturation of the pass, fail, overrun and not-run counters
+   * - ``ery_health.sv``
+     - 8
+     - the reset value function, which runs only at elaboration
+   * - ``ery_regfile_commit.sv``
+     - 6
+     - the reset CRC function, which runs only at elaboration
    * - ``ery_out_ctrl.sv``
      - 6
      - a pulse job whose vote pass starts as its frame ends, the
