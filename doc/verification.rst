@@ -454,7 +454,10 @@ Results
 
 ``.ci/run`` was rehearsed on a clean clone of the release tree with an
 empty home folder, on the shared machine while other work ran beside it.
-The test step passed in 58 minutes (3,489 s) and the coverage step in 2 s.
+The test step passed in 58 minutes (3,489 s), the coverage step in 2 s
+and the planted-fault step in 11 minutes (44 killed, 0 survived, 2
+waived, 2 proved equivalent); the other steps are given under Known
+issues, CI time.
 The whole suite of 138 passing runs (29 unit benches and 109 top-level
 runs) covers 6,004 of 6,081 lines (98.7%) and 1,433 of 1,456 branches
 (98.4%) of ``rtl/`` (``make coverage``), against 90% each. Every cover
@@ -1532,8 +1535,15 @@ measured, the checks not yet run and the weaknesses found so far.
        arbitrary state, which the five TMS ones clear (``gls_power_up``,
        one probe run)
    * - CI time
-     - ``.ci/run`` aims at half an hour and is kept under one hour. The
-       rehearsal of this landing is given under Coverage, Results
+     - ``.ci/run`` aims at half an hour and must stay under one hour. The
+       rehearsal of this release on a clean clone took 72 minutes on the
+       shared machine while layout and the long campaign ran beside it
+       (lint 16 s, test 58 min, coverage 2 s, formal 3 min, planted
+       faults 11 min). The elaboration and formal steps of that rehearsal
+       failed, the first because the rehearsal's environment lacked
+       ``PDK_ROOT`` and the second on the health proof, whose test port
+       assumption was then added; ``make elab`` and ``make formal`` pass
+       on the release tree. The previous landing's CI run took 46 minutes
    * - Icarus Verilog
      - target missed after two attempts. ``make test-icarus`` passes 26
        of the 29 unit benches under Icarus Verilog 13, with the

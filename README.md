@@ -98,16 +98,22 @@ lists.
 | figure | target | measured | by |
 |---|---|---|---|
 | output frame start after the last frame or window close | 1,024 clocks | 442 clocks, worst over the run (seed 3) | `make test`, test `perf` |
-| the same with a full 128-job table | 1,024 clocks | 442 clocks, worst over 27 cycles (seed 1), measured before the fixes of this landing were merged; seed 3 of the list not yet seen | `make test-one T=perf_jobs SEED=1` |
+| the same with a full 128-job table | 1,024 clocks | 442 clocks, worst over the run (seed 3) | `make test`, test `perf_jobs` |
 | cause to both enables inactive | 64 clocks | 1 clock after the write takes effect, also with the output link held | `make test`, tests `trip_software`, `trip_hold` |
-| faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses in 58 cycles with 6 faults (`campaign`); 0 misses in 570 cycles with 28 faults in a longer run stopped short of 2,000 on an earlier build (see the known issues) | `make test`, `make test-long` |
-| voted outputs against the fault-free vote | none changed | none changed in the same runs | `make test-long`, `make test` |
+| faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses in 1,965 cycles with 114 faults over eight seeds, short of 2,000, **missed**; five seeds fail on reference-model mismatches after a resync donor choice (known issue) | `make test-long` |
+| voted outputs against the fault-free vote | none changed | none changed in the same runs | `make test-long` |
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
-| self-test stuck-at coverage | 90% | voter 79.98% (copy A), 81.59% (copy B); health manager not measured | `make stuck-at` |
-| synthesis estimate | 15.625 ns | 210,943 cells, 0.41 ns slack | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | 24 of 24 units pass, each proved equal to its RTL; worst setup slack 0.668 ns (`ery_soe`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr`, `make pnr-table` |
+| self-test stuck-at coverage | 90% of each unit | voter 92.02% (copy A), 92.75% (copy B); health manager 72.77% (copy A), 74.24% (copy B), **missed** | `make stuck-at` |
+| line and branch coverage of `rtl/` | 90% each | 98.7% of lines (6,004 of 6,081), 98.4% of branches (1,433 of 1,456), over the 138 passing runs | `make coverage` |
+| test-plan cover points | every point hit | every point but `ResyncChunkCrc_C` (resync result code 3), **missed** (known issue) | `make coverage` |
+| synthesis estimate | 15.625 ns | 226,079 cells, 0.25 ns slack | `make synth` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | 24 of 24 units pass, each proved equal to its RTL; worst setup slack 0.680 ns, worst hold slack 0.134 ns (both `ery_agreed_store`); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr`, `make pnr-table` |
+| gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed** (known issue) | `make gls` |
 | formal proofs | every proof passes | 10 of 10 (two of them cover runs) | `make formal` |
-| tests | all pass | see `dv/known_issues.txt` for the runs that do not pass yet | `make test` |
+| planted faults | every row killed, at most two waived | 44 killed, 0 survived, 2 waived, 2 proved equivalent, every unit with rows in CI | `make mutants-ci` |
+| Icarus Verilog | every bench and four top tests | 26 of 29 unit benches pass, the top-level testbench does not build, **missed** | `make test-icarus` |
+| CI time | under one hour, aim 30 minutes | 72 min 29 s in a rehearsal on a clean clone on the shared machine under other load (test step 58 min), **missed**; the previous landing took 46 min in CI | `.ci/run` |
+| tests | all pass | all 29 unit benches and 109 top-level runs pass; `dv/known_issues.txt` lists the checks that do not | `make test` |
 
 The known issues, with the targets missed and the checks not yet run,
 are listed in `doc/verification.rst`.
