@@ -721,23 +721,20 @@ module ery_out_ctrl
   event_req_t event_d;
   logic event_valid_d;
 
-  always_comb begin
-    trip_group = '0;
-    for (int g = DemandWords - 1; g >= 0; g--) begin
-      if (trip_change_q[g]) begin
-        trip_group = GroupWidth'(g);
-      end
-    end
-  end
-
-  always_comb begin
-    rb_group = '0;
+  // lowest group of a mask
+  function automatic logic [GroupWidth-1:0] first_group(logic [NumGroups-1:0] mask);
+    logic [GroupWidth-1:0] group;
+    group = '0;
     for (int g = NumGroups - 1; g >= 0; g--) begin
-      if (rb_pending_q[g]) begin
-        rb_group = GroupWidth'(g);
+      if (mask[g]) begin
+        group = GroupWidth'(g);
       end
     end
-  end
+    return group;
+  endfunction
+
+  assign trip_group = first_group(NumGroups'(trip_change_q));
+  assign rb_group   = first_group(rb_pending_q);
 
   always_comb begin
     trip_change_d = trip_change_q;
