@@ -127,6 +127,11 @@ Units
    * - ``ery_soe``
      - 1
      - event FIFO, timestamps, 4,096-record ring, trip freeze
+   * - ``ery_peer_link``
+     - 1
+     - safety peer link: telegram receiver with CRC-32P4, sequence and
+       length checks, round-trip watchdog, link states, held and
+       applied words, telegram transmitter, counters, register window
    * - ``ery_diag_port``
      - 1
      - secured diagnostic port: ``ery_tap`` on TCK, ``ery_trivium``,
@@ -189,6 +194,60 @@ change once, with ``decide_done``, within 16 clocks.
 The voters take one vote word per clock and answer two clocks later.
 The output controller stores the 32 image words and streams the frame
 from them, so backpressure on the output link never stalls the sweep.
+
+The peer link samples its held words on ``vote_start`` and answers
+each vote word combinationally with the peer trip word of its group
+(``vote_peer_trip``, 1 de-energizes), which the top puts into the
+voters' ``vote_in_t`` beside the analog group trip. Each voter copy
+returns the group's word before and after that AND
+(``vote_out_t.local_energize`` and ``energize``), and the comparator
+checks both. The transmitter captures the ``local_energize`` words of
+its two groups from copy A, with copy A's valid masked during a voter
+test as toward the output controller, and builds the telegram on
+``cfg_boundary``. Its configuration is a ``peer_cfg_t`` formed from the
+active core bank, and a change in it shows on the clock after
+``cfg_boundary``.
+
+.. list-table:: ``ery_peer_link`` ports
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Function
+   * - ``s_tvalid_i``, ``s_tready_o``, ``s_tdata_i``, ``s_tlast_i``
+     - in
+     - ``peer_rx`` stream
+   * - ``m_tvalid_o``, ``m_tready_i``, ``m_tdata_o``, ``m_tlast_o``
+     - out
+     - ``peer_tx`` stream
+   * - ``cfg_i``
+     - in
+     - ``peer_cfg_t`` of the active core bank
+   * - ``cfg_boundary_i``, ``us_tick_i``, ``vote_start_i``
+     - in
+     - configuration boundary, microsecond tick, vote pass start
+   * - ``vote_group_i``, ``vote_peer_trip_o``
+     - in, out
+     - group of the vote word on this clock, its peer trip word
+   * - ``local_valid_i``, ``local_i``
+     - in
+     - copy A's ``vote_out_t``, valid masked during a voter test
+   * - ``tripped_i``, ``mode_i``
+     - in
+     - system tripped, system mode
+   * - ``win_req_i``, ``win_rsp_o``
+     - in, out
+     - peer link register window, ``PEER_CMD`` included
+   * - ``trip_o``
+     - out
+     - ``TC_PEER`` present
+   * - ``event_valid_o``, ``event_o``
+     - out
+     - ``EV_PEER`` offer, an ``event_req_t``
+   * - ``state_change_o``
+     - out
+     - pulse on a link state change, ``IRQ_STATUS`` bit 14
 
 The four transmitters request agreed words through a round-robin read
 port of the agreed store. Each keeps a small FIFO filled ahead of its

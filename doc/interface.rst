@@ -107,6 +107,26 @@ Ports
      - 1
      - 0
      - high whenever the domain is out of reset
+   * - ``peer_rx_tvalid_i``, ``peer_rx_tdata_i[31:0]``, ``peer_rx_tlast_i``
+     - in
+     - 34
+     -
+     - telegrams from the safety peer
+   * - ``peer_rx_tready_o``
+     - out
+     - 1
+     - 0
+     - high whenever the domain is out of reset
+   * - ``peer_tx_tvalid_o``, ``peer_tx_tdata_o[31:0]``, ``peer_tx_tlast_o``
+     - out
+     - 34
+     - 0
+     - telegrams to the safety peer
+   * - ``peer_tx_tready_i``
+     - in
+     - 1
+     -
+     - peer link backpressure
    * - ``out_enable_o``
      - out
      - 1
@@ -810,7 +830,8 @@ reaches the trip quorum of the mode. A group of 32 outputs with its bit
 set in ``GROUP_1OO2`` is de-energized when any voting channel demands
 it. An analog point in trip state de-energizes every output of its
 group when its group is enabled. With no voting channel every output is
-de-energized. While the system is tripped the output image is all zero.
+de-energized. The applied words of the safety peer link are ANDed into
+the voted outputs of their target groups (see `Safety peer link`_). While the system is tripped the output image is all zero.
 
 The agreed input bit is the value held by most channels of the voting
 set, with a tie giving 0.
@@ -898,6 +919,10 @@ The system trips when any cause is latched.
    * - 8
      - ``TC_RESET``
      - set by reset
+   * - 9
+     - ``TC_PEER``
+     - safety peer link enabled, set to trip on loss and not OK
+       (present while so)
 
 A trip drives ``out_enable_o`` low and ``out_enable_n_o`` high, and
 forces the output image to zero, within 64 clocks of the cause whatever
@@ -1101,6 +1126,330 @@ voting and takes the chunk CRC abort (code 3), and the donor is
 isolated at the decision of cycle j+1. When it ends before the verdict
 of cycle j, the donor is isolated at the decision of cycle j and the
 resync ends there as a donor fault (code 1).
+
+Safety peer link
+----------------
+
+The safety peer link connects the block to a second logic solver, so
+that a trip on one side can de-energize chosen output groups on the
+other. The transport between the two (SerDes, fibre, a switch) is not
+trusted. The link layer alone detects corruption, repetition, deletion,
+insertion, wrong order, delay and masquerade. Each side sends one
+telegram per safety cycle on ``peer_tx`` and receives the peer's
+telegrams on ``peer_rx``. The unit ``ery_peer_link`` owns both ports.
+
+Telegram
+~~~~~~~~
+
+A telegram is six 32-bit words, with ``tlast`` on the sixth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Word
+     - Name
+     - Content
+   * - 0
+     - header
+     - [31:24] telegram type 0x31, [15] sender tripped, [14:12] sender
+       mode (``sys_mode_e``), [9:8] state of the link the sender
+       receives (``peer_state_e``); every other bit is sent as 0 and
+       not checked
+   * - 1
+     - sequence
+     - number of this telegram, counting every telegram the sender
+       started since its link was enabled, from 0, wrapping at 2^32
+   * - 2
+     - echo
+     - sequence number of the newest valid telegram the sender has
+       received, 0 before the first
+   * - 3
+     - cross-trip 0
+     - 32 outputs of the sender's local group ``TX_GROUP0``, 1 energize
+   * - 4
+     - cross-trip 1
+     - 32 outputs of the sender's local group ``TX_GROUP1``, 1 energize
+   * - 5
+     - CRC
+     - CRC-32P4 of words 0 to 4
+
+The CRC is CRC-32P4: polynomial 0xF4ACFB13, reflected input and output,
+final XOR 0xFFFF_FFFF, as in the AUTOSAR E2E profile 4. Its register
+starts from a 32-bit connection ID instead of 0xFFFF_FFFF. The ID is
+never sent. A sender starts from its ``PEER_TX_ID`` and a receiver from
+its ``PEER_RX_ID``, so a telegram from the wrong sender, or delivered
+to the wrong receiver, fails the CRC. Words 0 to 4 are taken in the
+order sent, each as four bytes with bits 7:0 first, that is bit 0 of
+the word first. The CRC word holds the CRC value with its bit 0 in
+``tdata`` bit 0. With an ID of 0xFFFF_FFFF the CRC of the bytes
+"123456789" is 0x1697_D06A. The telegram 0x3100_4200, 0x0000_0010,
+0x0000_000F, 0xFFFF_FFFF, 0xFFFF_0000 carries the CRC 0xC673_4910 under
+the ID 0x0000_CAFE and 0xB2F8_2424 under 0x0000_BEEF.
+
+Receive
+~~~~~~~
+
+``peer_rx_tready_o`` is high outside reset, and every beat is taken on
+the clock it is offered, so a stalled or babbling link never delays
+anything else. The receiver frames beats at ``tlast`` at all times,
+also while the link is disabled. After reset it drops beats up to and
+including the first ``tlast``. A telegram is the run of beats up to a
+``tlast``. Its checks are made in this order, and the first that fails
+gives the reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Code
+     - Reason
+     - Failing telegram
+   * - 1
+     - short
+     - ``tlast`` on one of the first five beats
+   * - 2
+     - long
+     - no ``tlast`` on the sixth beat; the beats up to the next
+       ``tlast`` are dropped and the telegram counts once, at its
+       ``tlast``
+   * - 3
+     - CRC
+     - word 5 differs from the CRC of words 0 to 4 under ``PEER_RX_ID``
+   * - 4
+     - type
+     - header bits 31:24 are not 0x31
+   * - 5
+     - sequence
+     - the sequence number is not one above that of the latest valid
+       telegram, while the sequence is not being relearned
+   * - 6
+     - watchdog
+     - (no telegram) the round-trip watchdog expired
+
+A telegram that passes all five checks is valid. The sequence is
+relearned, so any number is taken, from the clock the link enters
+STARTUP or FAILED up to the first valid telegram in STARTUP. The
+outcome of a telegram is decided on the clock after its last beat. A
+telegram whose first beat came before the clock on which the link was
+enabled, disabled or entered STARTUP is dropped without a count.
+
+Round-trip watchdog
+~~~~~~~~~~~~~~~~~~~
+
+Arrival gaps alone do not bound the age of the data, because a queue
+in the transport can hold every telegram just under any gap limit. The
+watchdog therefore times the round trip. It counts microseconds (64
+clocks) since its latest restart, and it restarts on these events:
+
+* the configuration boundary that enables the link,
+* each entry to STARTUP,
+* a valid telegram whose echo is the marked sequence number or later,
+  that is, whose echo minus the marked number, modulo 2^32, is below
+  2^31,
+* its own expiry.
+
+The first telegram that starts on ``peer_tx`` after a restart is
+marked, and its sequence number is kept. Until then no echo restarts
+the watchdog. The watchdog expires when its count reaches
+``PEER_WDOG``. An expiry is counted, is reason 6, and sends STARTUP or
+OK to FAILED.
+
+A valid telegram that echoes the marked number was built by the peer
+after the marked telegram was sent, which was after the restart. Each
+later valid telegram was built later still, because sequence numbers
+only grow. While the link is OK, the newest valid telegram received
+was therefore built by the peer less than 2 x ``PEER_WDOG``
+microseconds before the current clock. This is the bound on the age of
+applied words: at the start of a vote pass with the link OK, the
+newest telegram in the held words was built less than
+2 x ``PEER_WDOG`` microseconds earlier. Older telegrams in the same
+held word can only de-energize outputs. ``PEER_WDOG`` must exceed the
+local ``PERIOD``, the peer's cycle and twice the transport delay
+together.
+
+Link states
+~~~~~~~~~~~
+
+.. list-table:: ``peer_state_e``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - DISABLED
+     - ``PEER_CTRL`` bit 0 is clear; nothing is sent, nothing applied
+   * - 1
+     - STARTUP
+     - counting consecutive valid telegrams
+   * - 2
+     - OK
+     - the peer's words are applied
+   * - 3
+     - FAILED
+     - a telegram failed or the watchdog expired
+
+.. list-table:: Transitions
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - From
+     - To
+     - When
+   * - any
+     - DISABLED
+     - at the configuration boundary that commits ``PEER_CTRL`` bit 0
+       clear
+   * - DISABLED
+     - STARTUP
+     - at the configuration boundary that commits bit 0 set
+   * - STARTUP, OK, FAILED
+     - STARTUP
+     - at a configuration boundary that commits a new ``PEER_TX_ID``
+       or ``PEER_RX_ID`` with the link enabled
+   * - STARTUP
+     - OK
+     - a valid telegram makes ``PEER_CTRL`` bits 15:8 consecutive valid
+       telegrams since the entry to STARTUP, and the watchdog has
+       restarted on an echo since that entry
+   * - STARTUP, OK
+     - FAILED
+     - an invalid telegram, or a watchdog expiry
+   * - FAILED
+     - STARTUP
+     - a restart command (``PEER_CMD`` bit 0), or, with
+       ``PEER_CTRL`` bit 2 set, the next configuration boundary
+
+A restart command is taken only on a clock where the link is FAILED.
+Otherwise it has no effect and sets ``PEER_STATUS`` bit 6. Automatic
+restart therefore happens at most once per local cycle. Entering
+STARTUP sets the held and newest words to all ones and restarts the
+watchdog and the count of consecutive valid telegrams. Telegrams that
+are valid in FAILED update the echo and the latest sequence number, but
+neither the held words nor the state.
+
+Held and applied words
+~~~~~~~~~~~~~~~~~~~~~~
+
+A peer demand shorter than the local cycle must still reach a vote
+pass. For each received word k (cross-trip 0 and 1) the unit keeps a
+held word, the AND of the word k of every valid telegram taken in
+STARTUP or OK since the latest vote pass start, and the newest word,
+that of the newest such telegram. The clock on which a vote pass starts
+samples the held words and then sets each held word to its newest word.
+One pass therefore never mixes two samples. A telegram whose last beat
+transfers on clock c is in the sample of a vote pass that starts on
+clock c + 2 or later, and never in one that starts earlier.
+
+Each received word has a map entry in ``PEER_MAP``: an enable, a
+target output group and an action while the link is not OK. At the
+start of each vote pass the applied word of entry k is formed from the
+link state of that clock:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Condition
+     - Applied word k
+   * - link DISABLED, or entry k disabled
+     - none, the entry has no effect
+   * - link OK
+     - the sampled held word k
+   * - link not OK, action de-energize (bit set)
+     - 0
+   * - link not OK, action ignore (bit clear)
+     - all ones
+
+The voters AND the applied word of each enabled entry into the voted
+outputs of its target group, in both copies, like an analog group trip.
+Two entries with one target group both apply. The applied words stay
+in force for the whole pass. With the link disabled the vote is that
+of the local channels alone. The applied words of the latest pass are
+readable in ``PEER_APPLIED0`` and ``1``.
+
+Link loss as a trip cause
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``PEER_CTRL`` bits 0 and 1 set, ``TC_PEER`` is a level trip cause,
+present while the link is not OK, STARTUP included. The trip cannot be
+acknowledged until the link is OK, and a link that has not reached OK
+after it was enabled also holds the trip.
+
+Transmit
+~~~~~~~~
+
+On the configuration boundary of each cycle, with the link enabled in
+any state, the unit builds the telegram of the cycle. Its cross-trip
+words are the voted words of the local groups ``TX_GROUP0`` and
+``TX_GROUP1`` as voter copy A formed them before the applied peer words
+were ANDed in, and 0 while the system is tripped on that clock. A word
+sent after the peer AND would let two solvers that map groups onto each
+other hold each other de-energized for good after any trip. The header
+carries the tripped flag, the mode and the link state of that clock,
+and the echo is the sequence number of the newest valid telegram
+received.
+
+The telegram is offered on ``peer_tx`` from the clock after it is built,
+and its CRC is computed a word per clock as it is sent. If the previous
+telegram is still waiting for ``tready``, a telegram already started
+(its first beat transferred) is sent whole first, and a built one not
+yet started is replaced by the new one and counted in
+``PEER_TX_REPLACED``. The sequence number counts only telegrams that
+start, so a replacing telegram takes the number of the one it replaced.
+A telegram started before a boundary that disables the link is sent
+whole, and one built but not started is discarded there.
+
+Records and counters
+~~~~~~~~~~~~~~~~~~~~
+
+Every invalid telegram and every watchdog expiry is counted by reason.
+An ``EV_PEER`` record is written only when the link state changes, so
+a babbling transport cannot flood the event ring or its FIFO. Its data
+gives the reason of the change (0 for a change not caused by a fault),
+the previous and the new state, and the number of invalid telegrams
+since the previous ``EV_PEER`` record. ``IRQ_STATUS`` bit 14 is set on
+every change of the link state.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - last beat of a telegram on the clock a vote pass starts
+     - the telegram is in the sample of the next pass
+   * - commit that enables, disables or changes an ID while a
+       telegram arrives
+     - the telegram is dropped without a count
+   * - commit that changes only ``PEER_MAP`` while telegrams flow
+     - the new map applies from the first vote pass after the boundary,
+       the held words and the state carry on
+   * - restart command on the clock the link fails
+     - refused, ``PEER_STATUS`` bit 6 set, the link stays FAILED
+   * - watchdog expiry and a valid echo on one clock
+     - the expiry wins
+   * - valid telegram completing STARTUP and an expiry on one clock
+     - the expiry wins, the link goes to FAILED
+   * - transmit trigger while the previous telegram waits
+     - a started telegram is sent whole, an unstarted one is replaced
+       and counted
+
+Reset
+~~~~~
+
+During reset ``peer_rx_tready_o`` and ``peer_tx_tvalid_o`` are low. A
+telegram in flight in either direction is abandoned without its tail,
+so the peer sees a short telegram or a silence and its link fails. The
+configuration returns to its reset values, so the link is DISABLED and
+nothing is sent until a commit enables it. The receiver drops beats up
+to the first ``tlast``. The sequence of sent telegrams starts again at
+0 at each enable, and the counters return to 0.
 
 Diagnostics
 -----------
@@ -1338,10 +1687,10 @@ Every unit that reports events offers them to the recorder, which
 takes one event from every source on every clock into a FIFO of 128
 entries and writes them into the ring of 4,096 records in arrival
 order, sources in the order of the table below at one clock. The worst
-burst of one cycle is 79 events (32 output changes, 32 readback
+burst of one cycle is 80 events (32 output changes, 32 readback
 mismatches, four channel faults, four channel state changes, a mode
-change, a trip, a resync result, two diagnostic reports and a second
-marker), so the FIFO holds it whole. An event is lost only when the FIFO
+change, a trip, a resync result, two diagnostic reports, a peer link
+state change and a second marker), so the FIFO holds it whole. An event is lost only when the FIFO
 is full or the ring is frozen, and is then counted in ``SOE_DROPPED``.
 
 .. list-table:: Record
@@ -1378,7 +1727,7 @@ Before the first record of each second the recorder writes an
    * - ``EV_TRIP`` 2
      - safe state
      - 0
-     - [8:0] newly latched causes
+     - [9:0] newly latched causes
    * - ``EV_TRIP_CLEAR`` 3
      - safe state
      - 0
@@ -1421,6 +1770,12 @@ Before the first record of each second the recorder writes an
      - diagnostic port
      - 1 safety gate, 2 APB only, 3 other error
      - [15:0] address
+   * - ``EV_PEER`` 14
+     - peer link
+     - 0
+     - [2:0] reason of the change (0 none), [5:4] previous state,
+       [7:6] new state, [31:16] invalid telegrams since the previous
+       ``EV_PEER`` record (saturating)
 
 Output changes. Output control offers ``EV_OUT_CHANGE`` for a group on
 the clock on which the vote pass stores a word of the group that differs
@@ -1703,12 +2058,12 @@ mode; A APB only, never writable from the diagnostic port.
      - ``TRIP_CAUSE``
      - RO
      -
-     - [8:0] latched causes
+     - [9:0] latched causes
    * - 0x020
      - ``TRIP_PRESENT``
      - RO
      -
-     - [8:0] causes present now
+     - [9:0] causes present now
    * - 0x024
      - ``ACK_ARM``
      - WO
@@ -1753,7 +2108,7 @@ mode; A APB only, never writable from the diagnostic port.
        change, [4] commit done, [5] commit rejected, [6] readback alarm,
        [7] acknowledge refused, [8] resync ended, [9] job overrun,
        [10] job failed, [11] proof-test item overdue, [12] event ring
-       frozen, [13] event lost
+       frozen, [13] event lost, [14] peer link state change
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -1905,12 +2260,12 @@ request for it also fails.
      - RO
      -
      - CRC computed at the latest check, core, analog, jobs
-   * - 0x200 to 0x230
+   * - 0x200 to 0x244
      - core shadow
      - RW
      - S
      - core bank fields below
-   * - 0x300 to 0x330
+   * - 0x300 to 0x344
      - core active
      - RO
      -
@@ -1989,11 +2344,35 @@ Core bank
      - ``RESYNC_TIMEOUT``
      - 16
      - ticks allowed for a resync transfer
+   * - 0x34
+     - ``PEER_CTRL``
+     - 0x0000_0300
+     - [0] peer link enable, [1] trip on loss, [2] automatic restart,
+       [15:8] consecutive valid telegrams from STARTUP to OK, 1 to 255
+   * - 0x38
+     - ``PEER_MAP``
+     - 0
+     - map entry k in bits 8k+6:8k: [4:0] target group, [5] enable,
+       [6] action while not OK, 1 de-energize the group, 0 ignore the
+       peer; [20:16] ``TX_GROUP0``, [28:24] ``TX_GROUP1``
+   * - 0x3C
+     - ``PEER_WDOG``
+     - 300,000
+     - round-trip limit in microseconds, 1 to 1,048,575
+   * - 0x40
+     - ``PEER_TX_ID``
+     - 0
+     - connection ID of the telegrams sent
+   * - 0x44
+     - ``PEER_RX_ID``
+     - 0
+     - connection ID of the telegrams expected
 
 The core bank's rules are: ``PERIOD`` in range, ``WIN_OPEN`` below
 ``WIN_CLOSE``, ``WIN_CLOSE`` below ``PERIOD``, a window of at least
 1,024 clocks, ``PERSIST_LIMIT`` and ``XCHECK_FILTER`` in range,
-``WDOG_MIN`` below ``WDOG_MAX`` and a nonzero ``ACK_WINDOW``. The
+``WDOG_MIN`` below ``WDOG_MAX``, a nonzero ``ACK_WINDOW``,
+``PEER_WDOG`` in range and a nonzero ``PEER_CTRL`` bits 15:8. The
 shadow core bank holds the reset values after reset, and a commit copies
 it into the active bank.
 
@@ -2050,8 +2429,8 @@ weight. `Diagnostics`_ gives the meaning of each field.
 Unit register windows
 ~~~~~~~~~~~~~~~~~~~~~
 
-The resync engine, the scheduler, the recorder, the tracker and the
-port keep their registers in windows of 0x100 bytes. Offsets in the
+The resync engine, the scheduler, the recorder, the tracker, the port
+and the peer link keep their registers in windows of 0x100 bytes. Offsets in the
 tables are from the window base.
 
 .. list-table:: Windows
@@ -2070,6 +2449,8 @@ tables are from the window base.
      - proof-test tracker
    * - 0x800
      - diagnostic access port
+   * - 0x900
+     - safety peer link
 
 .. list-table:: Resync window
    :header-rows: 1
@@ -2292,6 +2673,91 @@ tables are from the window base.
      - [15:0] TRNG words taken while unhealthy, [31:16] repeated IVs
        discarded
 
+.. list-table:: Peer link window
+   :header-rows: 1
+   :widths: 10 18 8 6 58
+
+   * - Offset
+     - Name
+     - Access
+     - Attr
+     - Fields
+   * - 0x00
+     - ``PEER_STATUS``
+     - RO
+     -
+     - [1:0] link state (``peer_state_e``), [4:2] reason of the latest
+       invalid telegram or expiry, [6] latest restart command refused,
+       [7] tripped flag, [10:8] mode and [12:11] link state of the
+       newest valid telegram, [23:16] consecutive valid telegrams since
+       the entry to STARTUP (saturating), [24] a sent telegram is marked
+   * - 0x04
+     - ``PEER_CMD``
+     - WO
+     - S
+     - [0] restart a FAILED link
+   * - 0x08
+     - ``PEER_RX_SEQ``
+     - RO
+     -
+     - sequence number of the newest valid telegram (the echo sent)
+   * - 0x0C
+     - ``PEER_TX_SEQ``
+     - RO
+     -
+     - sequence number of the next telegram to start
+   * - 0x10
+     - ``PEER_MARK``
+     - RO
+     -
+     - sequence number of the marked telegram
+   * - 0x14
+     - ``PEER_WDOG_COUNT``
+     - RO
+     -
+     - [19:0] microseconds since the latest watchdog restart
+   * - 0x18, 0x1C
+     - ``PEER_HELD0``, ``1``
+     - RO
+     -
+     - held words
+   * - 0x20, 0x24
+     - ``PEER_APPLIED0``, ``1``
+     - RO
+     -
+     - applied words of the latest vote pass, all ones for an entry
+       without effect
+   * - 0x28
+     - ``PEER_VALID``
+     - RO
+     -
+     - valid telegrams
+   * - 0x2C
+     - ``PEER_ERR_LEN``
+     - RO
+     -
+     - [15:0] short, [31:16] long telegrams
+   * - 0x30
+     - ``PEER_ERR_CHECK``
+     - RO
+     -
+     - [15:0] CRC, [31:16] type failures
+   * - 0x34
+     - ``PEER_ERR_SEQ``
+     - RO
+     -
+     - [15:0] sequence failures, [31:16] watchdog expiries
+   * - 0x38
+     - ``PEER_TX_COUNT``
+     - RO
+     -
+     - telegrams sent whole
+   * - 0x3C
+     - ``PEER_TX_REPLACED``
+     - RO
+     -
+     - built telegrams replaced before they started
+
 Requests that meet
 ------------------
 
@@ -2343,14 +2809,17 @@ Requests that meet
      - APB takes the oldest record, the port the next one
    * - DIAG Update-DR while an access is pending
      - the new access is dropped
+   * - requests on the safety peer link
+     - as in `Safety peer link`_, its own table of requests that meet
 
 Resets
 ------
 
 While ``rst_ni`` is low, and until the domain leaves reset, every
 output of the ``clk_i`` domain holds its reset value in the port table,
-so no port accepts a transfer: ``ch_rx_tready_o``, ``om_rx_tready_o``
-and ``pready_o`` are low, and no ``tvalid`` is high. The ready outputs
+so no port accepts a transfer: ``ch_rx_tready_o``, ``om_rx_tready_o``,
+``peer_rx_tready_o`` and ``pready_o`` are low, and no ``tvalid`` is
+high. The ready outputs
 rise on the first clock after the domain leaves reset. A frame in flight
 on any link is abandoned without its tail. After reset the receivers
 discard up to the first ``tlast``, the link sequence numbers restart,

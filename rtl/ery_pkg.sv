@@ -240,7 +240,8 @@ package ery_pkg;
     EV_PORT_REFUSE = 6'd10,
     EV_READBACK    = 6'd11,
     EV_CFG_COMMIT  = 6'd12,
-    EV_ACK_REFUSE  = 6'd13
+    EV_ACK_REFUSE  = 6'd13,
+    EV_PEER        = 6'd14
   } event_type_e;
 
   typedef struct packed {
@@ -386,6 +387,49 @@ package ery_pkg;
   localparam int unsigned IrqSoeFrozen = 12;
   localparam int unsigned IrqSoeLost = 13;
   localparam int unsigned NumIrq = 14;
+
+  // safety peer link
+  localparam int unsigned PeerTelegramWords = 6;
+  localparam logic [7:0] PeerTelegramType = 8'h31;
+  localparam logic [31:0] Crc32P4Poly = 32'hF4AC_FB13;
+  localparam int unsigned PeerCrossWords = 2;
+  localparam int unsigned PeerWdogWidth = 20;
+
+  typedef enum logic [1:0] {
+    PEER_DISABLED = 2'd0,
+    PEER_STARTUP  = 2'd1,
+    PEER_OK       = 2'd2,
+    PEER_FAILED   = 2'd3
+  } peer_state_e;
+
+  typedef enum logic [2:0] {
+    PR_NONE     = 3'd0,
+    PR_SHORT    = 3'd1,
+    PR_LONG     = 3'd2,
+    PR_CRC      = 3'd3,
+    PR_TYPE     = 3'd4,
+    PR_SEQUENCE = 3'd5,
+    PR_WATCHDOG = 3'd6
+  } peer_reason_e;
+
+  typedef struct packed {
+    logic                  action;
+    logic                  enable;
+    logic [GroupWidth-1:0] group;
+  } peer_map_entry_t;
+
+  // active peer link configuration, taken from the core bank
+  typedef struct packed {
+    logic [31:0]                               rx_id;
+    logic [31:0]                               tx_id;
+    logic [PeerWdogWidth-1:0]                  wdog;
+    logic [PeerCrossWords-1:0][GroupWidth-1:0] tx_group;
+    peer_map_entry_t [PeerCrossWords-1:0]      map;
+    logic [7:0]                                startup_count;
+    logic                                      auto_restart;
+    logic                                      trip_on_loss;
+    logic                                      enable;
+  } peer_cfg_t;
 
   // secured diagnostic port
   localparam int unsigned IvWidth = 80;
