@@ -31,20 +31,8 @@ module ery_out_events
   event_req_t event_d;
   logic event_valid_d;
 
-  // lowest group of a mask
-  function automatic logic [GroupWidth-1:0] first_group(logic [NumGroups-1:0] mask);
-    logic [GroupWidth-1:0] group;
-    group = '0;
-    for (int g = NumGroups - 1; g >= 0; g--) begin
-      if (mask[g]) begin
-        group = GroupWidth'(g);
-      end
-    end
-    return group;
-  endfunction
-
-  assign trip_group = first_group(NumGroups'(trip_change_q));
-  assign rb_group   = first_group(rb_pending_q);
+  assign trip_group = lowest_set(NumGroups'(trip_change_q));
+  assign rb_group   = lowest_set(rb_pending_q);
 
   always_comb begin
     trip_change_d = trip_change_q;

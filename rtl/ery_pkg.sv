@@ -633,4 +633,16 @@ package ery_pkg;
     return count;
   endfunction
 
+  // index of the lowest set bit, 0 for an empty mask
+  function automatic logic [GroupWidth-1:0] lowest_set(logic [NumGroups-1:0] mask);
+    logic [GroupWidth-1:0] index;
+    index = '0;
+    for (int i = NumGroups - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = GroupWidth'(i);
+      end
+    end
+    return index;
+  endfunction
+
 endpackage

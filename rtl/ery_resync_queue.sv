@@ -24,16 +24,7 @@ module ery_resync_queue
     output logic                   decision_end_o
 );
 
-  function automatic logic [ChanIdWidth-1:0] lowest(logic [NumChan-1:0] mask);
-    logic [ChanIdWidth-1:0] chan;
-    chan = '0;
-    for (int c = NumChan - 1; c >= 0; c--) begin
-      if (mask[c]) begin
-        chan = ChanIdWidth'(c);
-      end
-    end
-    return chan;
-  endfunction
+  logic [NumChan-1:0] donor_set;
 
   // channel view as the latest decision left it
   chan_state_e [       NumChan-1:0]                  state_q;
@@ -124,7 +115,8 @@ module ery_resync_queue
   end
 
   assign chan_o = queue_q[0];
-  assign donor_o = ((voting_q & major_q) != '0) ? lowest(voting_q & major_q) : lowest(voting_q);
+  assign donor_set = ((voting_q & major_q) != '0) ? (voting_q & major_q) : voting_q;
+  assign donor_o = ChanIdWidth'(lowest_set(NumGroups'(donor_set)));
   assign voting_o = voting_q;
   assign decision_end_o = decision_end;
 
