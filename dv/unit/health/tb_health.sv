@@ -1419,16 +1419,20 @@ module tb_health;
   // starts from a different live state and must end with it restored.
   task automatic stop_everywhere();
     health_state_t rows[JobSteps];
+    health_state_t row;
+    chan_state_e [NumChan-1:0] all_invalid;
     health_in_t inputs[JobSteps];
     health_cfg_t cfgs[JobSteps];
     saved_t saved;
     int step;
 
+    for (int chan = 0; chan < NumChan; chan++) all_invalid[chan] = CH_INVALID;
     bring_up();
     for (int stop = 1; stop <= StepClocks * JobSteps + 1; stop++) begin
       for (int n = 0; n < JobSteps; n++) begin
-        rows[n] = random_state();
-        if (n % 2 == 1) rows[n].state = '0;
+        row = random_state();
+        if (n % 2 == 1) row.state = all_invalid;
+        rows[n] = row;
         inputs[n] = random_in(300);
         cfgs[n] = random_cfg();
       end
