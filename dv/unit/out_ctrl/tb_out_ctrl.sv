@@ -933,18 +933,29 @@ module tb_out_ctrl;
     logic [5:0]      group;
     logic [31:0]     value;
   } change_t;
-  change_t change_log[$];
+  localparam int unsigned ChangeLogDepth = 4 * NumGroups;
+  change_t change_log[ChangeLogDepth];
+  int change_count;
+  bit change_overflow;
   longint unsigned trip_clock;
 
+  // changes past the depth are counted and fail the next check that reads the log
   always @(posedge clk) begin
     change_t item;
     if (rst_n && event_valid && event_out.etype == EV_OUT_CHANGE) begin
       item.when  = cycles;
       item.group = event_out.aux;
       item.value = event_out.data;
-      change_log.push_back(item);
+      if (change_count < ChangeLogDepth) change_log[change_count] = item;
+      else change_overflow = 1'b1;
+      change_count++;
     end
   end
+
+  task automatic clear_changes();
+    change_count = 0;
+    change_overflow = 1'b0;
+  endtask
 
   // one change for each group, zero after a trip or the driven word after a release
   task automatic check_changes(string what, bit zero, longint unsigned from,
@@ -952,32 +963,37 @@ module tb_out_ctrl;
     bit seen[NumGroups];
     logic [31:0] expected;
     int group;
+    change_t item;
     foreach (seen[g]) seen[g] = 1'b0;
-    foreach (change_log[i]) begin
-      group = int'(change_log[i].group);
+    if (change_overflow) begin
+      fail($sformatf("%s: %0d output changes, more than the log holds", what, change_count));
+    end
+    for (int i = 0; i < change_count && i < ChangeLogDepth; i++) begin
+      item = change_log[i];
+      group = int'(item.group);
       if (group >= NumGroups || seen[group]) begin
         fail($sformatf("%s: output change of group %0d repeated or out of range", what, group));
         continue;
       end
       seen[group] = 1'b1;
       expected = zero ? '0 : energize_last[group];
-      if (change_log[i].value != expected) begin
+      if (item.value != expected) begin
         fail($sformatf(
              "%s: group %0d changed to %08x, expected %08x",
              what,
              group,
-             change_log[i].value,
+             item.value,
              expected
              ));
       end
-      if (zero && (change_log[i].when < from ||
-                   change_log[i].when - from > longint'(TripLatencyLimit) ||
-                   change_log[i].when > taken)) begin
+      if (zero && (item.when < from ||
+                   item.when - from > longint'(TripLatencyLimit) ||
+                   item.when > taken)) begin
         fail($sformatf(
              "%s: change of group %0d at clock %0d, trip at %0d, trip frame taken at %0d",
              what,
              group,
-             change_log[i].when,
+             item.when,
              from,
              taken
              ));
@@ -1394,20 +1410,20 @@ module tb_out_ctrl;
     vote_pass(0, 0, 1'b1);
     wait_idle();
     clock(50);
-    change_log.delete();
+    clear_changes();
     trip_clock = cycles;
     trip();
     while (!trip_frame_accepted) clock();
     check_changes("trip", 1'b1, trip_clock, cycles);
-    change_log.delete();
+    clear_changes();
     vote_pass();
     wait_idle();
     clock(50);
-    if (change_log.size() != 0) begin
-      fail($sformatf("pass of the trip offered %0d output changes", change_log.size()));
+    if (change_count != 0) begin
+      fail($sformatf("pass of the trip offered %0d output changes", change_count));
     end
     release_trip();
-    change_log.delete();
+    clear_changes();
     vote_pass(0, 0, 1'b1);
     wait_idle();
     check_changes("release", 1'b0, 0, cycles);
