@@ -1126,6 +1126,17 @@ module tb_resync;
     for (int i = 0; i < count; i++) chunk_lens[i] = urange(1, FullChunk);
   endfunction
 
+  // Icarus 13 gives the port of an array word named in a wait to the first automatic task that
+  // names it, and a wait on that word in another automatic task then never wakes. These waits
+  // therefore sit in static tasks.
+  task wait_forwarded(input int c, input int count);
+    wait (forwarded[c] == count);
+  endtask
+
+  task wait_snap_requests(input int c, input int count);
+    wait (snap_requests[c] == count);
+  endtask
+
   // wait for the start of the resync of a channel and return its snapshot cycle
   task automatic wait_start(input int rejoiner, output logic [31:0] snap_cycle);
     int started_before;
@@ -1174,7 +1185,7 @@ module tb_resync;
     end
     send_to_resync(4'b1000);
     wait_start(3, k);
-    wait (forwarded[3] == int'(SnapshotMaxChunks));
+    wait_forwarded(3, int'(SnapshotMaxChunks));
     clocks_used = last_forward_clock - start_tick_clock;
     $display("64 KiB transfer: last forwarded beat %0d clocks after the start tick", clocks_used);
     finish_resync(3, 0, RS_COMMIT, k, 200_000);
@@ -1309,7 +1320,7 @@ module tb_resync;
     fault_chunk = 0;
     send_to_resync(4'b1000);
     wait_start(3, k);
-    wait (snap_requests[0] == 1);
+    wait_snap_requests(0, 1);
     hold_low[0] = 1;
     wait (record_count != 0);
     hold_low[0] = 0;
@@ -1440,7 +1451,7 @@ module tb_resync;
     wait_start(3, k);
     taken_at = (code == RS_DONOR || code == RS_PAIR_HASH) ? 0 : 1;
     if (taken_at == 1) begin
-      wait (forwarded[3] == 1);
+      wait_forwarded(3, 1);
       while (!eval_known(k)) @(negedge clk);
       check(last_forward_clock < eval_clock[ring_slot(k)],
             "snapshot still moving at the evaluation of k");
@@ -1477,7 +1488,7 @@ module tb_resync;
     discard_allowed[3] = 1;
     send_to_resync(4'b1000);
     wait_start(3, k);
-    wait (forwarded[3] == 1);
+    wait_forwarded(3, 1);
 
     // stop the rejoining link inside chunk 1, before the read reaches the word
     hold_low[3] = 1;
