@@ -44,7 +44,7 @@ TOP_TESTS := $(shell $(call run_order,$(call first_runs,$(TEST_LISTS))))
 REGRESS_TESTS := $(shell $(call run_order,$(call all_runs,$(TEST_LISTS) $(wildcard $(LONG_LIST)))))
 LONG_TESTS := $(shell test -f $(LONG_LIST) && $(call run_order,$(call all_runs,$(LONG_LIST))))
 
-.PHONY: all lint test regress coverage-ci test-one test-long test-icarus tally run-times coverage elab model mutants \
+.PHONY: all lint test regress coverage-ci test-one test-long test-icarus test-icarus-top tally run-times coverage elab model mutants \
   mutants-ci mutants-prove clean
 .DEFAULT_GOAL := all
 .SECONDARY:
@@ -188,17 +188,27 @@ test-one:
 	@! grep -L '^PASS' $(RESULT_DIR)/$(T).* | grep -q .
 
 # every unit bench and the first top-level tests under Icarus Verilog, outside CI; a top-level
-# run is cut after ICARUS_CYCLE_CAP cycles, since Icarus takes about two minutes for each cycle
-# of 64,000 clocks and every test starts with 17 cycles of start-up (0 runs to the end, which
-# needs TEST_TIMEOUT raised to match)
-ICARUS_TOP_TESTS := smoke:1 trip_software:0 two_faults:0 resync_full:1
+# run is cut after ICARUS_CYCLE_CAP cycles, since Icarus takes over a minute for each cycle of
+# 64,000 clocks and every test starts with 17 cycles of start-up; with ICARUS_CYCLE_CAP=0 the
+# top-level runs go to their end and time out after ICARUS_TOP_TIMEOUT seconds
+ICARUS_TOP_TESTS := resync_full:1 smoke:1 trip_software:0 two_faults:0
 ICARUS_CYCLE_CAP ?= 5
+ICARUS_TOP_TIMEOUT ?= 14400
+icarus_top_timeout = $(if $(filter 0,$(ICARUS_CYCLE_CAP)),$(ICARUS_TOP_TIMEOUT),$(TEST_TIMEOUT))
 
 test-icarus:
 	@rm -rf $(BUILD)/results/icarus
 	@$(MAKE) --no-print-directory -k SIM=icarus ICARUS_ARGS=+cycle_cap=$(ICARUS_CYCLE_CAP) \
-	  $(addprefix run/unit/,$(UNIT_BENCHES)) $(addprefix run/top/,$(ICARUS_TOP_TESTS)); \
+	  TEST_TIMEOUT=$(icarus_top_timeout) $(addprefix run/top/,$(ICARUS_TOP_TESTS)) & \
+	  $(MAKE) --no-print-directory -k SIM=icarus $(addprefix run/unit/,$(UNIT_BENCHES)) & wait; \
 	  $(MAKE) --no-print-directory SIM=icarus tally
+
+# the top-level tests of test-icarus alone, each run to its end
+test-icarus-top:
+	@rm -rf $(BUILD)/results/icarus-top
+	@$(MAKE) --no-print-directory -k SIM=icarus RESULT_DIR=$(BUILD)/results/icarus-top \
+	  ICARUS_ARGS=+cycle_cap=0 TEST_TIMEOUT=$(ICARUS_TOP_TIMEOUT) $(addprefix run/top/,$(ICARUS_TOP_TESTS)); \
+	  $(MAKE) --no-print-directory SIM=icarus RESULT_DIR=$(BUILD)/results/icarus-top tally
 
 tally:
 	@$(tally)

@@ -75,7 +75,8 @@ known weakness.
 | `make mutants-ci` | planted-fault runs of the units listed in `dv/mutants/ci_units.txt` |
 | `make mutants-prove` | equivalence proofs of surviving planted faults (outside CI) |
 | `make test-long` | the 2,000-cycle fault campaign (outside CI) |
-| `make test-icarus` | every unit bench and `smoke`, `trip_software`, `two_faults` (seed 0) and `resync_full` under Icarus Verilog, without the concurrent assertions and with each top-level run cut after five cycles (outside CI), see the Icarus Verilog results in `doc/verification.rst` |
+| `make test-icarus` | every unit bench and `resync_full`, `smoke`, `trip_software` and `two_faults` (seed 0) under Icarus Verilog, without the concurrent assertions and with each top-level run cut after five cycles, or run to its end with `ICARUS_CYCLE_CAP=0` (outside CI), see the Icarus Verilog results in `doc/verification.rst` |
+| `make test-icarus-top` | the four top-level tests of `make test-icarus`, each run to its end under Icarus Verilog (outside CI) |
 | `make run-times` | records the run times of the last `make test` in `dv/top/run_times.txt`, which orders the top-level runs |
 | `make synth` | synthesis and timing estimate of the whole block (outside CI) |
 | `make pnr` | layout, report table and equivalence proof of every unit (outside CI) |
