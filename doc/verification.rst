@@ -460,16 +460,27 @@ Icarus Verilog
 
 ``make test-icarus`` builds every unit bench and the top-level testbench
 with Icarus Verilog 13 (``iverilog -g2012``) and runs each unit bench on
-seed 1 and the top-level tests ``smoke`` (seed 1), ``trip_software`` and
-``two_faults`` (seed 0) and ``resync_full`` (seed 1). It is not part of
-CI. The top-level testbench is built with a default time unit of 1 ps,
-the one Verilator uses, because its clock and TCK delays are given in
-ns. A safety cycle of 64,000 clocks takes about two minutes under Icarus
-on one core of the shared machine, and every top-level test begins with
-17 cycles of start-up, so a whole top-level run takes most of an hour
-or longer. Each top-level run is therefore cut after five cycles by
-``+cycle_cap`` (``ICARUS_CYCLE_CAP``, where 0 runs to the end), and a
-cut run fails.
+seed 1 and the top-level tests ``resync_full`` and ``smoke`` (seed 1) and
+``trip_software`` and ``two_faults`` (seed 0). It is not part of CI. The
+top-level testbench is built with a default time unit of 1 ps, the one
+Verilator uses, because its clock and TCK delays are given in ns. A
+safety cycle of 64,000 clocks takes 70 to 85 s under Icarus on one core
+of the shared machine, and every top-level test begins with 17 cycles of
+start-up, so a whole top-level run takes from 25 minutes to about an
+hour. ``make test-icarus`` therefore cuts each top-level run after five
+cycles by ``+cycle_cap`` (``ICARUS_CYCLE_CAP``), and a cut run fails.
+With ``ICARUS_CYCLE_CAP=0`` the top-level runs go to their end, each with
+a time-out of ``ICARUS_TOP_TIMEOUT`` (four hours).
+``make test-icarus-top`` runs only the four top-level tests, each to its
+end, into ``build/results/icarus-top``. Run it with ``-j`` to take one
+test per core.
+
+A sampling profile of vvp over 20 s of ``smoke`` found about 40% of the
+time in the simulator's own C++ type checks (``dynamic_cast`` and the
+string compares behind it) and the rest spread over its vector
+instructions. The testbench's per-clock processes are small beside the
+design. No vvp option or ``iverilog`` flag changes this, and no cheap
+speed-up was found, so the top-level tests run at their full length.
 
 Icarus 13 cannot parse concurrent assertions or cover properties, so
 ``rtl/ery_assert.svh`` leaves ``ERY_ASSERT``, ``ERY_ASSERT_KNOWN``,
@@ -509,9 +520,9 @@ as ``VoteInPass_A`` does for copy A. With the assertion and the old mask,
 The benches are written around these limits of Icarus 13, each seen on
 this tree: no unpacked structs, associative arrays, arrays of queues,
 queues of structs, function outputs, subroutine ports of unpacked
-arrays or named assignment patterns; no ``inside``; no variable index
-into a struct member or into a packed array with a part select after
-it; no member read from an element of an array of packed structs, and
+arrays or named assignment patterns; no ``inside``; no ``'0`` assigned
+to a packed array of enums; no variable index into a struct member or
+into a packed array with a part select after it; no member read from an element of an array of packed structs, and
 no enum method on an array element; no queue declared in an automatic
 subroutine and a crash on a queue argument; no force of a variable that
 a port drives. A part select of a struct member that is itself a struct
@@ -519,7 +530,29 @@ returns the whole member, a forked call in a loop sees the last loop
 value, and ``$urandom`` writes its next state back into a seed variable
 given as its argument. Every register starts unknown under Icarus, so a
 bench whose RAM requests depend on registers gives reset a falling edge
-before the first clock.
+before the first clock. A ``wait`` on an array word named by more than
+one automatic task is described below.
+
+``resync`` ran under Icarus until its watchdog expired, because its first
+test never returned from the wait for the 64th forwarded chunk. The
+rejoiner link handshake, the donor credits and the side stream
+verdicts, printed with ``+trace`` under both simulators, matched clock
+for clock, where the bench's clock counts differ by at most one between
+the two. In both the 64th chunk reached the rejoining channel near
+clock 34,958 and the commit was decided near clock 70,987. Under Icarus
+``forwarded[3]`` read 64 from then on, but
+``wait (forwarded[3] == int'(SnapshotMaxChunks))`` in the test task
+never returned, while the
+same wait in a module-level ``initial`` block returned on that clock.
+The RTL and the bench were right, and the fault is in Icarus 13. It
+builds the event port of an array word named in a ``wait`` inside the
+first automatic task that names the word (here ``test_buffer_ecc``), and
+a wait on that word in any other automatic task does not wake. On a
+small model with two automatic tasks waiting on one array word, not
+kept in the repository, vvp ends with a segmentation fault. The bench
+now makes its waits on the forwarded chunk and snapshot request counts
+in static tasks (``wait_forwarded``, ``wait_snap_requests``), whose
+ports are static, and it passes under both simulators.
 
 ``diag_port`` failed its check of known control outputs after power-up
 while printing every output as known. The outputs were known, and the
@@ -533,16 +566,17 @@ that the port samples. It now changes it on the falling edge. The
 bench passes under Verilator and Icarus (``make test-one T=diag_port``
 with ``SIM=icarus``).
 
-The results below were taken on this tree, one run at a time on one
-core of the shared machine, with the targets of ``make test-icarus``
-(``make SIM=icarus TEST_TIMEOUT=3600 run/unit/<bench>``, and
-``run/top/<test>:<seed>`` with ``ICARUS_ARGS=+cycle_cap=5``). Other work
-ran beside them and for part of the time held the whole memory of the
-machine, so the wall times are long and vary from run to run. The
-top-level testbench built in 1 s. On the tree before the merge of the
-output readback and port work, every unit bench but ``resync`` passed
-under Icarus. Under Verilator, ``smoke``, ``trip_software``,
-``two_faults`` and ``resync_full`` pass on this tree (``make test-one``).
+The results below were taken on this tree with Icarus Verilog 13, with
+the targets of ``make test-icarus``. The top-level tests were run with
+``make -j2 test-icarus-top`` on two cores of the shared machine, one run
+per core, each to its end, and the make took 1 h 16 min. The unit
+benches were run one at a time on one core once ``resync_full`` had
+ended (``make SIM=icarus TEST_TIMEOUT=3600 run/unit/<bench>``), and
+``chan_rx`` on the other core after ``two_faults``. Other work ran on
+the rest of the machine, so the wall times vary from run to run. Each
+wall time is the one that the result line records, without the build. The top-level testbench built in 1 s. The
+transfer clock count of ``resync_full`` differs from the Verilator run,
+because ``$urandom`` draws other values in the two simulators.
 
 .. list-table::
    :header-rows: 1
@@ -551,99 +585,113 @@ under Icarus. Under Verilator, ``smoke``, ``trip_software``,
    * - Bench or test
      - Result
      - Wall time of the run
+   * - ``resync_full`` (seed 1)
+     - pass, run to its end
+     - 3,217 s (53 min 37 s) for 39.9 ms of simulated time, with the
+       64 KiB transfer in 34,454 clocks and the channel voting 17 cycles
+       after the commit
    * - ``smoke`` (seed 1)
-     - cut at cycle 5 by ``+cycle_cap=5``, no other error, not counted as passed
-     - 554 s for 4.1 ms of simulated time
-   * - ``trip_software``, ``two_faults`` (seed 0), ``resync_full`` (seed 1)
-     - not run on this tree
-     - 
+     - pass, run to its end
+     - 1,538 s (25 min 38 s) for 20.9 ms
+   * - ``trip_software`` (seed 0)
+     - pass, run to its end
+     - 1,505 s (25 min 5 s) for 20.9 ms
+   * - ``two_faults`` (seed 0)
+     - pass, run to its end
+     - 1,524 s (25 min 24 s) for 21.9 ms
    * - ``agreed_store``
      - pass
-     - 5 s
+     - 9 s
    * - ``analog_sel``
      - pass
-     - 16 s
+     - 23 s
    * - ``cfg_crc``
      - pass
-     - 9 s
+     - 13 s
+   * - ``chan_rx``
+     - pass
+     - 208 s
    * - ``chan_tx``
      - pass
-     - 6 s
+     - 10 s
    * - ``compare``
      - pass
-     - 196 s
+     - 172 s
    * - ``cycle_seq``
      - pass
-     - 253 s
+     - 220 s
    * - ``diag_port``
      - pass
-     - 18 s
+     - 42 s
    * - ``diag_sched``
      - pass
-     - 29 s
+     - 58 s
    * - ``health``
-     - does not build
-     - 0 s
-   * - ``image_store``
-     - pass
-     - 4 s
-   * - ``lib_crc``
-     - pass
-     - 315 s
-   * - ``lib_ecc``
      - pass
      - 17 s
+   * - ``image_store``
+     - pass
+     - 8 s
+   * - ``lib_crc``
+     - pass
+     - 5 s
+   * - ``lib_ecc``
+     - pass
+     - 11 s
    * - ``lib_fifo``
      - pass
      - 1 s
    * - ``lib_ram``
      - pass
-     - 16 s
+     - 40 s
    * - ``lib_sync``
      - pass
      - 0 s
    * - ``loopback``
      - pass
-     - 8 s
+     - 9 s
    * - ``march``
      - pass
-     - 98 s
+     - 140 s
    * - ``out_ctrl``
-     - does not build
-     - 0 s
+     - pass
+     - 31 s
    * - ``proof_track``
      - pass
-     - 41 s
+     - 82 s
    * - ``regfile``
      - pass
-     - 9 s
+     - 17 s
    * - ``resync``
-     - fail, the first test does not end before the watchdog at 3,000,000 clocks
-     - 1043 s
+     - pass
+     - 232 s
    * - ``safe_state``
      - pass
-     - 2 s
+     - 3 s
    * - ``selftest``
      - pass
-     - 8 s
+     - 10 s
    * - ``soe``
      - pass
-     - 21 s
+     - 29 s
    * - ``sweep``
      - pass
-     - 23 s
+     - 46 s
    * - ``trivium``
      - pass
-     - 0 s
+     - 2 s
    * - ``voter``
      - pass
-     - 63 s
+     - 107 s
    * - ``xcheck``
      - pass
-     - 126 s
-   * - ``chan_rx``
-     - stopped unfinished for lack of time, not counted
-     - 
+     - 181 s
+
+The 483 concurrent assertions (``ERY_ASSERT``, ``ERY_ASSERT_KNOWN`` and
+``ERY_ASSERT_INIT``) and the 122 cover points (``ERY_COVER``) written in
+``rtl/`` and ``dv/`` were not run under Icarus, because Icarus 13 cannot
+parse them and ``rtl/ery_assert.svh`` leaves them out there. Every check
+above is a procedural check of a bench or of the reference model.
 
 Second simulator
 ~~~~~~~~~~~~~~~~
@@ -2052,20 +2100,14 @@ measured, the checks not yet run and the weaknesses found so far.
        top-level bench with ``-O2`` in place of Verilator's ``-Os`` was
        started to compare run times and stopped unfinished
    * - Icarus Verilog
-     - target missed. The top-level testbench and every unit bench but
-       ``health`` and ``out_ctrl`` build under Icarus Verilog 13, with the
-       concurrent assertions and cover points left out. Those two benches
-       no longer build there since the later merges (an assignment of
-       ``'0`` to an enum, and a queue of structs). The vote pass that never ended there was an
-       Icarus fault and now runs, but no top-level test has run to its
-       end, because a safety cycle takes about two minutes and every test
-       begins with 17 cycles of start-up (``icarus_top``). Of the unit
-       benches only those given under Run time, Icarus Verilog were run
-       on this tree. ``resync`` now runs to its end there and fails, as
-       its first test (the commit of a 64 KiB snapshot with the rejoiner
-       link ready half the time) does not end before the bench watchdog
-       expires at 3,000,000 clocks. It passes under Verilator, and the
-       difference is not yet triaged (``icarus_benches``)
+     - every unit bench and the four top-level tests of
+       ``make test-icarus`` pass there on this tree, the top-level tests
+       run to their end (``make test-icarus-top``). The 483 concurrent
+       assertions and 122 cover points are not run there, because Icarus
+       13 cannot parse them, so only the procedural checks of the benches
+       and of the reference model run. ``trip_dup`` and ``trip_cfg_crc``
+       force variables that RTL ports drive, which Icarus refuses, and
+       fail there. The other top-level tests were not run under Icarus
    * - layout checks
      - every unit is routed without router DRC violations and proved
        equal to its RTL, but no DRC, LVS or antenna check beyond the

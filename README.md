@@ -117,7 +117,7 @@ lists.
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | 10 of 10 (two of them cover runs) | `make formal` |
 | planted faults | every row killed, at most two waived | 46 killed, 0 survived, 2 waived, 2 proved equivalent | `make mutants-ci` |
-| Icarus Verilog | every bench and four top tests | the top-level testbench and every unit bench but `health` and `out_ctrl` build; 28 of the 29 unit benches were run on this tree and all pass but `resync`, which fails (not triaged), and `health` and `out_ctrl`, which no longer build, and `chan_rx` was stopped unfinished for lack of time; the vote pass that never ended was an Icarus fault and now runs, `smoke` cut at cycle 5 shows no error but the cut, and no top-level test has run to its end, **missed** | `make test-icarus` |
+| Icarus Verilog | every bench and four top tests | all 29 unit benches and `resync_full`, `smoke`, `trip_software` and `two_faults` pass on this tree, the top-level tests run to their end in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
 | CI time | under 30 minutes on eight cores, under 100 minutes on two | 53 min 50 s on the idle eight-core machine, 354 min 21 s user and 6 min 28 s system processor time, **missed**; the two-core time was not measured (known issue) | `.ci/run` on a clean clone with an empty home folder |
 | tests | all pass | the CI set passes on this tree: 29 unit benches and 67 top-level runs, each test at the first seed of its list; the other seeds and the long campaign (`make regress`) were not run on this tree but for the campaign's eight seeds, which pass; `dv/known_issues.txt` lists the checks that do not pass | `make test`, `make test-long` |
 
