@@ -175,10 +175,11 @@ package ery_pkg;
     TC_ECC        = 5,
     TC_CFG_CRC    = 6,
     TC_SOFTWARE   = 7,
-    TC_RESET      = 8
+    TC_RESET      = 8,
+    TC_PEER       = 9
   } trip_cause_e;
 
-  localparam int unsigned NumTripCauses = 9;
+  localparam int unsigned NumTripCauses = 10;
 
   // vote pass inputs of one clock
   typedef struct packed {
@@ -341,10 +342,11 @@ package ery_pkg;
     ES_OUT    = 2,
     ES_RESYNC = 3,
     ES_DIAG   = 4,
-    ES_PORT   = 5
+    ES_PORT   = 5,
+    ES_PEER   = 6
   } event_source_e;
 
-  localparam int unsigned NumEventSources = 6;
+  localparam int unsigned NumEventSources = 7;
   localparam int unsigned SoeFifoDepth = 128;
 
   // register windows of the units, 64 words each from 0x400
@@ -353,10 +355,11 @@ package ery_pkg;
     WIN_DIAG   = 1,
     WIN_SOE    = 2,
     WIN_PROOF  = 3,
-    WIN_PORT   = 4
+    WIN_PORT   = 4,
+    WIN_PEER   = 5
   } window_e;
 
-  localparam int unsigned NumWindows = 5;
+  localparam int unsigned NumWindows = 6;
   localparam int unsigned WindowIndexWidth = 6;
   localparam logic [15:0] WindowBase = 16'h0400;
 
@@ -386,7 +389,8 @@ package ery_pkg;
   localparam int unsigned IrqOverdue = 11;
   localparam int unsigned IrqSoeFrozen = 12;
   localparam int unsigned IrqSoeLost = 13;
-  localparam int unsigned NumIrq = 14;
+  localparam int unsigned IrqPeer = 14;
+  localparam int unsigned NumIrq = 15;
 
   // safety peer link
   localparam int unsigned PeerTelegramWords = 6;
@@ -456,6 +460,11 @@ package ery_pkg;
 
   // core configuration bank, word order of the register map
   typedef struct packed {
+    logic [31:0] peer_rx_id;
+    logic [31:0] peer_tx_id;
+    logic [31:0] peer_wdog;
+    logic [31:0] peer_map;
+    logic [31:0] peer_ctrl;
     logic [31:0] resync_timeout;
     logic [31:0] ack_window;
     logic [31:0] wdog_max;
@@ -475,6 +484,11 @@ package ery_pkg;
 
   // word order of core_cfg_t, last word first
   localparam core_cfg_t CoreCfgReset = {
+    32'd0,  // peer_rx_id
+    32'd0,  // peer_tx_id
+    32'd300_000,  // peer_wdog
+    32'd0,  // peer_map
+    32'h0000_0300,  // peer_ctrl
     32'd16,  // resync_timeout
     32'd640_000,  // ack_window
     32'd112_000,  // wdog_max
@@ -489,6 +503,23 @@ package ery_pkg;
     32'd2_000,  // win_open
     32'd64_000  // period
   };
+
+  // peer link fields of the core bank
+  function automatic peer_cfg_t peer_cfg(core_cfg_t core);
+    peer_cfg_t cfg;
+    cfg.enable        = core.peer_ctrl[0];
+    cfg.trip_on_loss  = core.peer_ctrl[1];
+    cfg.auto_restart  = core.peer_ctrl[2];
+    cfg.startup_count = core.peer_ctrl[15:8];
+    for (int k = 0; k < PeerCrossWords; k++) begin
+      cfg.map[k]      = peer_map_entry_t'(core.peer_map[8*k+:$bits(peer_map_entry_t)]);
+      cfg.tx_group[k] = core.peer_map[16+8*k+:GroupWidth];
+    end
+    cfg.wdog  = core.peer_wdog[PeerWdogWidth-1:0];
+    cfg.tx_id = core.peer_tx_id;
+    cfg.rx_id = core.peer_rx_id;
+    return cfg;
+  endfunction
 
   // evaluation passes of the sweep
   typedef enum logic [1:0] {
@@ -514,6 +545,7 @@ package ery_pkg;
 
   // one voted group of 32 outputs, 1 means energize
   typedef struct packed {
+    logic [WordWidth-1:0]  local_energize;
     logic [GroupWidth-1:0] group;
     logic [WordWidth-1:0]  energize;
     logic                  last;
@@ -583,14 +615,16 @@ package ery_pkg;
     logic                              tripped;
   } health_in_t;
 
-  // voter inputs of one clock
+  // Voter inputs of one clock. The peer trip word leads, so that the self-test table's
+  // patterns, written for the narrower word, still mean the same with it zero.
   typedef struct packed {
-    logic               valid;
-    vote_word_t         word;
-    logic [NumChan-1:0] voting;
-    sys_mode_e          mode;
-    logic               group_1oo2;
-    logic               group_trip;
+    logic [WordWidth-1:0] peer_trip;
+    logic                 valid;
+    vote_word_t           word;
+    logic [NumChan-1:0]   voting;
+    sys_mode_e            mode;
+    logic                 group_1oo2;
+    logic                 group_trip;
   } vote_in_t;
 
   // status gathered for the register file

@@ -1562,7 +1562,7 @@ module ery_selftest_table
   end
 
   // the rows follow the struct layouts that the script was written for
-  `ERY_ASSERT_INIT(VoteInWidth_A, $bits(vote_in_t) == 144)
+  `ERY_ASSERT_INIT(VoteInWidth_A, $bits(vote_in_t) == 144 + WordWidth)
   `ERY_ASSERT_INIT(HealthInWidth_A, $bits(health_in_t) == 95)
   `ERY_ASSERT_INIT(HealthCfgWidth_A, $bits(health_cfg_t) == 44)
   `ERY_ASSERT_INIT(HealthStateWidth_A, $bits(health_state_t) == 113)
