@@ -72,10 +72,12 @@ module ery_voter
       energize[b] = !de_energize;
     end
 
-    result_d.valid         = word.valid;
-    result_d.vote.group    = word.word.group;
-    result_d.vote.energize = energize;
-    result_d.vote.last     = word.word.last;
+    // the peer link acts after the local vote, which is kept for its telegram
+    result_d.valid               = word.valid;
+    result_d.vote.local_energize = energize;
+    result_d.vote.group          = word.word.group;
+    result_d.vote.energize       = energize & ~word.peer_trip;
+    result_d.vote.last           = word.word.last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,10 +102,15 @@ module ery_voter
   `ERY_ASSERT(Latency_A, sel_in.valid |-> ##2 result.valid, clk_i, rst_ni)
   `ERY_ASSERT(GroupFollows_A, word.valid |=> (result.vote.group == $past(word.word.group)), clk_i,
               rst_ni)
-  `ERY_ASSERT(NoVoterTrips_A, word.valid && (word.voting == '0) |=> (result.vote.energize == '0),
-              clk_i, rst_ni)
-  `ERY_ASSERT(GroupTripTrips_A, word.valid && word.group_trip |=> (result.vote.energize == '0),
-              clk_i, rst_ni)
+  `ERY_ASSERT(NoVoterTrips_A, word.valid && (word.voting == '0) |=>
+              (result.vote.local_energize == '0) && (result.vote.energize == '0), clk_i, rst_ni)
+  `ERY_ASSERT(GroupTripTrips_A, word.valid && word.group_trip |=>
+              (result.vote.local_energize == '0) && (result.vote.energize == '0), clk_i, rst_ni)
+  `ERY_ASSERT(PeerTripTrips_A, word.valid |=>
+              (result.vote.energize & $past(word.peer_trip)) == '0, clk_i, rst_ni)
+  `ERY_ASSERT(PeerAfterLocal_A, result.valid |->
+              result.vote.energize == (result.vote.local_energize & ~$past(word.peer_trip)), clk_i,
+              rst_ni)
   `ERY_ASSERT_KNOWN(ValidKnown_A, valid_o, clk_i, rst_ni)
 
 endmodule

@@ -52,6 +52,7 @@ module tb_voter;
   int clocks;
   int words;
   int mismatches_seen;
+  int peer_cleared;
   vote_in_t applied;
   vote_in_t older;
   vote_in_t oldest;
@@ -189,8 +190,9 @@ module tb_voter;
 
     expected = '0;
     expected.valid = x.valid;
+    expected.vote.local_energize = energize;
     expected.vote.group = x.word.group;
-    expected.vote.energize = energize;
+    expected.vote.energize = energize & ~x.peer_trip;
     expected.vote.last = x.word.last;
     return expected;
   endfunction
@@ -220,6 +222,25 @@ module tb_voter;
     x.mode = sys_mode_e'($urandom_range(0, 7));
     x.group_1oo2 = $urandom_range(0, 4) == 0;
     x.group_trip = $urandom_range(0, 9) == 0;
+    case ($urandom_range(0, 5))
+      0: x.peer_trip = $urandom;
+      1: x.peer_trip = WordWidth'(1) << $urandom_range(0, WordWidth - 1);
+      2: x.peer_trip = '1;
+      default: x.peer_trip = '0;
+    endcase
+    return x;
+  endfunction
+
+  // all channels energize, so the peer trip word alone shapes the group
+  function automatic vote_in_t peer_word(input logic [WordWidth-1:0] peer_trip);
+    vote_in_t x;
+    x = '0;
+    x.valid = 1'b1;
+    x.word.group = GroupWidth'($urandom_range(0, NumGroups - 1));
+    x.word.demand = '1;
+    x.voting = 4'b1111;
+    x.mode = MODE_2OO4;
+    x.peer_trip = peer_trip;
     return x;
   endfunction
 
@@ -262,6 +283,7 @@ module tb_voter;
     seen.valid = valid_a;
     seen.vote  = out_a;
     check(seen === expected, $sformatf("vote %h, expected %h", seen, expected));
+    if (expected.valid && (expected.vote.local_energize & oldest.peer_trip) != '0) peer_cleared++;
     check(valid_b === ~valid_a && out_b === ~out_a, "copy B is not the complement of copy A");
     check(mismatch === 1'b0, "comparator flags matched copies");
     check(fault_mismatch === fault_expected, $sformatf(
@@ -283,7 +305,7 @@ module tb_voter;
   // differences for the second comparator, one field at a time or none
   task automatic inject();
     int field;
-    logic [63:0] one_hot;
+    logic [127:0] one_hot;
     inject_health = health_out_t'({$urandom, $urandom});
     inject_probation = 20'($urandom);
     inject_persist = $urandom;
@@ -304,7 +326,7 @@ module tb_voter;
     inject_event_valid_flip = 1'b0;
     inject_event_flip = '0;
     inject_next_flip = '0;
-    field = $urandom_range(0, 17);
+    field = $urandom_range(0, 18);
     one_hot = '0;
     one_hot[$urandom_range(0, (field==6)?$bits(vote_out_t)-1 : $bits(health_out_t)-1)] = 1'b1;
     case (field)
@@ -319,10 +341,11 @@ module tb_voter;
       8: inject_event_valid_flip = 1'b1;
       9: inject_event_flip = event_req_t'(1) << $urandom_range(0, $bits(event_req_t) - 1);
       10: inject_next_flip = health_next_t'(1) << $urandom_range(0, $bits(health_next_t) - 1);
+      11: inject_vote_flip.local_energize = WordWidth'(1) << $urandom_range(0, WordWidth - 1);
       default: ;
     endcase
     // every field counts on every clock, a vote word without valid included
-    fault_expected = rst_n && (field <= 10);
+    fault_expected = rst_n && (field <= 11);
   endtask
 
   task automatic apply_reset();
@@ -361,6 +384,7 @@ module tb_voter;
     clocks = 0;
     words = 0;
     mismatches_seen = 0;
+    peer_cleared = 0;
     rst_n = 1'b0;
     in = '0;
     test_en = 1'b0;
@@ -401,6 +425,21 @@ module tb_voter;
       end
     end
 
+    // peer trip words over a fully energized group, then over each corner
+    step(peer_word('0), 1'b0, '0);
+    step(peer_word('1), 1'b0, '0);
+    for (int b = 0; b < WordWidth; b++) begin
+      step(peer_word(WordWidth'(1) << b), 1'b0, '0);
+      step(peer_word(~(WordWidth'(1) << b)), 1'b0, '0);
+    end
+    for (int mode = 0; mode < 8; mode++) begin
+      for (int voting = 0; voting < 16; voting++) begin
+        word = corner_word(voting, mode, 1'b0, 1'b0);
+        word.peer_trip = $urandom;
+        step(word, 1'b0, '0);
+      end
+    end
+
     // the test port takes over the inputs
     for (int n = 0; n < 2000; n++) begin
       step(random_word(), 1'b1, random_word());
@@ -420,8 +459,9 @@ module tb_voter;
     repeat (3) step('0, 1'b0, '0);
 
     check(mismatches_seen > 1000, "injected differences were not seen");
-    $display("words %0d, injected mismatches %0d, checks %0d, errors %0d", words, mismatches_seen,
-             checks, errors);
+    check(peer_cleared > 1000, "peer trip words cleared too few energized outputs");
+    $display("words %0d, injected mismatches %0d, peer-cleared words %0d, checks %0d, errors %0d",
+             words, mismatches_seen, peer_cleared, checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
