@@ -341,6 +341,13 @@ module tb_safe_state;
     maint_confirm <= 1'b0;
   endtask
 
+  // any cause but the one that reset alone latches
+  function automatic int random_cause();
+    int pick;
+    pick = int'($urandom_range(NumTripCauses - 2));
+    return (pick >= TC_RESET) ? pick + 1 : pick;
+  endfunction
+
   // full release: arm, confirm, then a frame without the trip flag
   task automatic release_all();
     trip_frame_accepted <= 1'b1;
@@ -411,13 +418,44 @@ module tb_safe_state;
     end
 
     // every cause, as a one-clock pulse and as a level
-    for (int b = 0; b < NumTripCauses - 1; b++) begin
+    for (int b = 0; b < NumTripCauses; b++) begin
+      if (b == TC_RESET) continue;
       pulse_cause(b, 1 + (b % 3) * 4);
       clock(2);
       if (out_enable || !trip_latched[b]) begin
         fail($sformatf("cause %0d did not trip", b));
       end
       release_all();
+    end
+
+    // The peer link cause is a level. The arm survives it, and every confirm is refused until
+    // it falls.
+    cause[TC_PEER] <= 1'b1;
+    clock(3);
+    if (!tripped || out_enable || !trip_latched[TC_PEER] || !trip_present[TC_PEER]) begin
+      fail("peer link cause did not trip");
+    end
+    trip_frame_accepted <= 1'b1;
+    for (int n = 0; n < 3; n++) begin
+      arm();
+      clock(2 + 5 * n);
+      if (!ack_status[0]) begin
+        fail("arm dropped by the peer link cause already present");
+      end
+      confirm();
+      clock(2);
+      if (!tripped || !trip_latched[TC_PEER] || ack_status[3:1] != 3'b001) begin
+        fail("confirm not refused for the present peer link cause");
+      end
+    end
+    cause[TC_PEER] <= 1'b0;
+    clock(2);
+    if (!tripped || !trip_latched[TC_PEER] || trip_present[TC_PEER]) begin
+      fail("peer link cause not held latched after it fell");
+    end
+    release_all();
+    if (tripped || !out_enable || trip_latched != '0) begin
+      fail("trip not released after the peer link cause fell");
     end
 
     // new causes while tripped, an old one again, and a confirm in the clock of a cause
@@ -439,7 +477,8 @@ module tb_safe_state;
       fail("confirm with a cause in the same clock released");
     end
     release_all();
-    for (int b = 0; b < NumTripCauses - 1; b++) begin
+    for (int b = 0; b < NumTripCauses; b++) begin
+      if (b == TC_RESET) continue;
       trip_frame_accepted <= 1'b1;
       arm();
       cause[b] <= 1'b1;
@@ -524,7 +563,7 @@ module tb_safe_state;
       kick <= 1'b0;
       frame_end <= 1'b0;
       if (pick < 4) begin
-        cause[$urandom_range(NumTripCauses-2)] <= 1'b1;
+        cause[random_cause()] <= 1'b1;
       end else if (pick < 30) begin
         ack_arm <= 1'b1;
       end else if (pick < 60) begin
