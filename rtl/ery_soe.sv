@@ -161,8 +161,9 @@ module ery_soe
     intake_drop = offered_count - (push_count - SlotCountWidth'(push_marker));
   end
 
-  // Slot r of a clock goes to bank (write pointer + r) mod 8, so the up to seven entries of one
-  // clock land in different banks and each bank needs one write port.
+  // Slot r of a clock goes to bank (write pointer + r) mod 8, so the up to eight entries of one
+  // clock, every source and a marker, land in different banks and each bank needs one write
+  // port.
   logic   [FifoBanks-1:0]                    bank_we;
   logic   [FifoBanks-1:0][BankAddrWidth-1:0] bank_addr;
   event_t [FifoBanks-1:0]                    bank_wdata;
@@ -549,6 +550,7 @@ module ery_soe
   assign ecc_uncorr_o = read_uncorr_q;
 
   // checks
+  `ERY_ASSERT_INIT(OneBankPerSlot_A, NumEventSources + 1 <= FifoBanks)
   `ERY_ASSERT_KNOWN(EventValidKnown_A, event_valid_i, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(WindowValidKnown_A, win_req_i.valid, clk_i, rst_ni)
   `ERY_ASSERT(FifoNoOverflow_A, FifoCountWidth'(push_count) <= fifo_free, clk_i, rst_ni)

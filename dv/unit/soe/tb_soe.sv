@@ -374,6 +374,7 @@ module tb_soe;
       ES_OUT: etype = ($urandom_range(1) == 0) ? EV_OUT_CHANGE : EV_READBACK;
       ES_RESYNC: etype = EV_RESYNC;
       ES_DIAG: etype = EV_DIAG_FAIL;
+      ES_PEER: etype = EV_PEER;
       default: etype = EV_PORT_REFUSE;
     endcase
     e.etype = event_type_e'(etype);
@@ -702,6 +703,48 @@ module tb_soe;
     read_all("reset trips");
   endtask
 
+  // one event from every source in one clock, read back in source order with the peer link last
+  task automatic test_source_order();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    bit err;
+    record_t want;
+    event_type_e expected[NumEventSources];
+    int unsigned count;
+    int unsigned taken;
+    $display("test: source order with the peer link last");
+    time_step = 1;
+    for (int s = 0; s < NumEventSources; s++) begin
+      next_valid[s] = 1'b1;
+      next_event[s] = random_event(s, 1'b0);
+      expected[s] = next_event[s].etype;
+    end
+    next_clock();
+    quiesce();
+    count = ring_m.size();
+    taken = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      want = ring_m.pop_front();
+      win_access(1'b0, RegDataLo, '0, lo, err);
+      win_read(RegDataHi, hi);
+      checks++;
+      if (err || {hi, lo} != want) begin
+        fail($sformatf("source order record %0d: %h, expected %h", i, {hi, lo}, want));
+      end
+      if (event_type_e'(hi[31:26]) == EV_SECOND) continue;
+      checks++;
+      if (taken >= NumEventSources || event_type_e'(hi[31:26]) != expected[taken]) begin
+        fail($sformatf("source order record %0d has type %0d", i, hi[31:26]));
+      end
+      taken++;
+    end
+    checks++;
+    if (taken != NumEventSources || expected[ES_PEER] != EV_PEER) begin
+      fail($sformatf("source order: %0d of %0d sources recorded", taken, NumEventSources));
+    end
+    read_record("source order empty", 0);
+  endtask
+
   task automatic test_window_errors();
     logic [31:0] value;
     bit err;
@@ -746,6 +789,7 @@ module tb_soe;
 
     test_reset_trip();
     test_window_errors();
+    test_source_order();
     test_order_and_time();
     test_burst();
     test_fifo_full();
