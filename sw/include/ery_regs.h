@@ -121,7 +121,8 @@
 #define ERY_TC_CFG_CRC    (1u << 6)
 #define ERY_TC_SOFTWARE   (1u << 7)
 #define ERY_TC_RESET      (1u << 8)
-#define ERY_TC_MASK       0x000001FFu
+#define ERY_TC_PEER       (1u << 9)
+#define ERY_TC_MASK       0x000003FFu
 
 /* SW_TRIP */
 #define ERY_SW_TRIP_TRIP 0x00000001u
@@ -158,7 +159,8 @@
 #define ERY_IRQ_OVERDUE         (1u << 11)
 #define ERY_IRQ_SOE_FROZEN      (1u << 12)
 #define ERY_IRQ_SOE_LOST        (1u << 13)
-#define ERY_IRQ_ALL             0x00003FFFu
+#define ERY_IRQ_PEER            (1u << 14)
+#define ERY_IRQ_ALL             0x00007FFFu
 
 /* PULSE_CMD */
 #define ERY_PULSE_CMD_GROUP_MASK  0x0000001Fu
@@ -265,7 +267,12 @@
 #define ERY_CORE_WDOG_MAX         0x28u
 #define ERY_CORE_ACK_WINDOW       0x2Cu
 #define ERY_CORE_RESYNC_TIMEOUT   0x30u
-#define ERY_CORE_WORDS            13u
+#define ERY_CORE_PEER_CTRL        0x34u
+#define ERY_CORE_PEER_MAP         0x38u
+#define ERY_CORE_PEER_WDOG        0x3Cu
+#define ERY_CORE_PEER_TX_ID       0x40u
+#define ERY_CORE_PEER_RX_ID       0x44u
+#define ERY_CORE_WORDS            18u
 
 #define ERY_CORE_PERIOD_RESET           64000u
 #define ERY_CORE_WIN_OPEN_RESET         2000u
@@ -280,12 +287,36 @@
 #define ERY_CORE_WDOG_MAX_RESET         112000u
 #define ERY_CORE_ACK_WINDOW_RESET       640000u
 #define ERY_CORE_RESYNC_TIMEOUT_RESET   16u
+#define ERY_CORE_PEER_CTRL_RESET        0x00000300u
+#define ERY_CORE_PEER_MAP_RESET         0u
+#define ERY_CORE_PEER_WDOG_RESET        300000u
+#define ERY_CORE_PEER_TX_ID_RESET       0u
+#define ERY_CORE_PEER_RX_ID_RESET       0u
 
 #define ERY_CORE_PERIOD_MIN        64000u
 #define ERY_CORE_PERIOD_MAX        6400000u
 #define ERY_CORE_WINDOW_MIN        1024u
 #define ERY_CORE_PERSIST_LIMIT_MAX 255u
 #define ERY_CORE_XCHECK_FILTER_MAX 15u
+#define ERY_CORE_PEER_WDOG_MIN     1u
+#define ERY_CORE_PEER_WDOG_MAX     1048575u
+
+/* PEER_CTRL */
+#define ERY_PEER_CTRL_ENABLE        0x00000001u
+#define ERY_PEER_CTRL_TRIP_ON_LOSS  0x00000002u
+#define ERY_PEER_CTRL_AUTO_RESTART  0x00000004u
+#define ERY_PEER_CTRL_STARTUP_MASK  0x0000FF00u
+#define ERY_PEER_CTRL_STARTUP_SHIFT 8u
+
+/* PEER_MAP, entry k (0 or 1) in bits 8k+6:8k */
+#define ERY_PEER_MAP_GROUP_SHIFT(k)  (8u * (uint32_t)(k))
+#define ERY_PEER_MAP_GROUP_MASK(k)   (0x1Fu << ERY_PEER_MAP_GROUP_SHIFT(k))
+#define ERY_PEER_MAP_ENABLE(k)       (0x20u << (8u * (uint32_t)(k)))
+#define ERY_PEER_MAP_DEENERGIZE(k)   (0x40u << (8u * (uint32_t)(k)))
+#define ERY_PEER_MAP_TX_GROUP0_MASK  0x001F0000u
+#define ERY_PEER_MAP_TX_GROUP0_SHIFT 16u
+#define ERY_PEER_MAP_TX_GROUP1_MASK  0x1F000000u
+#define ERY_PEER_MAP_TX_GROUP1_SHIFT 24u
 
 /* analog point table, two words per point */
 #define ERY_ANALOG_WORD0_OFFSET(p) (ERY_ANALOG_SHADOW_OFFSET + 8u * (uint32_t)(p))
@@ -332,6 +363,7 @@
 #define ERY_WIN_SOE_BASE    0x600u
 #define ERY_WIN_PROOF_BASE  0x700u
 #define ERY_WIN_PORT_BASE   0x800u
+#define ERY_WIN_PEER_BASE   0x900u
 
 /* resync window */
 #define ERY_RESYNC_STATUS_OFFSET     (ERY_WIN_RESYNC_BASE + 0x00u)
@@ -456,5 +488,56 @@
 #define ERY_PORT_LOW_SHIFT     0u
 #define ERY_PORT_HIGH_MASK     0xFFFF0000u
 #define ERY_PORT_HIGH_SHIFT    16u
+
+/* peer link window */
+#define ERY_PEER_STATUS_OFFSET      (ERY_WIN_PEER_BASE + 0x00u)
+#define ERY_PEER_CMD_OFFSET         (ERY_WIN_PEER_BASE + 0x04u)
+#define ERY_PEER_RX_SEQ_OFFSET      (ERY_WIN_PEER_BASE + 0x08u)
+#define ERY_PEER_TX_SEQ_OFFSET      (ERY_WIN_PEER_BASE + 0x0Cu)
+#define ERY_PEER_MARK_OFFSET        (ERY_WIN_PEER_BASE + 0x10u)
+#define ERY_PEER_WDOG_COUNT_OFFSET  (ERY_WIN_PEER_BASE + 0x14u)
+#define ERY_PEER_HELD_OFFSET(k)     (ERY_WIN_PEER_BASE + 0x18u + 4u * (uint32_t)(k))
+#define ERY_PEER_APPLIED_OFFSET(k)  (ERY_WIN_PEER_BASE + 0x20u + 4u * (uint32_t)(k))
+#define ERY_PEER_VALID_OFFSET       (ERY_WIN_PEER_BASE + 0x28u)
+#define ERY_PEER_ERR_LEN_OFFSET     (ERY_WIN_PEER_BASE + 0x2Cu)
+#define ERY_PEER_ERR_CHECK_OFFSET   (ERY_WIN_PEER_BASE + 0x30u)
+#define ERY_PEER_ERR_SEQ_OFFSET     (ERY_WIN_PEER_BASE + 0x34u)
+#define ERY_PEER_TX_COUNT_OFFSET    (ERY_WIN_PEER_BASE + 0x38u)
+#define ERY_PEER_TX_REPLACED_OFFSET (ERY_WIN_PEER_BASE + 0x3Cu)
+#define ERY_PEER_STATE_MASK         0x00000003u
+#define ERY_PEER_STATE_SHIFT        0u
+#define ERY_PEER_REASON_MASK        0x0000001Cu
+#define ERY_PEER_REASON_SHIFT       2u
+#define ERY_PEER_RESTART_REFUSED    0x00000040u
+#define ERY_PEER_RX_TRIPPED         0x00000080u
+#define ERY_PEER_RX_MODE_MASK       0x00000700u
+#define ERY_PEER_RX_MODE_SHIFT      8u
+#define ERY_PEER_RX_STATE_MASK      0x00001800u
+#define ERY_PEER_RX_STATE_SHIFT     11u
+#define ERY_PEER_CONSECUTIVE_MASK   0x00FF0000u
+#define ERY_PEER_CONSECUTIVE_SHIFT  16u
+#define ERY_PEER_MARKED             0x01000000u
+#define ERY_PEER_CMD_RESTART        0x00000001u
+#define ERY_PEER_WDOG_COUNT_MASK    0x000FFFFFu
+#define ERY_PEER_WDOG_COUNT_SHIFT   0u
+#define ERY_PEER_ERR_LOW_MASK       0x0000FFFFu
+#define ERY_PEER_ERR_LOW_SHIFT      0u
+#define ERY_PEER_ERR_HIGH_MASK      0xFFFF0000u
+#define ERY_PEER_ERR_HIGH_SHIFT     16u
+
+/* link states, PEER_STATUS bits 1:0 and 12:11 */
+#define ERY_PEER_DISABLED 0u
+#define ERY_PEER_STARTUP  1u
+#define ERY_PEER_OK       2u
+#define ERY_PEER_FAILED   3u
+
+/* reasons of an invalid telegram or expiry, PEER_STATUS bits 4:2 */
+#define ERY_PEER_REASON_NONE     0u
+#define ERY_PEER_REASON_SHORT    1u
+#define ERY_PEER_REASON_LONG     2u
+#define ERY_PEER_REASON_CRC      3u
+#define ERY_PEER_REASON_TYPE     4u
+#define ERY_PEER_REASON_SEQUENCE 5u
+#define ERY_PEER_REASON_WATCHDOG 6u
 
 #endif
