@@ -28,6 +28,16 @@ module ery_top
   input  logic [WordWidth-1:0]              om_rx_tdata_i,
   input  logic                              om_rx_tlast_i,
 
+  // safety peer link
+  input  logic                              peer_rx_tvalid_i,
+  output logic                              peer_rx_tready_o,
+  input  logic [WordWidth-1:0]              peer_rx_tdata_i,
+  input  logic                              peer_rx_tlast_i,
+  output logic                              peer_tx_tvalid_o,
+  input  logic                              peer_tx_tready_i,
+  output logic [WordWidth-1:0]              peer_tx_tdata_o,
+  output logic                              peer_tx_tlast_o,
+
   // de-energize pair
   output logic                              out_enable_o,
   output logic                              out_enable_n_o,
@@ -362,6 +372,15 @@ module ery_top
   logic [WordWidth-1:0] dap_wdata;
   logic port_event_valid;
   event_req_t port_event;
+
+  // safety peer link
+  peer_cfg_t peer_config;
+  logic [GroupWidth-1:0] vote_group;
+  logic [WordWidth-1:0] vote_peer_trip;
+  logic peer_trip;
+  logic peer_event_valid;
+  event_req_t peer_event;
+  logic peer_state_change;
 
   // register file ports of the units
   logic [1:0] dap_err_reason;
@@ -795,6 +814,7 @@ module ery_top
       vote_in.mode        = health_a.mode;
       vote_in.group_1oo2  = cfg_group_1oo2[sweep_word.addr[GroupWidth-1:0]];
       vote_in.group_trip  = group_trip[sweep_word.addr[GroupWidth-1:0]];
+      vote_in.peer_trip   = vote_peer_trip;
     end
   end
 
@@ -822,6 +842,41 @@ module ery_top
     .test_in_i(voter_test_in),
     .valid_o  (vote_b_valid),
     .out_o    (vote_b)
+  );
+
+  // peer link
+  assign peer_config = peer_cfg(core_cfg);
+  assign vote_group  = sweep_word.addr[GroupWidth-1:0];
+
+  // The transmitter takes copy A's words as the output controller does, masked during a
+  // voter test.
+  ery_peer_link u_peer_link (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .s_tvalid_i      (peer_rx_tvalid_i),
+    .s_tready_o      (peer_rx_tready_o),
+    .s_tdata_i       (peer_rx_tdata_i),
+    .s_tlast_i       (peer_rx_tlast_i),
+    .m_tvalid_o      (peer_tx_tvalid_o),
+    .m_tready_i      (peer_tx_tready_i),
+    .m_tdata_o       (peer_tx_tdata_o),
+    .m_tlast_o       (peer_tx_tlast_o),
+    .cfg_i           (peer_config),
+    .cfg_boundary_i  (cfg_boundary),
+    .us_tick_i       (us_tick),
+    .vote_start_i    (vote_start),
+    .vote_group_i    (vote_group),
+    .vote_peer_trip_o(vote_peer_trip),
+    .local_valid_i   (vote_a_valid && !voter_busy),
+    .local_i         (vote_a),
+    .tripped_i       (tripped),
+    .mode_i          (health_a.mode),
+    .win_req_i       (win_req[WIN_PEER]),
+    .win_rsp_o       (win_rsp[WIN_PEER]),
+    .trip_o          (peer_trip),
+    .event_valid_o   (peer_event_valid),
+    .event_o         (peer_event),
+    .state_change_o  (peer_state_change)
   );
 
   ery_dup_cmp u_dup_cmp (
@@ -904,6 +959,7 @@ module ery_top
                                 soe_ecc_uncorr;
     trip_cause[TC_CFG_CRC]    = cfg_crc_trip;
     trip_cause[TC_SOFTWARE]   = sw_trip;
+    trip_cause[TC_PEER]       = peer_trip;
   end
 
   ery_safe_state u_safe_state (
@@ -973,6 +1029,7 @@ module ery_top
     unit_irq[IrqOverdue]   = proof_irq_overdue;
     unit_irq[IrqSoeFrozen] = soe_irq_frozen;
     unit_irq[IrqSoeLost]   = soe_irq_lost;
+    unit_irq[IrqPeer]      = peer_state_change;
   end
 
   ery_regfile u_regfile (
@@ -1281,6 +1338,8 @@ module ery_top
     soe_event[ES_DIAG]   = diag_event;
     soe_valid[ES_PORT]   = port_event_valid;
     soe_event[ES_PORT]   = port_event;
+    soe_valid[ES_PEER]   = peer_event_valid;
+    soe_event[ES_PEER]   = peer_event;
   end
 
   ery_soe u_soe (
@@ -1333,7 +1392,6 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    us_tick,
     sec_tick
   };
 
@@ -1346,7 +1404,7 @@ module ery_top
   // Receivers raise tready on the first clock after reset and keep it high. The attempt is
   // gated by the sampled reset, because disable iff reads the current value and so does not
   // cover the attempt on the release edge, which would demand tready one clock early.
-  `ERY_ASSERT(a_rx_ready, rst_n |=> (&ch_rx_tready_o), clk_i, rst_n)
+  `ERY_ASSERT(a_rx_ready, rst_n |=> (&ch_rx_tready_o) && peer_rx_tready_o, clk_i, rst_n)
   `ERY_ASSERT(a_enable_pair, out_enable_o == !out_enable_n_o, clk_i, rst_n)
   `ERY_ASSERT(a_tripped_disabled, tripped |-> ##2 !out_enable_o, clk_i, rst_n)
 

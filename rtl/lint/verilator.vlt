@@ -22,3 +22,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_top.sv" -match "*unused_outputs*"
 
 // The health manager reads its record only in the stored form, on the output.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_health.sv" -match "*'events'*"
+
+// The output controller stores the words after the peer AND, and the comparator alone
+// checks the local words before it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_out_ctrl.sv" -match "*'vote_?_i'*"
+
+// The peer link configuration takes only the peer words of the core bank.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_pkg.sv" -match "*'core'*"
