@@ -855,6 +855,8 @@ module ery_tb_model
     if (w[CoreXcheckFilter] < 1 || w[CoreXcheckFilter] > 15) return 1'b0;
     if (w[CoreWdogMin] >= w[CoreWdogMax]) return 1'b0;
     if (w[CoreAckWindow] == 0) return 1'b0;
+    if (w[CorePeerWdog] < 1 || w[CorePeerWdog] >= (1 << PeerWdogWidth)) return 1'b0;
+    if (w[CorePeerCtrl][15:8] == 0) return 1'b0;
     return 1'b1;
   endfunction
 

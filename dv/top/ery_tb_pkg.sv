@@ -67,6 +67,8 @@ package ery_tb_pkg;
   localparam int unsigned CoreWdogMax = 10;
   localparam int unsigned CoreAckWindow = 11;
   localparam int unsigned CoreResyncTimeout = 12;
+  localparam int unsigned CorePeerCtrl = 13;
+  localparam int unsigned CorePeerWdog = 15;
 
   // result code of an uncorrectable chunk buffer word, and the codes counted in RESYNC_ABORTS
   localparam int unsigned RsBufferEcc = 10;
