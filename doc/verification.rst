@@ -2000,6 +2000,16 @@ measured, the checks not yet run and the weaknesses found so far.
        ``selftest_dr17`` and ``dr17_selftest_tick`` pass under Verilator
        at every seed of their lists (``make test-one T=<test>``). The
        rest of ``make test`` was not run on it
+   * - self-test table and the peer trip word
+     - the table was not regenerated when ``vote_in_t`` gained its
+       leading ``peer_trip`` word. Its rows fill the low 144 bits, so
+       every pattern injects a peer trip word of zero and the peer AND
+       of the voters, with the ``local_energize`` result it leaves
+       beside ``energize``, is tested only with that word clear. The
+       width check at the end of ``rtl/ery_selftest_table.sv`` was
+       changed by hand to accept the wider word until the table is
+       regenerated. The voter stuck-at figures above were measured
+       before the peer AND was added and were not measured again
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on
