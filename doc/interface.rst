@@ -1163,7 +1163,7 @@ A telegram is six 32-bit words, with ``tlast`` on the sixth.
    * - 2
      - echo
      - sequence number of the newest valid telegram the sender has
-       received, 0 before the first
+       received since its link was enabled, 0 before the first
    * - 3
      - cross-trip 0
      - 32 outputs of the sender's local group ``TX_GROUP0``, 1 energize
@@ -1232,7 +1232,8 @@ relearned, so any number is taken, from the clock the link enters
 STARTUP or FAILED up to the first valid telegram in STARTUP. The
 outcome of a telegram is decided on the clock after its last beat. A
 telegram whose first beat came before the clock on which the link was
-enabled, disabled or entered STARTUP is dropped without a count.
+enabled, disabled or entered STARTUP is dropped without a count, and so
+is every telegram while the link is disabled.
 
 Round-trip watchdog
 ~~~~~~~~~~~~~~~~~~~
@@ -1240,7 +1241,8 @@ Round-trip watchdog
 Arrival gaps alone do not bound the age of the data, because a queue
 in the transport can hold every telegram just under any gap limit. The
 watchdog therefore times the round trip. It counts microseconds (64
-clocks) since its latest restart, and it restarts on these events:
+clocks) since its latest restart while the link is enabled, and it is
+held at 0 while the link is DISABLED. It restarts on these events:
 
 * the configuration boundary that enables the link,
 * each entry to STARTUP,
@@ -1251,9 +1253,13 @@ clocks) since its latest restart, and it restarts on these events:
 
 The first telegram that starts on ``peer_tx`` after a restart is
 marked, and its sequence number is kept. Until then no echo restarts
-the watchdog. The watchdog expires when its count reaches
+the watchdog. A valid telegram restarts it on its echo in any enabled
+state, FAILED included. The watchdog expires when its count reaches
 ``PEER_WDOG``. An expiry is counted, is reason 6, and sends STARTUP or
-OK to FAILED.
+OK to FAILED. Expiries in FAILED are counted too and leave the state
+as it is. On a clock where the link enters STARTUP the watchdog
+restarts for that entry, and an expiry due on that clock is not
+counted.
 
 A valid telegram that echoes the marked number was built by the peer
 after the marked telegram was sent, which was after the restart. Each
@@ -1311,9 +1317,10 @@ Link states
        or ``PEER_RX_ID`` with the link enabled
    * - STARTUP
      - OK
-     - a valid telegram makes ``PEER_CTRL`` bits 15:8 consecutive valid
-       telegrams since the entry to STARTUP, and the watchdog has
-       restarted on an echo since that entry
+     - a valid telegram brings the count of consecutive valid telegrams
+       since the entry to STARTUP to ``PEER_CTRL`` bits 15:8 or more,
+       and the watchdog has restarted on an echo since that entry, the
+       echo of that telegram included
    * - STARTUP, OK
      - FAILED
      - an invalid telegram, or a watchdog expiry
@@ -1322,13 +1329,21 @@ Link states
      - a restart command (``PEER_CMD`` bit 0), or, with
        ``PEER_CTRL`` bit 2 set, the next configuration boundary
 
-A restart command is taken only on a clock where the link is FAILED.
-Otherwise it has no effect and sets ``PEER_STATUS`` bit 6. Automatic
-restart therefore happens at most once per local cycle. Entering
-STARTUP sets the held and newest words to all ones and restarts the
-watchdog and the count of consecutive valid telegrams. Telegrams that
-are valid in FAILED update the echo and the latest sequence number, but
-neither the held words nor the state.
+The unit takes each configuration boundary on the clock after
+``cfg_boundary``, where the committed values show. The transitions at a
+boundary, the automatic restart and the build of the telegram therefore
+fall on that clock.
+
+A restart command is a write of ``PEER_CMD`` through the safety gate
+with bit 0 set in a written byte 0. It is taken only on a clock where
+the link is FAILED, and then clears ``PEER_STATUS`` bit 6. Otherwise it
+has no effect and sets that bit. Automatic restart happens at most once
+per local cycle. Entering STARTUP sets the held and newest words to all
+ones and restarts the watchdog and the count of consecutive valid
+telegrams. That count grows with each valid telegram in STARTUP and OK,
+holds in FAILED and is cleared when the link is disabled. Telegrams
+that are valid in FAILED update the echo and the latest sequence
+number, but neither the held words nor the state.
 
 Held and applied words
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1339,14 +1354,15 @@ held word, the AND of the word k of every valid telegram taken in
 STARTUP or OK since the latest vote pass start, and the newest word,
 that of the newest such telegram. The clock on which a vote pass starts
 samples the held words and then sets each held word to its newest word.
-One pass therefore never mixes two samples. A telegram whose last beat
+A telegram taken on that clock is ANDed in after this restart. One pass
+therefore never mixes two samples. A telegram whose last beat
 transfers on clock c is in the sample of a vote pass that starts on
 clock c + 2 or later, and never in one that starts earlier.
 
 Each received word has a map entry in ``PEER_MAP``: an enable, a
 target output group and an action while the link is not OK. At the
 start of each vote pass the applied word of entry k is formed from the
-link state of that clock:
+map and the link state of that clock, before any transition on it:
 
 .. list-table::
    :header-rows: 1
@@ -1376,7 +1392,9 @@ Link loss as a trip cause
 With ``PEER_CTRL`` bits 0 and 1 set, ``TC_PEER`` is a level trip cause,
 present while the link is not OK, STARTUP included. The trip cannot be
 acknowledged until the link is OK, and a link that has not reached OK
-after it was enabled also holds the trip.
+after it was enabled also holds the trip. ``trip_o`` follows the link state
+register and ``PEER_CTRL`` bit 1, so it is high exactly while the state
+is STARTUP or FAILED and that bit is set.
 
 Transmit
 ~~~~~~~~
@@ -1387,20 +1405,25 @@ words are the voted words of the local groups ``TX_GROUP0`` and
 ``TX_GROUP1`` as voter copy A formed them before the applied peer words
 were ANDed in, and 0 while the system is tripped on that clock. A word
 sent after the peer AND would let two solvers that map groups onto each
-other hold each other de-energized for good after any trip. The header
-carries the tripped flag, the mode and the link state of that clock,
-and the echo is the sequence number of the newest valid telegram
-received.
+other hold each other de-energized for good after any trip. The unit
+keeps the latest word of each group from the vote words, 0 until the
+first after reset. The header carries the tripped flag, the mode and
+the link state that the clock leaves the link in (STARTUP on the
+boundary that enables it), and the echo is the sequence number of the
+newest valid telegram received.
 
-The telegram is offered on ``peer_tx`` from the clock after it is built,
-and its CRC is computed a word per clock as it is sent. If the previous
-telegram is still waiting for ``tready``, a telegram already started
-(its first beat transferred) is sent whole first, and a built one not
-yet started is replaced by the new one and counted in
-``PEER_TX_REPLACED``. The sequence number counts only telegrams that
-start, so a replacing telegram takes the number of the one it replaced.
-A telegram started before a boundary that disables the link is sent
-whole, and one built but not started is discarded there.
+A telegram starts on the clock its first beat is first offered, because
+an offered beat must stay on the stream until it is taken. A telegram
+built while the stream is free starts on the clock after it is built.
+One built while another is being sent waits behind it and starts on
+the clock after that one's last beat. A waiting telegram is replaced
+by the next one built and counted in ``PEER_TX_REPLACED``. The sequence
+number counts only telegrams that start, so a replacing telegram takes
+the number of the one it replaced. The CRC starts from the
+``PEER_TX_ID`` of the clock before the telegram starts and is computed
+a word per clock as it is sent. A telegram started before a boundary
+that disables the link is sent whole, and a waiting one is discarded
+there.
 
 Records and counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -1410,8 +1433,12 @@ An ``EV_PEER`` record is written only when the link state changes, so
 a babbling transport cannot flood the event ring or its FIFO. Its data
 gives the reason of the change (0 for a change not caused by a fault),
 the previous and the new state, and the number of invalid telegrams
-since the previous ``EV_PEER`` record. ``IRQ_STATUS`` bit 14 is set on
-every change of the link state.
+since the previous ``EV_PEER`` record, the one that caused the change
+included and expiries left out. An invalid telegram and an expiry on
+one clock are both counted, and the expiry gives the reason. The record
+is offered, and ``state_change_o`` pulses for ``IRQ_STATUS`` bit 14, on
+the clock after every change of the link state. Every counter of the
+window saturates at all ones and returns to 0 only at reset.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1434,11 +1461,15 @@ Requests that meet
      - refused, ``PEER_STATUS`` bit 6 set, the link stays FAILED
    * - watchdog expiry and a valid echo on one clock
      - the expiry wins
+   * - watchdog expiry and an invalid telegram on one clock
+     - both counted, the expiry gives the reason
+   * - watchdog expiry and an entry to STARTUP on one clock
+     - the watchdog restarts for the entry, the expiry is not counted
    * - valid telegram completing STARTUP and an expiry on one clock
      - the expiry wins, the link goes to FAILED
    * - transmit trigger while the previous telegram waits
-     - a started telegram is sent whole, an unstarted one is replaced
-       and counted
+     - a started telegram is sent whole, one waiting behind it is
+       replaced and counted
 
 Reset
 ~~~~~
@@ -2689,18 +2720,21 @@ tables are from the window base.
      - [1:0] link state (``peer_state_e``), [4:2] reason of the latest
        invalid telegram or expiry, [6] latest restart command refused,
        [7] tripped flag, [10:8] mode and [12:11] link state of the
-       newest valid telegram, [23:16] consecutive valid telegrams since
-       the entry to STARTUP (saturating), [24] a sent telegram is marked
+       newest valid telegram since enable, [23:16] consecutive valid
+       telegrams since the entry to STARTUP (saturating), [24] a sent
+       telegram is marked
    * - 0x04
      - ``PEER_CMD``
      - WO
      - S
-     - [0] restart a FAILED link
+     - [0] restart a FAILED link, refused with an error without the
+       safety gate
    * - 0x08
      - ``PEER_RX_SEQ``
      - RO
      -
-     - sequence number of the newest valid telegram (the echo sent)
+     - sequence number of the newest valid telegram since enable (the
+       echo sent)
    * - 0x0C
      - ``PEER_TX_SEQ``
      - RO

@@ -53,6 +53,8 @@ rtl/ery_selftest_table.sv
 rtl/ery_selftest.sv
 rtl/ery_soe.sv
 rtl/ery_proof_track.sv
+rtl/ery_peer_tx.sv
+rtl/ery_peer_link.sv
 rtl/ery_trivium.sv
 rtl/ery_tap.sv
 rtl/ery_dap_bridge.sv

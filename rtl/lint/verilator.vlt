@@ -22,3 +22,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_top.sv" -match "*unused_outputs*"
 
 // The health manager reads its record only in the stored form, on the output.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_health.sv" -match "*'events'*"
+
+// Linted on its own, before the top instantiates it, the unit sees the reset of its
+// assertions as a synchronous use of its asynchronous reset, as any unit does without the
+// reset synchronizer in front.
+lint_off -rule SYNCASYNCNET -file "*rtl/ery_peer_link.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/ery_peer_tx.sv" -match "*rst_ni*"

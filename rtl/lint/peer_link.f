@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/lib/ery_ecc_pkg.sv
+rtl/lib/ery_crc_pkg.sv
+rtl/ery_pkg.sv
+rtl/ery_peer_tx.sv
+rtl/ery_peer_link.sv
