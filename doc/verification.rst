@@ -1190,6 +1190,81 @@ apart, and any other difference fails the test.
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C
 
+Safety peer link bench
+~~~~~~~~~~~~~~~~~~~~~~
+
+The peer link has a unit bench of its own, ``dv/unit/peer_link``, run by
+``make run/unit/peer_link`` and in the unit set of ``make test``. The
+top-level testbench does not yet drive the peer link ports.
+
+The bench holds a clock-by-clock reference model of the link written
+from the specification, with a CRC-32P4 computed bit by bit over bytes
+from the polynomial, checked first against the check values of the
+specification. A local cycle of 120 clocks drives the vote pass, the
+pre-peer words of every group and the configuration boundary, and a
+microsecond tick comes every 16 clocks. A peer model sends telegrams on
+its own period through a transport queue with an optional delay and
+gaps between beats. It injects short, long, corrupted, wrong-ID,
+wrong-type, repeated, skipped, reordered and inserted telegrams and a
+babbling stream, and checks every telegram the unit sends (length, CRC
+under ``PEER_TX_ID``, type, consecutive sequence numbers). On every
+clock the bench compares with the model ``tready``, every beat offered
+on ``peer_tx``, ``trip_o``, ``EV_PEER`` and its data,
+``state_change_o``, the peer trip word of the vote word's group and the
+answer to every window access, among them a background reader of
+random registers and unmapped indices.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks beyond the model
+   * - CRC
+     - ``123456789`` under 0xFFFF_FFFF and the two telegram check values
+   * - reset values
+     - every register after reset, nothing sent while disabled
+   * - valid stream
+     - enable to STARTUP with ``trip_o``, OK after the valid telegrams
+       and an echo, a peer sequence that wraps at 2^32
+   * - invalid reasons
+     - each of the nine faults from OK gives FAILED, its reason in
+       ``PEER_STATUS`` and one ``EV_PEER`` with that reason
+   * - restart command
+     - refused in OK (bit 6), refused without the safety gate, no
+       command without byte 0, taken in FAILED, window errors
+   * - automatic restart
+     - a babbling link for eight cycles gives at most one entry to
+       STARTUP per boundary and one ``EV_PEER`` per state change
+   * - watchdog
+     - restarts on echoes keep the count below ``PEER_WDOG``, a delaying
+       queue expires it (reason 6), expiries go on in FAILED
+   * - held words
+     - a peer demand in one telegram of a peer period of 9 clocks reaches
+       the next vote pass and is gone in the one after
+   * - vote start edge
+     - a telegram whose last beat is on the vote start clock is in the
+       sample of the next pass only
+   * - actions
+     - applied words in OK, with de-energize and ignore in FAILED, and of
+       a disabled entry
+   * - backpressure
+     - ``tready`` low for five cycles starts one telegram, queues one and
+       replaces three, then a stream ready 30% of the time
+   * - tripped
+     - cross-trip words equal the pre-peer words of ``TX_GROUP0`` and
+       ``1``, 0 and the tripped flag while tripped
+   * - configuration changes
+     - an RX ID change, a disable and a TX ID change with telegrams in
+       flight both ways, nothing counted while disabled, the sequence
+       from 0 after the enable
+   * - reset in flight
+     - reset with a telegram half sent and one half received
+   * - random
+     - 1,500 cycles of random peer periods (12 to 1,212 clocks), faults,
+       delays, gaps, backpressure, trips, map, group and ID commits,
+       restart commands and resets
+
 Formal
 ------
 

@@ -1,0 +1,8 @@
++incdir+rtl
++incdir+dv/unit/common
+-f rtl/ery_lib.f
+-f rtl/ery_sram_models.f
+rtl/ery_pkg.sv
+rtl/ery_peer_tx.sv
+rtl/ery_peer_link.sv
+dv/unit/peer_link/tb_peer_link.sv
