@@ -1370,6 +1370,20 @@ the behaviour the property is about.
      - whenever the intake FIFO is empty, the events offered so far
        equal the records written to the ring (second markers aside) plus
        ``SOE_DROPPED``
+   * - ``ery_peer_link``
+     - ``PeerZeroReached``
+     - a bit of a cross-trip word that is 0 in a valid telegram taken in
+       STARTUP or OK is 1 in ``vote_peer_trip_o`` for every vote word of
+       the entry's target group in the next vote pass that starts two or
+       more clocks after the telegram's last beat, when the link is OK
+       and the entry enabled at that start, unless the link entered
+       STARTUP or was disabled in between
+   * -
+     - ``ActionWhileNotOk``
+     - in a pass that started with the link STARTUP or FAILED, the peer
+       trip word of a group is all ones when an enabled entry with the
+       de-energize action targets it and 0 otherwise, and in a pass that
+       started with the link DISABLED it is always 0
 
 Assumptions and cuts
 ~~~~~~~~~~~~~~~~~~~~
@@ -1416,6 +1430,15 @@ Assumptions and cuts
   22 clocks of events) cannot be reached, so loss is proved for the
   frozen ring only, and loss by overflow is left to the ``soe`` unit
   test.
+* ``ery_peer_link`` is proved whole with its configuration free on
+  every clock. The property takes the cross-trip words from the beats
+  on ``peer_rx`` and watches inside the unit which telegram is taken
+  (``take_held``), the link state and the entries to STARTUP and
+  DISABLED. Four helper assertions, proved with the rest, make the
+  properties inductive (framing against the beats, the words kept, the
+  zeros held, the vote start sample). Which telegrams are valid is left
+  to the ``peer_link`` unit test, as is the bound on the age of the
+  applied words.
 
 Results
 ~~~~~~~
@@ -1423,8 +1446,10 @@ Results
 The ``health`` proof was run again alone after the save and restore of
 the self-test were added (``dv/formal/run.sh health``, the script of
 ``make formal``). With the restore left without its complement back it
-fails ``RestoredExactly`` at step 19. The other rows are from the last
-whole run.
+fails ``RestoredExactly`` at step 19. The two ``peer_link`` rows were
+run alone in the same way (``dv/formal/run.sh peer_link
+peer_link_reach``), and ``make formal`` was not run again on this tree.
+The other rows are from the last whole run.
 
 .. list-table:: Proof results (``make formal``, one run on the shared machine)
    :header-rows: 1
@@ -1474,6 +1499,14 @@ whole run.
      - cover, depth 8
      - reached
      - 2 s
+   * - ``peer_link``
+     - unbounded, ``abc pdr``
+     - pass
+     - 11 s
+   * - ``peer_link_reach``
+     - cover, depth 16
+     - both reached
+     - 3 s
 
 The steps took 3 min 0 s in all, the simulator runs 6 s of it. The
 whole ``make formal`` call took 10 min 52 s on the shared machine at a
@@ -1481,6 +1514,18 @@ load average near 50, most of it before the first step started, which
 was not looked into. ``resync_reach`` forwards a first chunk at step 19
 and closes a resync that forwarded one at step 22. ``soe_reach`` drains
 the FIFO after both a written and a dropped event at step 5.
+``peer_link_reach`` applies a zero of a telegram taken in STARTUP to a
+pass that starts with the link OK at step 11, and a de-energize action
+at step 3.
+
+The ``peer_link`` proof without the helper assertions ran out of its
+600 s without an answer. Against planted faults in a copy of the unit
+it failed each time: a FAILED link that ignores the de-energize action
+fails ``ActionWhileNotOk`` at step 4, and an OK pass that applies all
+ones fails ``PeerZeroReached`` at step 11 (a bounded run at depth 20).
+An OK pass that applies the newest word instead of the held one fails
+the helper ``SampleKept`` at step 17 in a bounded run at depth 20, and
+``abc pdr`` gave no answer on that fault within 600 s.
 
 The proofs were also run once against a planted fault in a copy of the
 unit, or against a property made false on purpose, and each of these

@@ -1,0 +1,218 @@
+module ery_peer_link_props
+  import ery_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  s_tvalid_i,
+    input logic                  s_tready_o,
+    input logic [WordWidth-1:0]  s_tdata_i,
+    input logic                  s_tlast_i,
+    input logic                  vote_start_i,
+    input logic [GroupWidth-1:0] vote_group_i,
+    input logic [WordWidth-1:0]  vote_peer_trip_o,
+    input peer_cfg_t             cfg_i,
+    input peer_state_e           state_q,
+    input logic                  take_held,
+    input logic                  startup_entry,
+    input logic                  disable_event,
+    input logic                                rx_sync_q,
+    input logic [2:0]                          rx_count_q,
+    input logic [PeerTelegramWords-2:0][31:0]  rx_words_q,
+    input logic                                rx_done_q,
+    input logic                                rx_short_q,
+    input logic [PeerCrossWords-1:0][31:0]     held_q,
+    input logic [PeerCrossWords-1:0]           effect_q,
+    input logic [PeerCrossWords-1:0][GroupWidth-1:0] target_q,
+    input logic [PeerCrossWords-1:0][31:0]     applied_q
+);
+
+  // cross-trip words of the telegram on the stream, from the beats
+  logic [2:0]                      beat_q;
+  logic [PeerCrossWords-1:0][31:0] word_q;
+  logic                            last_q;
+  logic                            beat;
+
+  assign beat = s_tvalid_i && s_tready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      word_q <= '0;
+      last_q <= 1'b0;
+    end else begin
+      last_q <= beat && s_tlast_i;
+      if (beat) begin
+        if (beat_q == 3'd3) word_q[0] <= s_tdata_i;
+        if (beat_q == 3'd4) word_q[1] <= s_tdata_i;
+        if (s_tlast_i) beat_q <= '0;
+        else if (beat_q != 3'd7) beat_q <= beat_q + 1'b1;
+      end
+    end
+  end
+
+  // zero bits of valid telegrams taken since the latest vote start
+  logic [PeerCrossWords-1:0][31:0] pending_q;
+  logic [PeerCrossWords-1:0][31:0] zero_new;
+
+  for (genvar k = 0; k < PeerCrossWords; k++) begin : g_zero
+    assign zero_new[k] = (last_q && take_held) ? ~word_q[k] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else if (startup_entry || disable_event) begin
+      pending_q <= '0;
+    end else begin
+      for (int k = 0; k < PeerCrossWords; k++) begin
+        pending_q[k] <= (vote_start_i ? '0 : pending_q[k]) | zero_new[k];
+      end
+    end
+  end
+
+  // the map and the state sampled at the latest vote start
+  logic                                      sampled_q;
+  logic                                      ok_q;
+  logic                                      disabled_q;
+  logic [PeerCrossWords-1:0]                 enable_q;
+  logic [PeerCrossWords-1:0]                 action_q;
+  logic [PeerCrossWords-1:0][GroupWidth-1:0] group_q;
+  logic [PeerCrossWords-1:0][31:0]           zero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_q  <= 1'b0;
+      ok_q       <= 1'b0;
+      disabled_q <= 1'b1;
+      enable_q   <= '0;
+      action_q   <= '0;
+      group_q    <= '0;
+      zero_q     <= '0;
+    end else if (vote_start_i) begin
+      sampled_q  <= 1'b1;
+      ok_q       <= state_q == PEER_OK;
+      disabled_q <= state_q == PEER_DISABLED;
+      zero_q     <= pending_q;
+      for (int k = 0; k < PeerCrossWords; k++) begin
+        enable_q[k] <= cfg_i.map[k].enable;
+        action_q[k] <= cfg_i.map[k].action;
+        group_q[k]  <= cfg_i.map[k].group;
+      end
+    end
+  end
+
+  // a zero taken two or more clocks before an OK vote start de-energizes its output
+  logic [PeerCrossWords-1:0] zero_reached;
+  logic [31:0]               action_word;
+  logic                      action_taken;
+
+  always_comb begin
+    action_word = '0;
+    for (int k = 0; k < PeerCrossWords; k++) begin
+      zero_reached[k] = !(sampled_q && ok_q && enable_q[k] && group_q[k] == vote_group_i) ||
+          (vote_peer_trip_o & zero_q[k]) == zero_q[k];
+      if (enable_q[k] && action_q[k] && group_q[k] == vote_group_i) action_word = '1;
+    end
+    action_taken = !sampled_q || ok_q ||
+        vote_peer_trip_o == (disabled_q ? '0 : action_word);
+  end
+
+  // Helper invariants, proved with the rest, that make the two properties inductive: the
+  // framing of the unit against the beats, the pending zeros against the held words, and the
+  // registers of the unit against the sample above.
+  logic framing;
+  logic words_kept;
+  logic zeros_held;
+  logic sample_kept;
+
+  assign framing = !rx_sync_q ? rx_count_q == '0 :
+      (rx_count_q < 3'd6 ? beat_q == rx_count_q : rx_count_q == 3'd6 && beat_q >= 3'd6);
+  assign words_kept =
+      (!(rx_sync_q && rx_count_q >= 3'd4) || word_q[0] == rx_words_q[3]) &&
+      (!(rx_sync_q && rx_count_q >= 3'd5) || word_q[1] == rx_words_q[4]) &&
+      (!(rx_done_q && !rx_short_q) || word_q == {rx_words_q[4], rx_words_q[3]});
+
+  always_comb begin
+    zeros_held  = 1'b1;
+    sample_kept = sampled_q || effect_q == '0;
+    for (int k = 0; k < PeerCrossWords; k++) begin
+      zeros_held = zeros_held && (pending_q[k] & held_q[k]) == '0;
+      if (sampled_q) begin
+        sample_kept = sample_kept && effect_q[k] == (!disabled_q && enable_q[k]) &&
+            target_q[k] == group_q[k];
+        if (effect_q[k] && !ok_q) begin
+          sample_kept = sample_kept && applied_q[k] == (action_q[k] ? '0 : '1);
+        end
+        if (effect_q[k] && ok_q) begin
+          sample_kept = sample_kept && (applied_q[k] & zero_q[k]) == '0;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      PeerZeroReached : assert (&zero_reached);
+      ActionWhileNotOk : assert (action_taken);
+      Framing : assert (framing);
+      WordsKept : assert (words_kept);
+      ZerosHeld : assert (zeros_held);
+      SampleKept : assert (sample_kept);
+      ZeroApplied : cover (sampled_q && ok_q && enable_q[0] && group_q[0] == vote_group_i &&
+                           zero_q[0] != '0 && vote_peer_trip_o != '0);
+      ActionApplied : cover (sampled_q && !ok_q && !disabled_q && enable_q[0] && action_q[0] &&
+                             group_q[0] == vote_group_i);
+    end
+  end
+`else
+  PeerZeroReached_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &zero_reached)
+  else $error("%m: PeerZeroReached_A failed");
+
+  ActionWhileNotOk_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) action_taken)
+  else $error("%m: ActionWhileNotOk_A failed");
+
+  Invariants_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   framing && words_kept && zeros_held && sample_kept)
+  else $error("%m: Invariants_A failed");
+`endif
+
+endmodule
+
+bind ery_peer_link ery_peer_link_props u_peer_link_props (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .s_tvalid_i      (s_tvalid_i),
+    .s_tready_o      (s_tready_o),
+    .s_tdata_i       (s_tdata_i),
+    .s_tlast_i       (s_tlast_i),
+    .vote_start_i    (vote_start_i),
+    .vote_group_i    (vote_group_i),
+    .vote_peer_trip_o(vote_peer_trip_o),
+    .cfg_i           (cfg_i),
+    .state_q         (state_q),
+    .take_held       (take_held),
+    .startup_entry   (startup_entry),
+    .disable_event   (disable_event),
+    .rx_sync_q       (rx_sync_q),
+    .rx_count_q      (rx_count_q),
+    .rx_words_q      (rx_words_q),
+    .rx_done_q       (rx_done_q),
+    .rx_short_q      (rx_short_q),
+    .held_q          (held_q),
+    .effect_q        (effect_q),
+    .target_q        (target_q),
+    .applied_q       (applied_q)
+);
