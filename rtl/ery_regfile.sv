@@ -107,6 +107,7 @@ module ery_regfile
   localparam addr_t AddrJobsBase = 16'h2000;
   localparam addr_t WindowBytes = 16'h100;
   localparam addr_t AddrProofInterval = WindowBase + addr_t'(WIN_PROOF) * WindowBytes + 16'h008;
+  localparam addr_t AddrPeerCmd = WindowBase + addr_t'(WIN_PEER) * WindowBytes + 16'h004;
   localparam int unsigned AnalogWindowWords = 512;
   localparam int unsigned JobsWindowWords = 256;
   localparam int unsigned WindowWords = 64;
@@ -166,9 +167,9 @@ module ery_regfile
       dec.mapped = dec.cfg || dec.table_window || dec.unit_window;
     end
 
-    // The units judge their own writes. Only the one S register among them is known here,
-    // for the refusal reason of the port.
-    dec.unit_safety = addr == AddrProofInterval;
+    // The units judge their own writes. Only their S registers are known here, for the
+    // refusal reason of the port.
+    dec.unit_safety = (addr == AddrProofInterval) || (addr == AddrPeerCmd);
 
     // attributes
     case (addr)

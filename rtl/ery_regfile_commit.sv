@@ -138,7 +138,7 @@ module ery_regfile_commit
   end
 
   // The rules are registered, which is safe because a locked shadow bank is stable long
-  // before its 13 words have been checked.
+  // before its 18 words have been checked.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rules_ok_q <= 1'b1;
@@ -148,7 +148,9 @@ module ery_regfile_commit
           (shadow_q.win_close - shadow_q.win_open >= WindowMin - 1) &&
           (shadow_q.persist_limit >= 32'd1) && (shadow_q.persist_limit <= 32'd255) &&
           (shadow_q.xcheck_filter >= 32'd1) && (shadow_q.xcheck_filter <= 32'd15) &&
-          (shadow_q.wdog_min < shadow_q.wdog_max) && (shadow_q.ack_window != '0);
+          (shadow_q.wdog_min < shadow_q.wdog_max) && (shadow_q.ack_window != '0) &&
+          (shadow_q.peer_wdog >= 32'd1) && (shadow_q.peer_wdog < (32'd1 << PeerWdogWidth)) &&
+          (shadow_q.peer_ctrl[15:8] != '0);
     end
   end
 

@@ -4,7 +4,7 @@ module tb_regfile;
 
   localparam int unsigned Seed = 32'h4E6_0001;
   localparam longint unsigned WatchdogClocks = 2_000_000;
-  localparam int unsigned CoreWords = 13;
+  localparam int unsigned CoreWords = 18;
   localparam int unsigned AnalogPoints = 256;
   localparam int unsigned Jobs = 128;
 
@@ -32,7 +32,7 @@ module tb_regfile;
   localparam logic [15:0] RegAnalogBase = 16'h1000;
   localparam logic [15:0] RegJobsBase = 16'h2000;
   localparam logic [15:0] RegWindowBase = 16'h0400;
-  localparam int unsigned UnitIrqBits = 6;
+  localparam int unsigned UnitIrqBits = 7;
 
   localparam logic [31:0] KeyAckArm = 32'hA5A5_5A5A;
   localparam logic [31:0] KeyAckConfirm = 32'h5A5A_A5A5;
@@ -243,8 +243,8 @@ module tb_regfile;
   logic [63:0] jobs_m[2][Jobs];
   int analog_active;
   int jobs_active;
-  logic [13:0] irq_m;
-  logic [13:0] irq_enable_m;
+  logic [14:0] irq_m;
+  logic [14:0] irq_enable_m;
   bit pulse_armed;
   logic [4:0] pulse_group;
   logic [31:0] pulse_mask;
@@ -294,6 +294,11 @@ module tb_regfile;
     values[10] = 32'd112_000;
     values[11] = 32'd640_000;
     values[12] = 32'd16;
+    values[13] = 32'h0000_0300;
+    values[14] = 32'd0;
+    values[15] = 32'd300_000;
+    values[16] = 32'd0;
+    values[17] = 32'd0;
     for (int i = 0; i < CoreWords; i++) begin
       core_shadow[i] = values[i];
       core_active[i] = values[i];
@@ -338,7 +343,8 @@ module tb_regfile;
     return period >= 64_000 && period <= 6_400_000 && open_at < close_at && close_at < period &&
         close_at - open_at + 1 >= 1024 && core_shadow[3] >= 1 && core_shadow[3] <= 255 &&
         core_shadow[4] >= 1 && core_shadow[4] <= 15 && core_shadow[9] < core_shadow[10] &&
-        core_shadow[11] != 0;
+        core_shadow[11] != 0 && core_shadow[15] >= 1 && core_shadow[15] <= 1_048_575 &&
+        core_shadow[13][15:8] != 0;
   endfunction
 
   function automatic logic [31:0] bank_crc(int bank);
@@ -428,7 +434,7 @@ module tb_regfile;
       r.safety = 1'b1;
       r.banked = 1'b1;
       r.bank   = 2'd2;
-    end else if (addr >= RegWindowBase && addr < RegWindowBase + 16'h500) begin
+    end else if (addr >= RegWindowBase && addr < RegWindowBase + 16'h600) begin
       r.kind = K_WIN;
     end else begin
       r.mapped = 1'b0;
@@ -438,7 +444,8 @@ module tb_regfile;
   endfunction
 
   // unit windows as the bench's units define them: words 0 to 7 read only, 8 to 47 read
-  // and write, the rest unmapped, and word 2 of the tracker window an S register
+  // and write, the rest unmapped, and word 2 of the tracker window and word 1 of the peer
+  // link window S registers
   localparam int unsigned WinRoWords = 8;
   localparam int unsigned WinMappedWords = 48;
 
@@ -452,6 +459,7 @@ module tb_regfile;
 
   function automatic bit win_refused(int w, int index, bit write, bit safety_ok);
     if (index >= WinMappedWords) return 1'b1;
+    if (write && w == int'(WIN_PEER) && index == 1) return !safety_ok;
     if (write && index < WinRoWords) return 1'b1;
     if (write && w == int'(WIN_PROOF) && index == 2 && !safety_ok) return 1'b1;
     return 1'b0;
@@ -509,11 +517,11 @@ module tb_regfile;
       16'h010: v = status.eval_cycle;
       16'h014: for (int c = 0; c < 4; c++) v[4*c+:3] = status_states[3*c+:3];
       16'h018: v = {24'h0, status.cmp.compared, status.health.voting};
-      16'h01C: v = {23'h0, status.trip_latched};
-      16'h020: v = {23'h0, status.trip_present};
+      16'h01C: v = {22'h0, status.trip_latched};
+      16'h020: v = {22'h0, status.trip_present};
       RegCmdStatus: v = {22'h0, restart_refused, cmd_restart, cmd_resync, cmd_isolate};
-      RegIrqStatus: v = {18'h0, irq_m};
-      RegIrqEnable: v = {18'h0, irq_enable_m};
+      RegIrqStatus: v = {17'h0, irq_m};
+      RegIrqEnable: v = {17'h0, irq_enable_m};
       RegPulseCmd: v = {pulse_armed, 26'h0, pulse_group};
       RegPulseMask: v = pulse_mask;
       16'h050:
@@ -565,7 +573,7 @@ module tb_regfile;
         end else if (addr >= RegJobsBase && addr < RegJobsBase + 16'h400) begin
           e = jobs_m[1-jobs_active][offset(addr, RegJobsBase)/8];
           v = addr[2] ? e[63:32] : e[31:0];
-        end else if (addr >= RegWindowBase && addr < RegWindowBase + 16'h500) begin
+        end else if (addr >= RegWindowBase && addr < RegWindowBase + 16'h600) begin
           v = win_refused(win_of(addr), index_of(addr), 1'b0, 1'b0) ? 32'h0 :
               win_mem[win_of(addr)][index_of(addr)];
         end
@@ -649,7 +657,7 @@ module tb_regfile;
 
   bit prev_valid;
   status_t prev;
-  logic [13:0] commit_irq;
+  logic [14:0] commit_irq;
   bit apb_in_access;
   int irq_edges;
 
@@ -660,10 +668,10 @@ module tb_regfile;
       commit_irq = '0;
       apb_in_access = 1'b0;
     end else begin
-      logic [13:0] events;
+      logic [14:0] events;
       logic [31:0] mask;
       events = '0;
-      events[13:8] = unit_irq[13:8];
+      events[14:8] = unit_irq[14:8];
       if (prev_valid) begin
         events[0] = (status.trip_latched & ~prev.trip_latched) != '0;
         events[1] = prev.tripped && !status.tripped;
@@ -677,12 +685,12 @@ module tb_regfile;
       // W1C and enable writes act in the first access clock, one clock before pready
       for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{pstrb[b]}};
       if (psel && penable && !apb_in_access && pwrite) begin
-        if (paddr == RegIrqStatus) irq_m &= ~(pwdata[13:0] & mask[13:0]);
-        if (paddr == RegIrqEnable) irq_enable_m = 14'(merge({18'h0, irq_enable_m}, pwdata, pstrb));
+        if (paddr == RegIrqStatus) irq_m &= ~(pwdata[14:0] & mask[14:0]);
+        if (paddr == RegIrqEnable) irq_enable_m = 15'(merge({17'h0, irq_enable_m}, pwdata, pstrb));
       end
       apb_in_access = psel && penable && !pready;
-      if (dap_gnt && dap_we && dap_addr == RegIrqStatus) irq_m &= ~dap_wdata[13:0];
-      if (dap_gnt && dap_we && dap_addr == RegIrqEnable) irq_enable_m = dap_wdata[13:0];
+      if (dap_gnt && dap_we && dap_addr == RegIrqStatus) irq_m &= ~dap_wdata[14:0];
+      if (dap_gnt && dap_we && dap_addr == RegIrqEnable) irq_enable_m = dap_wdata[14:0];
       irq_m |= events | commit_irq;
       commit_irq = '0;
 
@@ -708,6 +716,33 @@ module tb_regfile;
     cycles++;
   end
 
+  // peer link fields as the register map places them
+  peer_cfg_t peer_fields;
+
+  assign peer_fields = peer_cfg(core_cfg);
+
+  function automatic peer_cfg_t peer_expected(logic [31:0] ctrl, logic [31:0] map,
+                                              logic [31:0] wdog, logic [31:0] tx_id,
+                                              logic [31:0] rx_id);
+    peer_cfg_t c;
+    c.enable           = ctrl[0];
+    c.trip_on_loss     = ctrl[1];
+    c.auto_restart     = ctrl[2];
+    c.startup_count    = ctrl[15:8];
+    c.map[0].group     = map[4:0];
+    c.map[0].enable    = map[5];
+    c.map[0].action    = map[6];
+    c.map[1].group     = map[12:8];
+    c.map[1].enable    = map[13];
+    c.map[1].action    = map[14];
+    c.tx_group[0]      = map[20:16];
+    c.tx_group[1]      = map[28:24];
+    c.wdog             = wdog[19:0];
+    c.tx_id            = tx_id;
+    c.rx_id            = rx_id;
+    return c;
+  endfunction
+
   // outputs that follow the model every clock
   always @(posedge clk) begin
     if (rst_n) begin
@@ -717,8 +752,14 @@ module tb_regfile;
           core_cfg.auto_resync != core_active[6] || core_cfg.posttrip_records != core_active[7] ||
           core_cfg.degraded_cycles != core_active[8] || core_cfg.wdog_min != core_active[9] ||
           core_cfg.wdog_max != core_active[10] || core_cfg.ack_window != core_active[11] ||
-          core_cfg.resync_timeout != core_active[12]) begin
+          core_cfg.resync_timeout != core_active[12] || core_cfg.peer_ctrl != core_active[13] ||
+          core_cfg.peer_map != core_active[14] || core_cfg.peer_wdog != core_active[15] ||
+          core_cfg.peer_tx_id != core_active[16] || core_cfg.peer_rx_id != core_active[17]) begin
         fail("core_cfg_o differs from the active bank");
+      end
+      if (peer_fields != peer_expected(core_active[13], core_active[14], core_active[15],
+                                       core_active[16], core_active[17])) begin
+        fail($sformatf("peer link fields %p of the active bank", peer_fields));
       end
       if (ecc_uncorr || atab_uncorr) begin
         fail("uncorrectable error flagged");
@@ -819,7 +860,7 @@ module tb_regfile;
   always @(posedge clk) begin
     logic [NumWindows-1:0] window_valid;
     window_valid = {win_req[0].valid, win_req[1].valid, win_req[2].valid, win_req[3].valid,
-                    win_req[4].valid};
+                    win_req[4].valid, win_req[5].valid};
     if (rst_n && $countones(window_valid) > 1) begin
       fail("two windows requested at once");
     end
@@ -999,7 +1040,8 @@ module tb_regfile;
       expect_reason = 2'd2;
     end else if (write && !(status.tripped || status.maintenance) &&
                  (r.safety || (r.kind == K_WIN && win_of(addr) == int'(WIN_PROOF) &&
-                  index_of(addr) == 2))) begin
+                  index_of(addr) == 2) || (r.kind == K_WIN && win_of(addr) == int'(WIN_PEER) &&
+                  index_of(addr) == 1))) begin
       expect_reason = 2'd1;
     end
     win_expect_dap = {1'b1, write, write && (status.tripped || status.maintenance)};
@@ -1150,8 +1192,8 @@ module tb_regfile;
     status.degraded_remaining <= $urandom;
     status.tripped <= 1'($urandom);
     status.maintenance <= 1'($urandom);
-    status.trip_latched <= 9'($urandom);
-    status.trip_present <= 9'($urandom);
+    status.trip_latched <= 10'($urandom);
+    status.trip_present <= 10'($urandom);
     status.trip_frame_accepted <= 1'($urandom);
     status.ack_status <= 4'($urandom);
     status.cmp <= cmp_result_t'({$urandom, $urandom});
@@ -1273,7 +1315,7 @@ module tb_regfile;
     jtab_reads += answered;
   endtask
 
-  // configuration read port: core 0..12, analog and jobs by word
+  // configuration read port: core 0..17, analog and jobs by word
   task automatic cfg_read(logic [1:0] bank, logic [8:0] addr, int max_latency);
     int n;
     logic [63:0] e;
@@ -1403,9 +1445,9 @@ module tb_regfile;
     16'hFFFC,
     16'h2400,
     16'h1800,
-    16'h334,
+    16'h348,
     16'h2FC,
-    16'h234,
+    16'h248,
     16'h1FC,
     16'h120,
     16'h0FC,
@@ -1423,9 +1465,13 @@ module tb_regfile;
     RegPulseCmd,
     RegIrqEnable
   };
-  localparam logic [8*4-1:0] RuleWord = {4'd11, 4'd9, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0, 4'd0};
-  localparam logic [8*32-1:0] RuleValue = {
-    32'd0, 32'd200_000, 32'd16, 32'd0, 32'd200_000, 32'd100_000, 32'd6_400_001, 32'd63_999
+  localparam int unsigned NumRules = 11;
+  localparam logic [NumRules*4-1:0] RuleWord = {
+    4'd13, 4'd15, 4'd15, 4'd11, 4'd9, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0, 4'd0
+  };
+  localparam logic [NumRules*32-1:0] RuleValue = {
+    32'h0000_00F7, 32'd1_048_576, 32'd0, 32'd0, 32'd200_000, 32'd16, 32'd0, 32'd200_000,
+    32'd100_000, 32'd6_400_001, 32'd63_999
   };
 
   initial begin
@@ -1481,7 +1527,8 @@ module tb_regfile;
     // writable registers, strobes and privilege
     for (int i = 0; i < 200; i++) begin
       pick = int'($urandom_range(7));
-      a = (pick == 6) ? RegCoreShadow + 16'(4 * $urandom_range(12)) : Writable[16*pick+:16];
+      a = (pick == 6) ? RegCoreShadow + 16'(4 * $urandom_range(CoreWords - 1)) :
+          Writable[16*pick+:16];
       wr(a, $urandom, 4'($urandom), ($urandom_range(3) == 0) ? User : Privileged);
       rd(a);
       check_cmd();
@@ -1622,8 +1669,8 @@ module tb_regfile;
     check_irq();
 
     begin
-      for (int r = 0; r < 8; r++) begin
-        saved = core_shadow[RuleWord[4*r+:4]];
+      for (int r = 0; r < NumRules; r++) begin
+        saved = core_shadow[int'(RuleWord[4*r+:4])];
         wr(RegCoreShadow + 16'(4 * RuleWord[4*r+:4]), RuleValue[32*r+:32]);
         commit(3'b001, 1'b1);
         wait_check(0, 100);
@@ -1772,7 +1819,8 @@ module tb_regfile;
     end
     clock();
     for (int i = 0; i < 400; i++) begin
-      a = RegWindowBase + 16'(256 * $urandom_range(4)) + 16'(4 * $urandom_range(63));
+      a = RegWindowBase + 16'(256 * $urandom_range(NumWindows - 1)) +
+          16'(4 * $urandom_range(63));
       if ($urandom_range(1) == 0) begin
         wr(a, $urandom, 4'($urandom), ($urandom_range(3) == 0) ? User : Privileged);
       end
@@ -1786,7 +1834,7 @@ module tb_regfile;
     rd(a);
     dap(1'b1, a, 32'h9ABC);
     dap(1'b1, RegWindowBase + 16'h004, 32'h1);
-    dap(1'b0, RegWindowBase + 16'h4FC, '0);
+    dap(1'b0, RegWindowBase + 16'h5FC, '0);
     dap(1'b1, RegWindowBase + 16'h120, 32'h55);
     dap(1'b0, RegWindowBase + 16'h120, '0);
     dap(1'b1, RegChanCmd, 32'h11);
@@ -1800,12 +1848,27 @@ module tb_regfile;
     status.maintenance <= 1'b0;
     clock();
 
+    // PEER_CMD at 0x904, the S register of the peer link window, and its neighbours
+    a = RegWindowBase + 16'(256 * WIN_PEER) + 16'h004;
+    wr(a, 32'h1, 4'hF, User);
+    wr(a, 32'h1);
+    dap(1'b1, a, 32'h1);
+    rd(RegWindowBase + 16'(256 * WIN_PEER));
+    rd(RegWindowBase + 16'(256 * WIN_PEER) + 16'h0BC);
+    dap(1'b0, RegWindowBase + 16'(256 * WIN_PEER) + 16'h008, '0);
+    status.tripped <= 1'b1;
+    clock();
+    dap(1'b1, a, 32'h1);
+    status.tripped <= 1'b0;
+    clock();
+
     // APB and port on the windows at once
     contended = 1'b1;
     for (int i = 0; i < 60; i++) begin
-      a = RegWindowBase + 16'(256 * $urandom_range(4)) + 16'(4 * $urandom_range(8, 47));
+      a = RegWindowBase + 16'(256 * $urandom_range(NumWindows - 1)) +
+          16'(4 * $urandom_range(8, 47));
       a2 = ($urandom_range(1) == 0) ? a :
-          RegWindowBase + 16'(256 * $urandom_range(4)) + 16'(4 * $urandom_range(63));
+          RegWindowBase + 16'(256 * $urandom_range(NumWindows - 1)) + 16'(4 * $urandom_range(63));
       fork
         begin
           clock(int'($urandom_range(2)));
@@ -1821,12 +1884,12 @@ module tb_regfile;
     end
     contended = 1'b0;
 
-    // interrupts of the units, bits 8 to 13 only
-    wr(RegIrqEnable, 32'h3F00);
-    wr(RegIrqStatus, 32'h3FFF);
+    // interrupts of the units, bits 8 to 14 only
+    wr(RegIrqEnable, 32'h7F00);
+    wr(RegIrqStatus, 32'h7FFF);
     check_irq();
     for (int i = 0; i < 40; i++) begin
-      unit_irq <= 14'($urandom);
+      unit_irq <= 15'($urandom);
       clock();
       unit_irq <= '0;
       if ($urandom_range(2) == 0) wr(RegIrqStatus, 32'($urandom));
@@ -1836,7 +1899,7 @@ module tb_regfile;
       wr(RegIrqStatus, 32'h0100);
       begin
         clock(1);
-        unit_irq <= 14'h0100;
+        unit_irq <= 15'h0100;
         clock();
         unit_irq <= '0;
       end
