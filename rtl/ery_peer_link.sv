@@ -51,12 +51,12 @@ module ery_peer_link
   localparam int unsigned RegTxCount = 14;
   localparam int unsigned RegTxReplaced = 15;
 
-  // The pre-peer word of the group, until vote_out_t carries local_energize.
+  // the group's word before the peer AND
   logic [WordWidth-1:0] local_word;
-  assign local_word = local_i.energize;
+  assign local_word = local_i.local_energize;
 
   logic unused_inputs;
-  assign unused_inputs = ^{local_i.last, win_req_i.port, win_req_i.wdata[31:1],
+  assign unused_inputs = ^{local_i.energize, local_i.last, win_req_i.port, win_req_i.wdata[31:1],
                            win_req_i.strb[3:1]};
 
   function automatic logic [15:0] inc16(logic [15:0] value, logic step);

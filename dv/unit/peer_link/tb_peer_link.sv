@@ -219,7 +219,8 @@ module tb_peer_link;
       if (phase >= LocalOffset && phase < LocalOffset + NumGroups) begin
         local_valid <= 1'b1;
         local_in.group <= GroupWidth'(phase - LocalOffset);
-        local_in.energize <= local_source[phase-LocalOffset];
+        local_in.local_energize <= local_source[phase-LocalOffset];
+        local_in.energize <= local_source[phase-LocalOffset] & $urandom;
         local_in.last <= phase == LocalOffset + NumGroups - 1;
       end else begin
         local_valid <= 1'b0;
@@ -848,7 +849,7 @@ module tb_peer_link;
 
     if (local_valid) begin
       for (int k = 0; k < 2; k++) begin
-        if (local_in.group == tx_group(cfg, k)) m_local[k] = local_in.energize;
+        if (local_in.group == tx_group(cfg, k)) m_local[k] = local_in.local_energize;
       end
     end
 
