@@ -2234,8 +2234,8 @@ measured, the checks not yet run and the weaknesses found so far.
      - a ``PULSE_CMD`` command taken into a frame that is then cut is
        lost; a scheduled pulse job is reported as not run
    * - later work not built
-     - the safety peer link, hot-standby pairing, IEEE 1588 timestamps,
-       partial-stroke valve tests and voted analog outputs are not built
+     - hot-standby pairing, IEEE 1588 timestamps, partial-stroke valve
+       tests and voted analog outputs are not built
    * - health unit test
      - its reference model and the RTL were written by the same
        engineer; the top-level model is independent
