@@ -2120,6 +2120,17 @@ measured, the checks not yet run and the weaknesses found so far.
        ``selftest_dr17`` and ``dr17_selftest_tick`` pass under Verilator
        at every seed of their lists (``make test-one T=<test>``). The
        rest of ``make test`` was not run on it
+   * - checks not run with the peer link wired in
+     - on the tree that wires the peer link into the top, ``make lint``,
+       ``make elab``, the unit benches ``voter``, ``safe_state``, ``soe``,
+       ``regfile``, ``cfg_crc``, ``selftest``, ``health`` and
+       ``peer_link`` and the top-level tests ``smoke``,
+       ``trip_software``, ``registers``, ``commit``, ``trip_no_voter``
+       and ``diag_selftest`` at their first seeds were run and pass, with
+       the link disabled in every top-level test. ``make test``, ``make
+       regress``, coverage, the formal proofs, the planted faults,
+       synthesis and layout were not run on it, so the figures of the
+       README's results table date from before it
    * - self-test table and the peer trip word
      - the table was not regenerated when ``vote_in_t`` gained its
        leading ``peer_trip`` word. Its rows fill the low 144 bits, so
