@@ -1562,7 +1562,7 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 50 rows. Rows M006, M020, M021, M044 and M052 left it
+The table holds 56 rows. Rows M006, M020, M021, M044 and M052 left it
 because the lines they were drawn on are gone, and M004 was moved to the
 same statement after a change of spacing. M054 plants the fault of M044
 again on the line that now forms the tracker's read data, and M053
@@ -1573,6 +1573,14 @@ now lives there, on the same statement. Two rows are waived (M002 and
 M039, ``dv/mutants/waived.txt``) and two are proved equivalent (M005 and
 M043, ``dv/mutants/equivalent.txt``). Every unit with rows is listed in
 ``dv/mutants/ci_units.txt``, so ``make mutants-ci`` runs the whole table.
+
+M057 to M062 are drawn in the peer link (``ery_peer_link.sv`` and
+``ery_peer_tx.sv``, named to the script since the transmitter file does
+not carry the unit name). All six are killed by the ``peer_link`` unit
+test (``dv/mutants/run.sh peer_link``), each by a difference from the
+bench's model: an ``EV_PEER`` word (M057), a window register (M058,
+M060, and M061, a counter that never leaves 0, in ``PEER_TX_COUNT``), a
+window error answer (M059) and a state change (M062).
 
 M040 is killed by the march bench check that a job takes exactly the
 steps its budget covers, M054 by the tracker bench check that a write is
@@ -2224,8 +2232,19 @@ measured, the checks not yet run and the weaknesses found so far.
      - a ``PULSE_CMD`` command taken into a frame that is then cut is
        lost; a scheduled pulse job is reported as not run
    * - later work not built
-     - the safety peer link, hot-standby pairing, IEEE 1588 timestamps,
-       partial-stroke valve tests and voted analog outputs are not built
+     - hot-standby pairing, IEEE 1588 timestamps, partial-stroke valve
+       tests and voted analog outputs are not built
+   * - peer link tests
+     - the unit ``ery_peer_link`` is built and tested alone
+       (``peer_link`` unit test), but the top-level testbench has no peer
+       model yet, so the two-solver case of design-review note DR-23
+       (groups mapped both ways, a trip and an acknowledge on each side)
+       and the trip cause through the safe state are not run. The unit
+       takes the pre-peer word from ``vote_out_t.energize`` until the
+       voters return ``local_energize``. The unit test's model and the
+       RTL were written by the same engineer. No test drives a counter of
+       the window to saturation, and the bound on the age of the applied
+       words is neither proved nor checked as such
    * - health unit test
      - its reference model and the RTL were written by the same
        engineer; the top-level model is independent
