@@ -1547,7 +1547,9 @@ depth 8 and depth 10 over a minute more, and depth 28 of
 The bound properties pass on the ``lib_fifo``, ``safe_state``,
 ``health``, ``regfile`` and ``resync`` unit benches (seed 1), and on
 the ``soe`` bench (seeds 0 to 3), which drives a falling reset edge
-before its first clock.
+before its first clock. The peer link properties, helpers included,
+pass on the ``peer_link`` bench (seed 1, ``make formal-sim``), and fail
+there with the all-ones OK pass planted above.
 
 Planted faults
 --------------
