@@ -611,6 +611,9 @@ under Icarus. Under Verilator, ``smoke``, ``trip_software``,
    * - ``out_ctrl``
      - does not build
      - 0 s
+   * - ``peer_link``
+     - pass
+     - 77 s
    * - ``proof_track``
      - pass
      - 41 s
@@ -1264,6 +1267,13 @@ random registers and unmapped indices.
      - 1,500 cycles of random peer periods (12 to 1,212 clocks), faults,
        delays, gaps, backpressure, trips, map, group and ID commits,
        restart commands and resets
+
+``make run/unit/peer_link`` passes at seeds 1 to 5, at seed 1 with
+1,201,767 checks over 201,412 clocks in about 1 s, and under Icarus
+Verilog (``SIM=icarus``, seed 1) with 1,212,864 checks in 77 s. The
+unit is not yet instanced in ``ery_top``, so ``make lint`` does not
+reach it. Linted on its own (``make lint TOP=ery_peer_link
+TOP_FILES=rtl/lint/peer_link.f``) it is clean.
 
 Formal
 ------
