@@ -611,6 +611,9 @@ under Icarus. Under Verilator, ``smoke``, ``trip_software``,
    * - ``out_ctrl``
      - does not build
      - 0 s
+   * - ``peer_link``
+     - pass
+     - 77 s
    * - ``proof_track``
      - pass
      - 41 s
@@ -1265,6 +1268,13 @@ random registers and unmapped indices.
        delays, gaps, backpressure, trips, map, group and ID commits,
        restart commands and resets
 
+``make run/unit/peer_link`` passes at seeds 1 to 5, at seed 1 with
+1,201,767 checks over 201,412 clocks in about 1 s, and under Icarus
+Verilog (``SIM=icarus``, seed 1) with 1,212,864 checks in 77 s. The
+unit is not yet instanced in ``ery_top``, so ``make lint`` does not
+reach it. Linted on its own (``make lint TOP=ery_peer_link
+TOP_FILES=rtl/lint/peer_link.f``) it is clean.
+
 Formal
 ------
 
@@ -1547,7 +1557,9 @@ depth 8 and depth 10 over a minute more, and depth 28 of
 The bound properties pass on the ``lib_fifo``, ``safe_state``,
 ``health``, ``regfile`` and ``resync`` unit benches (seed 1), and on
 the ``soe`` bench (seeds 0 to 3), which drives a falling reset edge
-before its first clock.
+before its first clock. The peer link properties, helpers included,
+pass on the ``peer_link`` bench (seed 1, ``make formal-sim``), and fail
+there with the all-ones OK pass planted above.
 
 Planted faults
 --------------
@@ -1562,7 +1574,7 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 50 rows. Rows M006, M020, M021, M044 and M052 left it
+The table holds 56 rows. Rows M006, M020, M021, M044 and M052 left it
 because the lines they were drawn on are gone, and M004 was moved to the
 same statement after a change of spacing. M054 plants the fault of M044
 again on the line that now forms the tracker's read data, and M053
@@ -1573,6 +1585,14 @@ now lives there, on the same statement. Two rows are waived (M002 and
 M039, ``dv/mutants/waived.txt``) and two are proved equivalent (M005 and
 M043, ``dv/mutants/equivalent.txt``). Every unit with rows is listed in
 ``dv/mutants/ci_units.txt``, so ``make mutants-ci`` runs the whole table.
+
+M057 to M062 are drawn in the peer link (``ery_peer_link.sv`` and
+``ery_peer_tx.sv``, named to the script since the transmitter file does
+not carry the unit name). All six are killed by the ``peer_link`` unit
+test (``dv/mutants/run.sh peer_link``), each by a difference from the
+bench's model: an ``EV_PEER`` word (M057), a window register (M058,
+M060, and M061, a counter that never leaves 0, in ``PEER_TX_COUNT``), a
+window error answer (M059) and a state change (M062).
 
 M040 is killed by the march bench check that a job takes exactly the
 steps its budget covers, M054 by the tracker bench check that a write is
@@ -2247,6 +2267,16 @@ measured, the checks not yet run and the weaknesses found so far.
    * - later work not built
      - hot-standby pairing, IEEE 1588 timestamps, partial-stroke valve
        tests and voted analog outputs are not built
+   * - peer link tests
+     - the unit ``ery_peer_link`` is built and tested alone
+       (``peer_link`` unit test), but the top-level testbench has no peer
+       model yet, so the two-solver case of design-review note DR-23
+       (groups mapped both ways, a trip and an acknowledge on each side)
+       and the trip cause through the safe state are not run. The unit
+       test's model and the RTL were written by the same engineer. No
+       test drives a counter of
+       the window to saturation, and the bound on the age of the applied
+       words is neither proved nor checked as such
    * - health unit test
      - its reference model and the RTL were written by the same
        engineer; the top-level model is independent
