@@ -656,6 +656,9 @@ because ``$urandom`` draws other values in the two simulators.
    * - ``out_ctrl``
      - pass
      - 31 s
+   * - ``peer_link``
+     - pass
+     - 77 s
    * - ``proof_track``
      - pass
      - 82 s
@@ -1238,6 +1241,88 @@ apart, and any other difference fails the test.
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C
 
+Safety peer link bench
+~~~~~~~~~~~~~~~~~~~~~~
+
+The peer link has a unit bench of its own, ``dv/unit/peer_link``, run by
+``make run/unit/peer_link`` and in the unit set of ``make test``. The
+top-level testbench does not yet drive the peer link ports.
+
+The bench holds a clock-by-clock reference model of the link written
+from the specification, with a CRC-32P4 computed bit by bit over bytes
+from the polynomial, checked first against the check values of the
+specification. A local cycle of 120 clocks drives the vote pass, the
+pre-peer words of every group and the configuration boundary, and a
+microsecond tick comes every 16 clocks. A peer model sends telegrams on
+its own period through a transport queue with an optional delay and
+gaps between beats. It injects short, long, corrupted, wrong-ID,
+wrong-type, repeated, skipped, reordered and inserted telegrams and a
+babbling stream, and checks every telegram the unit sends (length, CRC
+under ``PEER_TX_ID``, type, consecutive sequence numbers). On every
+clock the bench compares with the model ``tready``, every beat offered
+on ``peer_tx``, ``trip_o``, ``EV_PEER`` and its data,
+``state_change_o``, the peer trip word of the vote word's group and the
+answer to every window access, among them a background reader of
+random registers and unmapped indices.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks beyond the model
+   * - CRC
+     - ``123456789`` under 0xFFFF_FFFF and the two telegram check values
+   * - reset values
+     - every register after reset, nothing sent while disabled
+   * - valid stream
+     - enable to STARTUP with ``trip_o``, OK after the valid telegrams
+       and an echo, a peer sequence that wraps at 2^32
+   * - invalid reasons
+     - each of the nine faults from OK gives FAILED, its reason in
+       ``PEER_STATUS`` and one ``EV_PEER`` with that reason
+   * - restart command
+     - refused in OK (bit 6), refused without the safety gate, no
+       command without byte 0, taken in FAILED, window errors
+   * - automatic restart
+     - a babbling link for eight cycles gives at most one entry to
+       STARTUP per boundary and one ``EV_PEER`` per state change
+   * - watchdog
+     - restarts on echoes keep the count below ``PEER_WDOG``, a delaying
+       queue expires it (reason 6), expiries go on in FAILED
+   * - held words
+     - a peer demand in one telegram of a peer period of 9 clocks reaches
+       the next vote pass and is gone in the one after
+   * - vote start edge
+     - a telegram whose last beat is on the vote start clock is in the
+       sample of the next pass only
+   * - actions
+     - applied words in OK, with de-energize and ignore in FAILED, and of
+       a disabled entry
+   * - backpressure
+     - ``tready`` low for five cycles starts one telegram, queues one and
+       replaces three, then a stream ready 30% of the time
+   * - tripped
+     - cross-trip words equal the pre-peer words of ``TX_GROUP0`` and
+       ``1``, 0 and the tripped flag while tripped
+   * - configuration changes
+     - an RX ID change, a disable and a TX ID change with telegrams in
+       flight both ways, nothing counted while disabled, the sequence
+       from 0 after the enable
+   * - reset in flight
+     - reset with a telegram half sent and one half received
+   * - random
+     - 1,500 cycles of random peer periods (12 to 1,212 clocks), faults,
+       delays, gaps, backpressure, trips, map, group and ID commits,
+       restart commands and resets
+
+``make run/unit/peer_link`` passes at seeds 1 to 5, at seed 1 with
+1,201,767 checks over 201,412 clocks in about 1 s, and under Icarus
+Verilog (``SIM=icarus``, seed 1) with 1,212,864 checks in 77 s. The
+unit is not yet instanced in ``ery_top``, so ``make lint`` does not
+reach it. Linted on its own (``make lint TOP=ery_peer_link
+TOP_FILES=rtl/lint/peer_link.f``) it is clean.
+
 Formal
 ------
 
@@ -1343,6 +1428,20 @@ the behaviour the property is about.
      - whenever the intake FIFO is empty, the events offered so far
        equal the records written to the ring (second markers aside) plus
        ``SOE_DROPPED``
+   * - ``ery_peer_link``
+     - ``PeerZeroReached``
+     - a bit of a cross-trip word that is 0 in a valid telegram taken in
+       STARTUP or OK is 1 in ``vote_peer_trip_o`` for every vote word of
+       the entry's target group in the next vote pass that starts two or
+       more clocks after the telegram's last beat, when the link is OK
+       and the entry enabled at that start, unless the link entered
+       STARTUP or was disabled in between
+   * -
+     - ``ActionWhileNotOk``
+     - in a pass that started with the link STARTUP or FAILED, the peer
+       trip word of a group is all ones when an enabled entry with the
+       de-energize action targets it and 0 otherwise, and in a pass that
+       started with the link DISABLED it is always 0
 
 Assumptions and cuts
 ~~~~~~~~~~~~~~~~~~~~
@@ -1389,6 +1488,15 @@ Assumptions and cuts
   22 clocks of events) cannot be reached, so loss is proved for the
   frozen ring only, and loss by overflow is left to the ``soe`` unit
   test.
+* ``ery_peer_link`` is proved whole with its configuration free on
+  every clock. The property takes the cross-trip words from the beats
+  on ``peer_rx`` and watches inside the unit which telegram is taken
+  (``take_held``), the link state and the entries to STARTUP and
+  DISABLED. Four helper assertions, proved with the rest, make the
+  properties inductive (framing against the beats, the words kept, the
+  zeros held, the vote start sample). Which telegrams are valid is left
+  to the ``peer_link`` unit test, as is the bound on the age of the
+  applied words.
 
 Results
 ~~~~~~~
@@ -1396,8 +1504,10 @@ Results
 The ``health`` proof was run again alone after the save and restore of
 the self-test were added (``dv/formal/run.sh health``, the script of
 ``make formal``). With the restore left without its complement back it
-fails ``RestoredExactly`` at step 19. The other rows are from the last
-whole run.
+fails ``RestoredExactly`` at step 19. The two ``peer_link`` rows were
+run alone in the same way (``dv/formal/run.sh peer_link
+peer_link_reach``), and ``make formal`` was not run again on this tree.
+The other rows are from the last whole run.
 
 .. list-table:: Proof results (``make formal``, one run on the shared machine)
    :header-rows: 1
@@ -1447,6 +1557,14 @@ whole run.
      - cover, depth 8
      - reached
      - 2 s
+   * - ``peer_link``
+     - unbounded, ``abc pdr``
+     - pass
+     - 11 s
+   * - ``peer_link_reach``
+     - cover, depth 16
+     - both reached
+     - 3 s
 
 The steps took 3 min 0 s in all, the simulator runs 6 s of it. The
 whole ``make formal`` call took 10 min 52 s on the shared machine at a
@@ -1454,6 +1572,18 @@ load average near 50, most of it before the first step started, which
 was not looked into. ``resync_reach`` forwards a first chunk at step 19
 and closes a resync that forwarded one at step 22. ``soe_reach`` drains
 the FIFO after both a written and a dropped event at step 5.
+``peer_link_reach`` applies a zero of a telegram taken in STARTUP to a
+pass that starts with the link OK at step 11, and a de-energize action
+at step 3.
+
+The ``peer_link`` proof without the helper assertions ran out of its
+600 s without an answer. Against planted faults in a copy of the unit
+it failed each time: a FAILED link that ignores the de-energize action
+fails ``ActionWhileNotOk`` at step 4, and an OK pass that applies all
+ones fails ``PeerZeroReached`` at step 11 (a bounded run at depth 20).
+An OK pass that applies the newest word instead of the held one fails
+the helper ``SampleKept`` at step 17 in a bounded run at depth 20, and
+``abc pdr`` gave no answer on that fault within 600 s.
 
 The proofs were also run once against a planted fault in a copy of the
 unit, or against a property made false on purpose, and each of these
@@ -1475,7 +1605,9 @@ depth 8 and depth 10 over a minute more, and depth 28 of
 The bound properties pass on the ``lib_fifo``, ``safe_state``,
 ``health``, ``regfile`` and ``resync`` unit benches (seed 1), and on
 the ``soe`` bench (seeds 0 to 3), which drives a falling reset edge
-before its first clock.
+before its first clock. The peer link properties, helpers included,
+pass on the ``peer_link`` bench (seed 1, ``make formal-sim``), and fail
+there with the all-ones OK pass planted above.
 
 Planted faults
 --------------
@@ -1490,7 +1622,7 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 50 rows. Rows M006, M020, M021, M044 and M052 left it
+The table holds 56 rows. Rows M006, M020, M021, M044 and M052 left it
 because the lines they were drawn on are gone, and M004 was moved to the
 same statement after a change of spacing. M054 plants the fault of M044
 again on the line that now forms the tracker's read data, and M053
@@ -1501,6 +1633,14 @@ now lives there, on the same statement. Two rows are waived (M002 and
 M039, ``dv/mutants/waived.txt``) and two are proved equivalent (M005 and
 M043, ``dv/mutants/equivalent.txt``). Every unit with rows is listed in
 ``dv/mutants/ci_units.txt``, so ``make mutants-ci`` runs the whole table.
+
+M057 to M062 are drawn in the peer link (``ery_peer_link.sv`` and
+``ery_peer_tx.sv``, named to the script since the transmitter file does
+not carry the unit name). All six are killed by the ``peer_link`` unit
+test (``dv/mutants/run.sh peer_link``), each by a difference from the
+bench's model: an ``EV_PEER`` word (M057), a window register (M058,
+M060, and M061, a counter that never leaves 0, in ``PEER_TX_COUNT``), a
+window error answer (M059) and a state change (M062).
 
 M040 is killed by the march bench check that a job takes exactly the
 steps its budget covers, M054 by the tracker bench check that a write is
@@ -2048,6 +2188,27 @@ measured, the checks not yet run and the weaknesses found so far.
        ``selftest_dr17`` and ``dr17_selftest_tick`` pass under Verilator
        at every seed of their lists (``make test-one T=<test>``). The
        rest of ``make test`` was not run on it
+   * - checks not run with the peer link wired in
+     - on the tree that wires the peer link into the top, ``make lint``,
+       ``make elab``, the unit benches ``voter``, ``safe_state``, ``soe``,
+       ``regfile``, ``cfg_crc``, ``selftest``, ``health`` and
+       ``peer_link`` and the top-level tests ``smoke``,
+       ``trip_software``, ``registers``, ``commit``, ``trip_no_voter``
+       and ``diag_selftest`` at their first seeds were run and pass, with
+       the link disabled in every top-level test. ``make test``, ``make
+       regress``, coverage, the formal proofs, the planted faults,
+       synthesis and layout were not run on it, so the figures of the
+       README's results table date from before it
+   * - self-test table and the peer trip word
+     - the table was not regenerated when ``vote_in_t`` gained its
+       leading ``peer_trip`` word. Its rows fill the low 144 bits, so
+       every pattern injects a peer trip word of zero and the peer AND
+       of the voters, with the ``local_energize`` result it leaves
+       beside ``energize``, is tested only with that word clear. The
+       width check at the end of ``rtl/ery_selftest_table.sv`` was
+       changed by hand to accept the wider word until the table is
+       regenerated. The voter stuck-at figures above were measured
+       before the peer AND was added and were not measured again
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on
@@ -2146,8 +2307,18 @@ measured, the checks not yet run and the weaknesses found so far.
      - a ``PULSE_CMD`` command taken into a frame that is then cut is
        lost; a scheduled pulse job is reported as not run
    * - later work not built
-     - the safety peer link, hot-standby pairing, IEEE 1588 timestamps,
-       partial-stroke valve tests and voted analog outputs are not built
+     - hot-standby pairing, IEEE 1588 timestamps, partial-stroke valve
+       tests and voted analog outputs are not built
+   * - peer link tests
+     - the unit ``ery_peer_link`` is built and tested alone
+       (``peer_link`` unit test), but the top-level testbench has no peer
+       model yet, so the two-solver case of design-review note DR-23
+       (groups mapped both ways, a trip and an acknowledge on each side)
+       and the trip cause through the safe state are not run. The unit
+       test's model and the RTL were written by the same engineer. No
+       test drives a counter of
+       the window to saturation, and the bound on the age of the applied
+       words is neither proved nor checked as such
    * - health unit test
      - its reference model and the RTL were written by the same
        engineer; the top-level model is independent

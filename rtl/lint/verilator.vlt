@@ -22,3 +22,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_top.sv" -match "*unused_outputs*"
 
 // The health manager reads its record only in the stored form, on the output.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_health.sv" -match "*'events'*"
+
+// The output controller stores the words after the peer AND, and the comparator alone
+// checks the local words before it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_out_ctrl.sv" -match "*'vote_?_i'*"
+
+// The peer link configuration takes only the peer words of the core bank.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_pkg.sv" -match "*'core'*"
+
+// Linted on its own, before the top instantiates it, the unit sees the reset of its
+// assertions as a synchronous use of its asynchronous reset, as any unit does without the
+// reset synchronizer in front.
+lint_off -rule SYNCASYNCNET -file "*rtl/ery_peer_link.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/ery_peer_tx.sv" -match "*rst_ni*"
