@@ -22,1537 +22,1537 @@ module ery_selftest_table
     health_state_o = '0;
     case (index_i)
       8'd0: begin
-        vote_o         = vote_in_t'(144'h8ffc03fc03c3c3c3c333333332aaaaaaabf0);
+        vote_o         = vote_in_t'(176'h000000008ffc03fc03c3c3c3c333333332aaaaaaabf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000050000000000000000);
       end
       8'd1: begin
-        vote_o         = vote_in_t'(144'he1fe01fe01e1e1e1e19999999955555555ec);
+        vote_o         = vote_in_t'(176'h00000000e1fe01fe01e1e1e1e19999999955555555ec);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000000c3800000000000000);
       end
       8'd2: begin
-        vote_o         = vote_in_t'(144'hd8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
+        vote_o         = vote_in_t'(176'h00000000d8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000000f5000000000000000);
       end
       8'd3: begin
-        vote_o         = vote_in_t'(144'h847f807f807878787a6666666555555555ec);
+        vote_o         = vote_in_t'(176'h00000000847f807f807878787a6666666555555555ec);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000037800000000000000);
       end
       8'd4: begin
-        vote_o         = vote_in_t'(144'hdc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
+        vote_o         = vote_in_t'(176'h00000000dc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da00000000d48c6000000000000);
       end
       8'd5: begin
-        vote_o         = vote_in_t'(144'hec1fe01fe21e1e1e1d9999999955555555ec);
+        vote_o         = vote_in_t'(176'h00000000ec1fe01fe21e1e1e1d9999999955555555ec);
         health_in_o    = health_in_t'(95'h3003003003003c381e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da00000000921ce000000000000);
       end
       8'd6: begin
-        vote_o         = vote_in_t'(144'h9c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
+        vote_o         = vote_in_t'(176'h000000009c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c1c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da0000000015bde000000000000);
       end
       8'd7: begin
-        vote_o         = vote_in_t'(144'hf007f807fb878787866666666555555555ec);
+        vote_o         = vote_in_t'(176'h00000000f007f807fb878787866666666555555555ec);
         health_in_o    = health_in_t'(95'h3003003003003c0c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da0000000007420000000000000);
       end
       8'd8: begin
-        vote_o         = vote_in_t'(144'hb803fc03ffc3c3c3c333333332aaaaaaabf0);
+        vote_o         = vote_in_t'(176'h00000000b803fc03ffc3c3c3c333333332aaaaaaabf0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h02000003e80);
         health_state_o = health_state_t'(113'h051400a8000200000000000000000);
       end
       8'd9: begin
-        vote_o         = vote_in_t'(144'hb201fe01fde1e1e1e19999999955555555ec);
+        vote_o         = vote_in_t'(176'h00000000b201fe01fde1e1e1e19999999955555555ec);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'h04000003e80);
         health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
       8'd10: begin
-        vote_o         = vote_in_t'(144'h8700ff00fcf0f0f0f0ccccccceaaaaaaa9f0);
+        vote_o         = vote_in_t'(176'h000000008700ff00fcf0f0f0f0ccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
       8'd11: begin
-        vote_o         = vote_in_t'(144'ha7807f807c7878787a6666666555555557ec);
+        vote_o         = vote_in_t'(176'h00000000a7807f807c7878787a6666666555555557ec);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h051400ae000400000000000000000);
       end
       8'd12: begin
-        vote_o         = vote_in_t'(144'ha7c03fc03c3c3c3c3f33333332aaaaaaabf0);
+        vote_o         = vote_in_t'(176'h00000000a7c03fc03c3c3c3c3f33333332aaaaaaabf0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051400ac000600000000000000000);
       end
       8'd13: begin
-        vote_o         = vote_in_t'(144'hd3e01fe01e1e1e1e1d9999999955555557ec);
+        vote_o         = vote_in_t'(176'h00000000d3e01fe01e1e1e1e1d9999999955555557ec);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h11000003e80);
         health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
       8'd14: begin
-        vote_o         = vote_in_t'(144'hf3f00ff00f0f0f0f0cccccccceaaaaaaa9f0);
+        vote_o         = vote_in_t'(176'h00000000f3f00ff00f0f0f0f0cccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'h10000003e80);
         health_state_o = health_state_t'(113'h051400b4001e00000000000000000);
       end
       8'd15: begin
-        vote_o         = vote_in_t'(144'h9ff807f807878787866666666555555555ec);
+        vote_o         = vote_in_t'(176'h000000009ff807f807878787866666666555555555ec);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h05140094003e00000000000000000);
       end
       8'd16: begin
-        vote_o         = vote_in_t'(144'hbf7bdef7bfbdef7bdfdef7bdedef7bdef7e8);
+        vote_o         = vote_in_t'(176'h00000000bf7bdef7bfbdef7bdfdef7bdedef7bdef7e8);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h20000003e80);
         health_state_o = health_state_t'(113'h05140094003e00000000000000000);
       end
       8'd17: begin
-        vote_o         = vote_in_t'(144'he3bdef7bdfdef7bdedef7bdef6f7bdef79e4);
+        vote_o         = vote_in_t'(176'h00000000e3bdef7bdfdef7bdedef7bdef6f7bdef79e4);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'h41000003e80);
         health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
       8'd18: begin
-        vote_o         = vote_in_t'(144'h93def7bdedef7bdef6f7bdef7b7bdef7bfe8);
+        vote_o         = vote_in_t'(176'h0000000093def7bdedef7bdef6f7bdef7b7bdef7bfe8);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
       end
       8'd19: begin
-        vote_o         = vote_in_t'(144'hddef7bdef6f7bdef7b7bdef7bfbdef7bdfe4);
+        vote_o         = vote_in_t'(176'h00000000ddef7bdef6f7bdef7b7bdef7bfbdef7bdfe4);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'h81000003e80);
         health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
       8'd20: begin
-        vote_o         = vote_in_t'(144'h8af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
+        vote_o         = vote_in_t'(176'h000000008af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
       8'd21: begin
-        vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffde0);
+        vote_o         = vote_in_t'(176'h000000009ffffffffffffffffffffffffffffffffde0);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h80000003e80);
         health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
       end
       8'd22: begin
-        vote_o         = vote_in_t'(144'h83fffffffffffffffffffffffffffffffff4);
+        vote_o         = vote_in_t'(176'h0000000083fffffffffffffffffffffffffffffffff4);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
       end
       8'd23: begin
-        vote_o         = vote_in_t'(144'he3fffffffffffffffffffffffffffffffff8);
+        vote_o         = vote_in_t'(176'h00000000e3fffffffffffffffffffffffffffffffff8);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
       end
       8'd24: begin
-        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdfc);
+        vote_o         = vote_in_t'(176'h00000000a7fffffffffffffffffffffffffffffffdfc);
         health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
       end
       8'd25: begin
-        vote_o         = vote_in_t'(144'hd3fffffffffffffffffffffffc00000001c8);
+        vote_o         = vote_in_t'(176'h00000000d3fffffffffffffffffffffffc00000001c8);
         health_in_o    = health_in_t'(95'h3003003003003c3c5e000001);
         health_cfg_o   = health_cfg_t'(44'h00000003e80);
         health_state_o = health_state_t'(113'h04920000000000000000000000000);
       end
       8'd26: begin
-        vote_o         = vote_in_t'(144'hef6db6db6db6db6db6db6db6d800000003cc);
+        vote_o         = vote_in_t'(176'h00000000ef6db6db6db6db6db6db6db6d800000003cc);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000000000060000);
       end
       8'd27: begin
-        vote_o         = vote_in_t'(144'ha5b6db6db6db6db6db6db6db6c00000001cc);
+        vote_o         = vote_in_t'(176'h00000000a5b6db6db6db6db6db6db6db6c00000001cc);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000000000200000);
       end
       8'd28: begin
-        vote_o         = vote_in_t'(144'h8adb6db6db6db6db6db6db6db400000003cc);
+        vote_o         = vote_in_t'(176'h000000008adb6db6db6db6db6db6db6db400000003cc);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000000000220000);
       end
       8'd29: begin
-        vote_o         = vote_in_t'(144'hcffffffffffffffffffffffffd5555555424);
+        vote_o         = vote_in_t'(176'h00000000cffffffffffffffffffffffffd5555555424);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000000000400000);
       end
       8'd30: begin
-        vote_o         = vote_in_t'(144'h9bfffffffffffffffc00000003ffffffffa8);
+        vote_o         = vote_in_t'(176'h000000009bfffffffffffffffc00000003ffffffffa8);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000000000800000);
       end
       8'd31: begin
-        vote_o         = vote_in_t'(144'hb76db6db6db6db6db400000002db6db6dbac);
+        vote_o         = vote_in_t'(176'h00000000b76db6db6db6db6db400000002db6db6dbac);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000000000820000);
       end
       8'd32: begin
-        vote_o         = vote_in_t'(144'h99b6db6db6db6db6d8000000036db6db6fac);
+        vote_o         = vote_in_t'(176'h0000000099b6db6db6db6db6d8000000036db6db6fac);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000000000001000000);
       end
       8'd33: begin
-        vote_o         = vote_in_t'(144'hdedb6db6db6db6db6c00000001b6db6db7ac);
+        vote_o         = vote_in_t'(176'h00000000dedb6db6db6db6db6c00000001b6db6db7ac);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000000000001020000);
       end
       8'd34: begin
-        vote_o         = vote_in_t'(144'haffffffffffffffffeaaaaaaabfffffffe44);
+        vote_o         = vote_in_t'(176'h00000000affffffffffffffffeaaaaaaabfffffffe44);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000000002000000);
       end
       8'd35: begin
-        vote_o         = vote_in_t'(144'ha3fffffffc00000003ffffffffffffffff68);
+        vote_o         = vote_in_t'(176'h00000000a3fffffffc00000003ffffffffffffffff68);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000000004000000);
       end
       8'd36: begin
-        vote_o         = vote_in_t'(144'hdb6db6db6c00000001b6db6db6db6db6db6c);
+        vote_o         = vote_in_t'(176'h00000000db6db6db6c00000001b6db6db6db6db6db6c);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000000004020000);
       end
       8'd37: begin
-        vote_o         = vote_in_t'(144'h9db6db6db400000002db6db6db6db6db6d6c);
+        vote_o         = vote_in_t'(176'h000000009db6db6db400000002db6db6db6db6db6d6c);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000000008000000);
       end
       8'd38: begin
-        vote_o         = vote_in_t'(144'hf6db6db6d8000000036db6db6db6db6db76c);
+        vote_o         = vote_in_t'(176'h00000000f6db6db6d8000000036db6db6db6db6db76c);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000000000010000000);
       end
       8'd39: begin
-        vote_o         = vote_in_t'(144'hf7fffffffd55555557fffffffffffffffe84);
+        vote_o         = vote_in_t'(176'h00000000f7fffffffd55555557fffffffffffffffe84);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000000000010020000);
       end
       8'd40: begin
-        vote_o         = vote_in_t'(144'h8800000003fffffffffffffffffffffffee8);
+        vote_o         = vote_in_t'(176'h000000008800000003fffffffffffffffffffffffee8);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000000020000000);
       end
       8'd41: begin
-        vote_o         = vote_in_t'(144'hcc000000036db6db6db6db6db6db6db6d8ec);
+        vote_o         = vote_in_t'(176'h00000000cc000000036db6db6db6db6db6db6db6d8ec);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000000040000000);
       end
       8'd42: begin
-        vote_o         = vote_in_t'(144'h8000000001b6db6db6db6db6db6db6db6cec);
+        vote_o         = vote_in_t'(176'h000000008000000001b6db6db6db6db6db6db6db6cec);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000000040020000);
       end
       8'd43: begin
-        vote_o         = vote_in_t'(144'he800000002db6db6db6db6db6db6db6db6ec);
+        vote_o         = vote_in_t'(176'h00000000e800000002db6db6db6db6db6db6db6db6ec);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000000080000000);
       end
       8'd44: begin
-        vote_o         = vote_in_t'(144'hc6aaaaaaabfffffffffffffffffffffffd04);
+        vote_o         = vote_in_t'(176'h00000000c6aaaaaaabfffffffffffffffffffffffd04);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000000000100000000);
       end
       8'd45: begin
-        vote_o         = vote_in_t'(144'h9ffffffffffffffffffffffffffffffffc10);
+        vote_o         = vote_in_t'(176'h000000009ffffffffffffffffffffffffffffffffc10);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000000000100020000);
       end
       8'd46: begin
-        vote_o         = vote_in_t'(144'he77bdef7bfbdef7bdfdef7bdedef7bdef5f2);
+        vote_o         = vote_in_t'(176'h00000000e77bdef7bfbdef7bdfdef7bdedef7bdef5f2);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000000400020000);
       end
       8'd47: begin
-        vote_o         = vote_in_t'(144'h83bdef7bdfdef7bdedef7bdef6f7bdef79f2);
+        vote_o         = vote_in_t'(176'h0000000083bdef7bdfdef7bdedef7bdef6f7bdef79f2);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000000800000000);
       end
       8'd48: begin
-        vote_o         = vote_in_t'(144'hcbdef7bdedef7bdef6f7bdef7b7bdef7bff2);
+        vote_o         = vote_in_t'(176'h00000000cbdef7bdedef7bdef6f7bdef7b7bdef7bff2);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000000800020000);
       end
       8'd49: begin
-        vote_o         = vote_in_t'(144'hedef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
+        vote_o         = vote_in_t'(176'h00000000edef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000008000000000);
       end
       8'd50: begin
-        vote_o         = vote_in_t'(144'ha6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
+        vote_o         = vote_in_t'(176'h00000000a6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000008000020000);
       end
       8'd51: begin
-        vote_o         = vote_in_t'(144'ha7fffffffffffffffffffffffffffffffdf1);
+        vote_o         = vote_in_t'(176'h00000000a7fffffffffffffffffffffffffffffffdf1);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000020000000000);
       end
       8'd52: begin
-        vote_o         = vote_in_t'(144'h23fc03fc03c3c3c3c333333332aaaaaaa9f0);
+        vote_o         = vote_in_t'(176'h0000000023fc03fc03c3c3c3c333333332aaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000020000020000);
       end
       8'd53: begin
-        vote_o         = vote_in_t'(144'h707f807f807878787a6666666555555557f0);
+        vote_o         = vote_in_t'(176'h00000000707f807f807878787a6666666555555557f0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000000100000020000);
       end
       8'd54: begin
-        vote_o         = vote_in_t'(144'h93b6abab38eaf9a59879624fdaa598e169e4);
+        vote_o         = vote_in_t'(176'h55555555fbfffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000200000000000);
       end
       8'd55: begin
-        vote_o         = vote_in_t'(144'h89e569124ee24667c8a209b7a8b103e6ddf0);
+        vote_o         = vote_in_t'(176'haaaaaaaa83fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0db20000000000000200000020000);
       end
       8'd56: begin
-        vote_o         = vote_in_t'(144'hb167472f6ec269c6e470f1766319c753a8e4);
+        vote_o         = vote_in_t'(176'hffffffffd7fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000400000020000);
       end
       8'd57: begin
-        vote_o         = vote_in_t'(144'hd40904c080344003113fe7f3b829800193e0);
+        vote_o         = vote_in_t'(176'h0000ffff9ffffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000800000000000);
       end
       8'd58: begin
-        vote_o         = vote_in_t'(144'hd64604a06335d41d925a721194ee25ffe490);
+        vote_o         = vote_in_t'(176'hffff0000f3fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0cb60000000000000800000020000);
       end
       8'd59: begin
-        vote_o         = vote_in_t'(144'hc2e206a957fd4d0bb7accde7fb74b627b6a8);
+        vote_o         = vote_in_t'(176'h33333333affffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000001000000020000);
       end
       8'd60: begin
-        vote_o         = vote_in_t'(144'h22908897c2dbbfdfff9b89fffeb39bdfdea4);
+        vote_o         = vote_in_t'(176'hcccccccce3fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h2264dabacece9c353e018e01);
         health_cfg_o   = health_cfg_t'(44'h00aae7771bc);
         health_state_o = health_state_t'(113'h00003e7efe06d635bcee8fb2833f5);
       end
       8'd61: begin
-        vote_o         = vote_in_t'(144'hd555dcea9f23166afc0a03d98468dfaaf43c);
+        vote_o         = vote_in_t'(176'h0f0f0f0feffffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h2200f3a28103343d1e019800);
         health_cfg_o   = health_cfg_t'(44'hcea249da4b1);
         health_state_o = health_state_t'(113'h000003ff3404b81dc001000003c1f);
       end
       8'd62: begin
-        vote_o         = vote_in_t'(144'h20521c09233d15e4d6f95ab44c7a1d0db025);
+        vote_o         = vote_in_t'(176'hf0f0f0f0e3fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h263a383006d28c1404086c00);
         health_cfg_o   = health_cfg_t'(44'h0115ef524e4);
         health_state_o = health_state_t'(113'h00000436fe1ed135a0040000126b9);
       end
       8'd63: begin
-        vote_o         = vote_in_t'(144'ha557e93f939858d977d569cb0d88647d11ea);
+        vote_o         = vote_in_t'(176'h00ff00ffa7fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h04c4026e0b08202ca3005401);
         health_cfg_o   = health_cfg_t'(44'he84fedb7fd4);
         health_state_o = health_state_t'(113'h0001fc3f906ee7bdc000ec0f3e4a1);
       end
       8'd64: begin
-        vote_o         = vote_in_t'(144'h8b486013f33238a05f4b78fcc71e38963312);
+        vote_o         = vote_in_t'(176'hff00ff00cbfffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h312a58099a0da8341e006401);
         health_cfg_o   = health_cfg_t'(44'h07a76b6e3b3);
         health_state_o = health_state_t'(113'h0000043e0204f83180000004101f4);
       end
       8'd65: begin
-        vote_o         = vote_in_t'(144'h9d76643e71c6baa27ae83b1f73acf5f10430);
+        vote_o         = vote_in_t'(176'h55555555fffffffffffffffffffffffffffffffffdec);
         health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'had000003e80);
         health_state_o = health_state_t'(113'h04943e2a9f5600000000000000000);
       end
       8'd66: begin
-        vote_o         = vote_in_t'(144'h86bbdf1efe9314025212920658100c045804);
+        vote_o         = vote_in_t'(176'haaaaaaaa9ffffffffffffffffffffffffffffffffdec);
         health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'hac000003e80);
         health_state_o = health_state_t'(113'h0494020dc55800000000000000000);
       end
       8'd67: begin
-        vote_o         = vote_in_t'(144'hb75dc900a76f7ae6d8f7b6fa546269a89c8a);
+        vote_o         = vote_in_t'(176'hffffffffd7fffffffffffffffffffffffffffffffdec);
         health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'he8000003e80);
         health_state_o = health_state_t'(113'h04952b9fc9d600000000000000000);
       end
       8'd68: begin
-        vote_o         = vote_in_t'(144'h8b787b690653efb3472a3fa69e51b9df436a);
+        vote_o         = vote_in_t'(176'h0000ffffc3ffffffffffffffffffffffffffffffffec);
         health_in_o    = health_in_t'(95'h3003003003003c3c3c000000);
         health_cfg_o   = health_cfg_t'(44'hd6000003e80);
         health_state_o = health_state_t'(113'h049533f8578a00000000000000000);
       end
       8'd69: begin
-        vote_o         = vote_in_t'(144'hbba6cb4f7c8083026abacffe7eecdff37cf2);
+        vote_o         = vote_in_t'(176'hffff0000ffffffffffffffffffffffffffffffffffec);
         health_in_o    = health_in_t'(95'h3003003003003c3c3c000000);
         health_cfg_o   = health_cfg_t'(44'hf4000003e80);
         health_state_o = health_state_t'(113'h04957889d1a600000000000000000);
       end
       8'd70: begin
-        vote_o         = vote_in_t'(144'hbd21ca4c012043402001c9882121438023e8);
+        vote_o         = vote_in_t'(176'h33333333f7ffffffffffffffffffffffffffffffffec);
         health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'hc6000003e80);
         health_state_o = health_state_t'(113'h0495b9eca30a00000000000000000);
       end
       8'd71: begin
-        vote_o         = vote_in_t'(144'h3a6caa478305a5713710e996144a173e6dec);
+        vote_o         = vote_in_t'(176'hccccccccc7ffffffffffffffffffffffffffffffffec);
         health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'h86000003e80);
         health_state_o = health_state_t'(113'h049401397d8a00000000000000000);
       end
       8'd72: begin
-        vote_o         = vote_in_t'(144'hfd7b5b135b3713d5e08115651264811652b0);
+        vote_o         = vote_in_t'(176'h0f0f0f0f8ffffffffffffffffffffffffffffffffdec);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e020001);
         health_cfg_o   = health_cfg_t'(44'h10000003e80);
         health_state_o = health_state_t'(113'h04920000000000000000000000000);
       end
       8'd73: begin
-        vote_o         = vote_in_t'(144'hf77f7f0b4ba84bac90f8ec3b1be06ab5611c);
+        vote_o         = vote_in_t'(176'hf0f0f0f093ffffffffffffffffffffffffffffffffec);
         health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
         health_cfg_o   = health_cfg_t'(44'h25000003e80);
         health_state_o = health_state_t'(113'h04a322f6476400000000000000000);
       end
       8'd74: begin
-        vote_o         = vote_in_t'(144'h90f476f0542189d12a4459440924d640ad4c);
+        vote_o         = vote_in_t'(176'h00ff00ffb7ffffffffffffffffffffffffffffffffec);
         health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
         health_cfg_o   = health_cfg_t'(44'h24000003e80);
         health_state_o = health_state_t'(113'h04a3b39849ea00000000000000000);
       end
       8'd75: begin
-        vote_o         = vote_in_t'(144'h9e7d1ff7fe000d920a25018203efaff7bae8);
+        vote_o         = vote_in_t'(176'hff00ff00e7ffffffffffffffffffffffffffffffffec);
         health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
         health_cfg_o   = health_cfg_t'(44'hfb000003e80);
         health_state_o = health_state_t'(113'h04a34bedf03400000000000000000);
       end
       8'd76: begin
-        vote_o         = vote_in_t'(144'hc0162388160e1d26e1d3c84cf9f96673fb64);
+        vote_o         = vote_in_t'(176'h0000000193fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
         health_cfg_o   = health_cfg_t'(44'hf9000003e80);
         health_state_o = health_state_t'(113'h04a24c89f47a00000000000000000);
       end
       8'd77: begin
-        vote_o         = vote_in_t'(144'hb05d12dfe013370e179cc1cbdd5e2f5b7948);
+        vote_o         = vote_in_t'(176'hfffffffeb3fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
         health_cfg_o   = health_cfg_t'(44'hd5000003e80);
         health_state_o = health_state_t'(113'h04a260a9b83c00000000000000000);
       end
       8'd78: begin
-        vote_o         = vote_in_t'(144'hfa6faa384476e21cf954cb18fce04e5426a4);
+        vote_o         = vote_in_t'(176'h00000008f7fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
         health_cfg_o   = health_cfg_t'(44'hde000003e80);
         health_state_o = health_state_t'(113'h04a381b53ac000000000000000000);
       end
       8'd79: begin
-        vote_o         = vote_in_t'(144'h66e7b23df64502381641101953fff77bf5f0);
+        vote_o         = vote_in_t'(176'hfffffff78ffffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
         health_cfg_o   = health_cfg_t'(44'h9e000003e80);
         health_state_o = health_state_t'(113'h04a2c769bab800000000000000000);
       end
       8'd80: begin
-        vote_o         = vote_in_t'(144'hc25163c7cbaffc98d2044059244aa64f172c);
+        vote_o         = vote_in_t'(176'h00000040e7fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
         health_cfg_o   = health_cfg_t'(44'h5f000003e80);
         health_state_o = health_state_t'(113'h04a26a09bca000000000000000000);
       end
       8'd81: begin
-        vote_o         = vote_in_t'(144'he967df04e0b806cbda7f7b48e05aaf04c8e1);
+        vote_o         = vote_in_t'(176'hffffffbfbffffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e400001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h04a20001fc0000000000000000000);
       end
       8'd82: begin
-        vote_o         = vote_in_t'(144'hedf2869034a9931d2d54248e0825db1553c8);
+        vote_o         = vote_in_t'(176'h00000200cffffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e400000);
         health_cfg_o   = health_cfg_t'(44'h05000003e80);
         health_state_o = health_state_t'(113'h04a20000080000000000000000000);
       end
       8'd83: begin
-        vote_o         = vote_in_t'(144'he0c2559127f0550f0df439a0d22e801549a4);
+        vote_o         = vote_in_t'(176'hfffffdffe7fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
         health_cfg_o   = health_cfg_t'(44'h42000003e80);
         health_state_o = health_state_t'(113'h0513ec8422d200000000000000000);
       end
       8'd84: begin
-        vote_o         = vote_in_t'(144'h5277dd7aff3bcd72fffacf77fe22401219aa);
+        vote_o         = vote_in_t'(176'h00001000a7fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
         health_cfg_o   = health_cfg_t'(44'h15000003e80);
         health_state_o = health_state_t'(113'h05135e21669c00000000000000000);
       end
       8'd85: begin
-        vote_o         = vote_in_t'(144'hfb7699dde8008888abfce9fde930880c6b70);
+        vote_o         = vote_in_t'(176'hffffefffe7fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
         health_cfg_o   = health_cfg_t'(44'h60000003e80);
         health_state_o = health_state_t'(113'h0513face212400000000000000000);
       end
       8'd86: begin
-        vote_o         = vote_in_t'(144'h980a14014a4a58044e6fdfdd5eeefd6f7f28);
+        vote_o         = vote_in_t'(176'h00008000d7fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000001);
         health_cfg_o   = health_cfg_t'(44'h68000003e80);
         health_state_o = health_state_t'(113'h051250bf33ac00000000000000000);
       end
       8'd87: begin
-        vote_o         = vote_in_t'(144'h9b9e734aa66888b97c2a5a8bdf5dbbf412ca);
+        vote_o         = vote_in_t'(176'hffff7fffc3fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
         health_cfg_o   = health_cfg_t'(44'hca000003e80);
         health_state_o = health_state_t'(113'h0512fbb2f79c00000000000000000);
       end
       8'd88: begin
-        vote_o         = vote_in_t'(144'h96e8936cd2c8b90587a6d64a79bb3f10ffe8);
+        vote_o         = vote_in_t'(176'h000400008ffffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
         health_cfg_o   = health_cfg_t'(44'h86000003e80);
         health_state_o = health_state_t'(113'h05128f4a70bc00000000000000000);
       end
       8'd89: begin
-        vote_o         = vote_in_t'(144'hc8f3f08e6ba3aadcc99bb2293d38057596f5);
+        vote_o         = vote_in_t'(176'hfffbffffc7fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
         health_cfg_o   = health_cfg_t'(44'ha6000003e80);
         health_state_o = health_state_t'(113'h0512bb0b7dec00000000000000000);
       end
       8'd90: begin
-        vote_o         = vote_in_t'(144'hc17d0e154180ed5b00e590ee75b2c605ffe4);
+        vote_o         = vote_in_t'(176'h0020000087fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000001);
         health_cfg_o   = health_cfg_t'(44'h50000003e80);
         health_state_o = health_state_t'(113'h0512681f570a00000000000000000);
       end
       8'd91: begin
-        vote_o         = vote_in_t'(144'h800ecd5f6a1eb856604f43999bbc963daec4);
+        vote_o         = vote_in_t'(176'hffdfffffdffffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3c96000001);
         health_cfg_o   = health_cfg_t'(44'h55000003e80);
         health_state_o = health_state_t'(113'h0513a1a9cb6400000000000000000);
       end
       8'd92: begin
-        vote_o         = vote_in_t'(144'hb82e5db2be6cd4db1b65dc9a3b43618c21ee);
+        vote_o         = vote_in_t'(176'h01000000cbfffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e800000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051201fe000000000000000000000);
       end
       8'd93: begin
-        vote_o         = vote_in_t'(144'hbd428a3bad436aa29510125ac7d38e3409e4);
+        vote_o         = vote_in_t'(176'hfeffffff8ffffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e800000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h051201fc000000000000000000000);
       end
       8'd94: begin
-        vote_o         = vote_in_t'(144'hf7dbffdbee0204ca08880998420805da44ac);
+        vote_o         = vote_in_t'(176'h08000000d3fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e800000);
         health_cfg_o   = health_cfg_t'(44'h05000003e80);
         health_state_o = health_state_t'(113'h05120008000000000000000000000);
       end
       8'd95: begin
-        vote_o         = vote_in_t'(144'hddb29ee6afd7f20389f2c43479db669e89e4);
+        vote_o         = vote_in_t'(176'hf7ffffffabfffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'ha9000003e80);
         health_state_o = health_state_t'(113'h08934fd1fe0800000000000000000);
       end
       8'd96: begin
-        vote_o         = vote_in_t'(144'h9f9959bc06b1ea72e9e7a1c4578dcc0281e4);
+        vote_o         = vote_in_t'(176'h40000000d3fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'h10000003e80);
         health_state_o = health_state_t'(113'h089222bf91be00000000000000000);
       end
       8'd97: begin
-        vote_o         = vote_in_t'(144'hdacc0cb842571cb5f1e0e350f8cbfc5a97f0);
+        vote_o         = vote_in_t'(176'hbfffffffb7fffffffffffffffffffffffffffffffff0);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'hf7000003e80);
         health_state_o = health_state_t'(113'h0893e557c27200000000000000000);
       end
       8'd98: begin
-        vote_o         = vote_in_t'(144'h81126f993d4b376e78c9180ef36e1cfdb2d0);
+        vote_o         = vote_in_t'(176'h55555555f3fc03fc03c3c3c3c333333332aaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'hf3000003e80);
         health_state_o = health_state_t'(113'h0893edea65a000000000000000000);
       end
       8'd99: begin
-        vote_o         = vote_in_t'(144'he2028508439eb78ff40a050026009008e6ce);
+        vote_o         = vote_in_t'(176'haaaaaaaae9fe01fe01e1e1e1e19999999955555557ec);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'h4e000003e80);
         health_state_o = health_state_t'(113'h08928b9a885e00000000000000000);
       end
       8'd100: begin
-        vote_o         = vote_in_t'(144'hde310022c3f9c1736eb5f148cafc03b52e00);
+        vote_o         = vote_in_t'(176'h55555555c8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'h46000003e80);
         health_state_o = health_state_t'(113'h08929b2cea4c00000000000000000);
       end
       8'd101: begin
-        vote_o         = vote_in_t'(144'hb9c210060406902a21421022a480902ca250);
+        vote_o         = vote_in_t'(176'haaaaaaaac47f807f807878787a6666666555555557ec);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'h1f000003e80);
         health_state_o = health_state_t'(113'h08921d84944800000000000000000);
       end
       8'd102: begin
-        vote_o         = vote_in_t'(144'hde41420003ffdbff9a62410a93ffefffdde4);
+        vote_o         = vote_in_t'(176'h03752b458c3fc03fc03c3c3c3f33333332aaaaaaabf0);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'h0f000003e80);
         health_state_o = health_state_t'(113'h08923de8860400000000000000000);
       end
       8'd103: begin
-        vote_o         = vote_in_t'(144'hcb90408b778c21662ccfc5641293d7f104ca);
+        vote_o         = vote_in_t'(176'hab53038cf81fe01fe21e1e1e1d9999999955555555ec);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'h04000003e80);
         health_state_o = health_state_t'(113'h0892862adde600000000000000000);
       end
       8'd104: begin
-        vote_o         = vote_in_t'(144'hda8bac996acee0d30a17cfcf9553c3c99c30);
+        vote_o         = vote_in_t'(176'h74f05b5c8c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'h44000003e80);
         health_state_o = health_state_t'(113'h089207f198b600000000000000000);
       end
       8'd105: begin
-        vote_o         = vote_in_t'(144'hca79e11a7d131fc325729ff4ee9420a09484);
+        vote_o         = vote_in_t'(176'h0ee5073ce807f807fb878787866666666555555557ec);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'hec000003e80);
         health_state_o = health_state_t'(113'h0892d75f04b600000000000000000);
       end
       8'd106: begin
-        vote_o         = vote_in_t'(144'ha03c3460e08e92abe3df3f016554795ed7e9);
+        vote_o         = vote_in_t'(176'hffffffff97fffffffffffffffffffffffffffffffff1);
         health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'h6c000003e80);
         health_state_o = health_state_t'(113'h0893d6ad93fe00000000000000000);
       end
       8'd107: begin
-        vote_o         = vote_in_t'(144'hc862e3a70a5956fe3f8867ab0d34cb6fe7e0);
+        vote_o         = vote_in_t'(176'hffffffffd000000000000000000000000000000001f0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1f000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0893fe00000000000000000000000);
       end
       8'd108: begin
-        vote_o         = vote_in_t'(144'h84b598d3427553f7c1c7742f806e22876504);
+        vote_o         = vote_in_t'(176'h55555555f7fffffffffffffffffffffffffffffffdf1);
         health_in_o    = health_in_t'(95'h3003003003003c3c1f000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0893fc00000000000000000000000);
       end
       8'd109: begin
-        vote_o         = vote_in_t'(144'hdd9d5437982fa51ed5a2689543800c6141ec);
+        vote_o         = vote_in_t'(176'h55555555ec00000000000000000000000000000003f0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1f000001);
         health_cfg_o   = health_cfg_t'(44'h05000003e80);
         health_state_o = health_state_t'(113'h08920800000000000000000000000);
       end
       8'd110: begin
-        vote_o         = vote_in_t'(144'h4e0f2d6019d30f28ba34c23e834a8d028de4);
+        vote_o         = vote_in_t'(176'haaaaaaaa07fffffffffffffffffffffffffffffffdf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h04da00000000bd61e000000000000);
       end
       8'd111: begin
-        vote_o         = vote_in_t'(144'hd8b521bb68a87fcd344a4c2b1454a82d13ed);
+        vote_o         = vote_in_t'(176'hffffffff93b6abab38eaf9a59879624fdaa598e169e4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h04da0000000008fe6000000000000);
       end
       8'd112: begin
-        vote_o         = vote_in_t'(144'h9ec99b62a93c08b37a9691988bf97f6eb030);
+        vote_o         = vote_in_t'(176'h0000000089e569124ee24667c8a209b7a8b103e6ddf0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da00000000375fe000000000000);
       end
       8'd113: begin
-        vote_o         = vote_in_t'(144'hc500220e9f8337a9a0d3c7028ae22ec3c524);
+        vote_o         = vote_in_t'(176'h5a8fdd71b167472f6ec269c6e470f1766319c753a8e4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h06d2000000013c874000000000000);
       end
       8'd114: begin
-        vote_o         = vote_in_t'(144'he8177c23df349d204838f28ac0a1cd7c0350);
+        vote_o         = vote_in_t'(176'hffffffffd40904c080344003113fe7f3b829800193e0);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da000000007e000000000000000);
       end
       8'd115: begin
-        vote_o         = vote_in_t'(144'h79c615a843b5c32bdff60f8baa9d8d9300a9);
+        vote_o         = vote_in_t'(176'h00000000d64604a06335d41d925a721194ee25ffe490);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da00000000621ea000000000000);
       end
       8'd116: begin
-        vote_o         = vote_in_t'(144'hbc05d2a662bbe92fc28e606ddf87d92b4bf0);
+        vote_o         = vote_in_t'(176'h46a5f543c2e206a957fd4d0bb7accde7fb74b627b6a8);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da000000013b3f8000000000000);
       end
       8'd117: begin
-        vote_o         = vote_in_t'(144'hd0ad031a69a04e11cd6101a2e82a89a1a093);
+        vote_o         = vote_in_t'(176'h6ef9cf4f22908897c2dbbfdfff9b89fffeb39bdfdea4);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h169200000001204e8000000000000);
       end
       8'd118: begin
-        vote_o         = vote_in_t'(144'hf9426a20c6a36fb5a606eeaeb73c0ccf4fe4);
+        vote_o         = vote_in_t'(176'h00000000d555dcea9f23166afc0a03d98468dfaaf43c);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h149a00000000f43b6000000000000);
       end
       8'd119: begin
-        vote_o         = vote_in_t'(144'hbd1f44322e17dd39a13a23457e62f084ff0c);
+        vote_o         = vote_in_t'(176'hffffffff20521c09233d15e4d6f95ab44c7a1d0db025);
         health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da0000000077f9c000000000000);
       end
       8'd120: begin
-        vote_o         = vote_in_t'(144'hd36dc60b1bb39517b7a6877dbf15d2bce8a4);
+        vote_o         = vote_in_t'(176'hffffffffa557e93f939858d977d569cb0d88647d11ea);
         health_in_o    = health_in_t'(95'h225082ea2a1816111c031e05);
         health_cfg_o   = health_cfg_t'(44'h014043e9323);
         health_state_o = health_state_t'(113'h1655f202f61e08340000000000801);
       end
       8'd121: begin
-        vote_o         = vote_in_t'(144'ha02dd1f3735f1866d1f664d056290de599d5);
+        vote_o         = vote_in_t'(176'hf9a91d1a8b486013f33238a05f4b78fcc71e38963312);
         health_in_o    = health_in_t'(95'h208c10a40248103c1c119c12);
         health_cfg_o   = health_cfg_t'(44'h004621efeb6);
         health_state_o = health_state_t'(113'h00003e040c3f01b5ce40d9ce72c00);
       end
       8'd122: begin
-        vote_o         = vote_in_t'(144'haf7e7e7fffff7f33bd7ffe6fbceefee5fba4);
+        vote_o         = vote_in_t'(176'he0803b499d76643e71c6baa27ae83b1f73acf5f10430);
         health_in_o    = health_in_t'(95'h22c605f0a220cc3c1e054c00);
         health_cfg_o   = health_cfg_t'(44'h90c08102dd9);
         health_state_o = health_state_t'(113'h16ca001e7e7ee735e0800000002fe);
       end
       8'd123: begin
-        vote_o         = vote_in_t'(144'hb2728e52732d1bf25b540b9e8b47d1af47f0);
+        vote_o         = vote_in_t'(176'h0000000086bbdf1efe9314025212920658100c045804);
         health_in_o    = health_in_t'(95'h044a85232a59123e1e81c001);
         health_cfg_o   = health_cfg_t'(44'h05a5b984784);
         health_state_o = health_state_t'(113'h000003fdfc06e639a0000000066f4);
       end
       8'd124: begin
-        vote_o         = vote_in_t'(144'had348e2f87a6d250275f17621e496a925be8);
+        vote_o         = vote_in_t'(176'h00000000b75dc900a76f7ae6d8f7b6fa546269a89c8a);
         health_in_o    = health_in_t'(95'h24122321fe75242854016c0d);
         health_cfg_o   = health_cfg_t'(44'h485c15c5521);
         health_state_o = health_state_t'(113'h16a5fe7f6bfc063180000000285d9);
       end
       8'd125: begin
-        vote_o         = vote_in_t'(144'ha608084012201c0034201c4816081c0025e4);
+        vote_o         = vote_in_t'(176'h000000008b787b690653efb3472a3fa69e51b9df436a);
         health_in_o    = health_in_t'(95'h001388bb8bc8203c1f841400);
         health_cfg_o   = health_cfg_t'(44'hdc6a7316012);
         health_state_o = health_state_t'(113'h0000c7fe023ed801a00000001e895);
       end
       8'd126: begin
-        vote_o         = vote_in_t'(144'h848125680800292418010c48040089041be8);
+        vote_o         = vote_in_t'(176'hc0524e99bba6cb4f7c8083026abacffe7eecdff37cf2);
         health_in_o    = health_in_t'(95'h200280e4128ca02c8e007000);
         health_cfg_o   = health_cfg_t'(44'h8bbd2e5aa25);
         health_state_o = health_state_t'(113'h12b201fefe7ed6308100000015002);
       end
       8'd127: begin
-        vote_o         = vote_in_t'(144'h8a69d6c0645e90f94d32dbace7032d836dce);
+        vote_o         = vote_in_t'(176'hffffffffbd21ca4c012043402001c9882121438023e8);
         health_in_o    = health_in_t'(95'h30220922409bb82aca019001);
         health_cfg_o   = health_cfg_t'(44'h8737e04af18);
         health_state_o = health_state_t'(113'h000003fc8c7f0039a000000002001);
       end
       8'd128: begin
-        vote_o         = vote_in_t'(144'hc840008243d7f69f7e45008002c5000350c9);
+        vote_o         = vote_in_t'(176'hfdffffff3a6caa478305a5713710e996144a173e6dec);
         health_in_o    = health_in_t'(95'h39d180e11b20742e12115400);
         health_cfg_o   = health_cfg_t'(44'h012c32dbdb3);
         health_state_o = health_state_t'(113'h00000207fd5483b9a000000042201);
       end
       8'd129: begin
-        vote_o         = vote_in_t'(144'hf7683682194285b8cadb19494eee9eed02a8);
+        vote_o         = vote_in_t'(176'h3d8d353ffd7b5b135b3713d5e08115651264811652b0);
         health_in_o    = health_in_t'(95'h270a75258d9d7a181020c005);
         health_cfg_o   = health_cfg_t'(44'he02cf631e4d);
         health_state_o = health_state_t'(113'h05b9b9ce0e3e868ca00000000a8d0);
       end
       8'd130: begin
-        vote_o         = vote_in_t'(144'hf08ab2e1960ccea0e40345b674a4c14fe5a0);
+        vote_o         = vote_in_t'(176'h3d21dbe3f77f7f0b4ba84bac90f8ec3b1be06ab5611c);
         health_in_o    = health_in_t'(95'h207410300420b12c5c94b001);
         health_cfg_o   = health_cfg_t'(44'h6f4182a360e);
         health_state_o = health_state_t'(113'h00003efe07c0f7c18edcbf55e1c79);
       end
       8'd131: begin
-        vote_o         = vote_in_t'(144'hcb5c0d64790c7eb1d873238b1993f45439ea);
+        vote_o         = vote_in_t'(176'hbd3e274e90f476f0542189d12a4459440924d640ad4c);
         health_in_o    = health_in_t'(95'h266915a146549c358e202c22);
         health_cfg_o   = health_cfg_t'(44'h3fe8cd2041a);
         health_state_o = health_state_t'(113'h0001fe0ffe1f0709e000000000501);
       end
       8'd132: begin
-        vote_o         = vote_in_t'(144'h94240486096dfef67c0580807beffee67e12);
+        vote_o         = vote_in_t'(176'h53c004479e7d1ff7fe000d920a25018203efaff7bae8);
         health_in_o    = health_in_t'(95'h2003836c125cb41c18406402);
         health_cfg_o   = health_cfg_t'(44'h055251a0bfe);
         health_state_o = health_state_t'(113'h0001fdd27eceb83e0cb52c15061fe);
       end
       8'd133: begin
-        vote_o         = vote_in_t'(144'hacfcca369b68eb28d5009791542b194b1de4);
+        vote_o         = vote_in_t'(176'h8fb327c3c0162388160e1d26e1d3c84cf9f96673fb64);
         health_in_o    = health_in_t'(95'h2345b231922608100c115403);
         health_cfg_o   = health_cfg_t'(44'h01b39b6dd92);
         health_state_o = health_state_t'(113'h00000006fe02c739ba93874cb88f1);
       end
       8'd134: begin
-        vote_o         = vote_in_t'(144'h9701a8bbbd7b4d66e1a0049c40e11f42cdf0);
+        vote_o         = vote_in_t'(176'h4fd9718bb05d12dfe013370e179cc1cbdd5e2f5b7948);
         health_in_o    = health_in_t'(95'h3c7202b452e0003f0e017403);
         health_cfg_o   = health_cfg_t'(44'h025a6844f7b);
         health_state_o = health_state_t'(113'h16ca0744aa0301bcca3ee17c4287f);
       end
       8'd135: begin
-        vote_o         = vote_in_t'(144'h52013a8cbd3716e4302a3b90103e6723cbee);
+        vote_o         = vote_in_t'(176'h00000000fa6faa384476e21cf954cb18fce04e5426a4);
         health_in_o    = health_in_t'(95'h08632d28a770e8341a011480);
         health_cfg_o   = health_cfg_t'(44'h0160a9a0f6b);
         health_state_o = health_state_t'(113'h00007e3e02fec83a0001000004590);
       end
       8'd136: begin
-        vote_o         = vote_in_t'(144'hb3edfffa79fddfd77c094800002188021050);
+        vote_o         = vote_in_t'(176'hc8ae8a4666e7b23df64502381641101953fff77bf5f0);
         health_in_o    = health_in_t'(95'h250272048388612c1e204c01);
         health_cfg_o   = health_cfg_t'(44'h03f2becae76);
         health_state_o = health_state_t'(113'h00000ffffe0506be000020001246b);
       end
       8'd137: begin
-        vote_o         = vote_in_t'(144'hc2c2266ad7eb71c5ff489178146153a58af0);
+        vote_o         = vote_in_t'(176'h88ea413ec25163c7cbaffc98d2044059244aa64f172c);
         health_in_o    = health_in_t'(95'h209685911294948e15107c00);
         health_cfg_o   = health_cfg_t'(44'h0153db1e917);
         health_state_o = health_state_t'(113'h15241e7f26c40838a000000093881);
       end
       8'd138: begin
-        vote_o         = vote_in_t'(144'ha6a2bb3d1925af34356c84d5da6cde589742);
+        vote_o         = vote_in_t'(176'h00000000e967df04e0b806cbda7f7b48e05aaf04c8e1);
         health_in_o    = health_in_t'(95'h31ca27eb52c620029e414c01);
         health_cfg_o   = health_cfg_t'(44'hb472931258d);
         health_state_o = health_state_t'(113'h0000fffe90010629dd6a6979e6cff);
       end
       8'd139: begin
-        vote_o         = vote_in_t'(144'hd2c13dd5f68c1aeb340a4e3a59a0250501ec);
+        vote_o         = vote_in_t'(176'h00000000edf2869034a9931d2d54248e0825db1553c8);
         health_in_o    = health_in_t'(95'h308a9453c80d9c347c00d001);
         health_cfg_o   = health_cfg_t'(44'h026f107a8a9);
         health_state_o = health_state_t'(113'h00006c61fc0420414010000000022);
       end
       8'd140: begin
-        vote_o         = vote_in_t'(144'hddf0a4b636bc029496a39a27d8e996d20587);
+        vote_o         = vote_in_t'(176'h00100040e0c2559127f0550f0df439a0d22e801549a4);
         health_in_o    = health_in_t'(95'h2a169a24281608140a536900);
         health_cfg_o   = health_cfg_t'(44'h02a54b6fc4a);
         health_state_o = health_state_t'(113'h092bfc0005fd06a2164a5cfc64018);
       end
       8'd141: begin
-        vote_o         = vote_in_t'(144'hd0b15369ccdd88e19a53a050631d7fe8fda6);
+        vote_o         = vote_in_t'(176'hffffffff5277dd7aff3bcd72fffacf77fe22401219aa);
         health_in_o    = health_in_t'(95'h09025a1a0a3e14383040bc03);
         health_cfg_o   = health_cfg_t'(44'hff4cdb9b2a6);
         health_state_o = health_state_t'(113'h000074000002c73dd9f96693001f2);
       end
       8'd142: begin
-        vote_o         = vote_in_t'(144'hc56a3f16573f05ea6cfa4c58eb5cb9abafe4);
+        vote_o         = vote_in_t'(176'h284a7584fb7699dde8008888abfce9fde930880c6b70);
         health_in_o    = health_in_t'(95'h30d604418b87d97d96001400);
         health_cfg_o   = health_cfg_t'(44'h9dfc949bffc);
         health_state_o = health_state_t'(113'h0c95e800fe050111a000400013827);
       end
       8'd143: begin
-        vote_o         = vote_in_t'(144'hfa2aed762c99895bf7c34f5f1615d9f1a3ac);
+        vote_o         = vote_in_t'(176'h962a8df4980a14014a4a58044e6fdfdd5eeefd6f7f28);
         health_in_o    = health_in_t'(95'h283104a91b0aec382e111c01);
         health_cfg_o   = health_cfg_t'(44'h007a4f628ad);
         health_state_o = health_state_t'(113'h0001fffefe3e13b5c0010000100d1);
       end
       8'd144: begin
-        vote_o         = vote_in_t'(144'h8223104230cda81b817fde57f66ce7769fe4);
+        vote_o         = vote_in_t'(176'hd4a9f1bf9b9e734aa66888b97c2a5a8bdf5dbbf412ca);
         health_in_o    = health_in_t'(95'h20c6a822420130239620f804);
         health_cfg_o   = health_cfg_t'(44'h00197bd166b);
         health_state_o = health_state_t'(113'h00001e3ffefef6ba00000400118fd);
       end
       8'd145: begin
-        vote_o         = vote_in_t'(144'hce4b129e0124e01174a0b04c640d9726c1fc);
+        vote_o         = vote_in_t'(176'h0000000096e8936cd2c8b90587a6d64a79bb3f10ffe8);
         health_in_o    = health_in_t'(95'h23c6b0700aa8aa101b005400);
         health_cfg_o   = health_cfg_t'(44'h0ff06892551);
         health_state_o = health_state_t'(113'h08c23e0e000ee7bc7c7fc4b8d02f2);
       end
       8'd146: begin
-        vote_o         = vote_in_t'(144'h6608e09895a38e053bce2e4e7abe6b2cef72);
+        vote_o         = vote_in_t'(176'heff7fffdc8f3f08e6ba3aadcc99bb2293d38057596f5);
         health_in_o    = health_in_t'(95'h11604064a380683e1e118c01);
         health_cfg_o   = health_cfg_t'(44'h05f0d704708);
         health_state_o = health_state_t'(113'h0000047e1e1ed6bd200400000290f);
       end
       8'd147: begin
-        vote_o         = vote_in_t'(144'h525fa6337acb42f5110b93abdf742c8723e8);
+        vote_o         = vote_in_t'(176'hffffffffc17d0e154180ed5b00e590ee75b2c605ffe4);
         health_in_o    = health_in_t'(95'h318681a92282101048423000);
         health_cfg_o   = health_cfg_t'(44'h055be757ea2);
         health_state_o = health_state_t'(113'h0ac60003fdd4d641dfffffffe4862);
       end
       8'd148: begin
-        vote_o         = vote_in_t'(144'hf6b757656eee1dc6a171bdd94e027a41cc3a);
+        vote_o         = vote_in_t'(176'hffeffabd800ecd5f6a1eb856604f43999bbc963daec4);
         health_in_o    = health_in_t'(95'h017888602203949076433050);
         health_cfg_o   = health_cfg_t'(44'hfe09ff43cd2);
         health_state_o = health_state_t'(113'h08a406540600c8019dfc8caf862f6);
       end
       8'd149: begin
-        vote_o         = vote_in_t'(144'he2fae7c0f4eedaba0cebe446aea81b0cdbec);
+        vote_o         = vote_in_t'(176'ha3f97979b82e5db2be6cd4db1b65dc9a3b43618c21ee);
         health_in_o    = health_in_t'(95'h16128a240265e4309d01f801);
         health_cfg_o   = health_cfg_t'(44'h7fb64112a2b);
         health_state_o = health_state_t'(113'h00000e1e0f73049c200080000c04f);
       end
       8'd150: begin
-        vote_o         = vote_in_t'(144'hbf7771e9075cd31431e5376134e426c3e3fc);
+        vote_o         = vote_in_t'(176'h20400400bd428a3bad436aa29510125ac7d38e3409e4);
         health_in_o    = health_in_t'(95'h25e382a624321c1a10014000);
         health_cfg_o   = health_cfg_t'(44'h0189a901f15);
         health_state_o = health_state_t'(113'h0dd201fc061e4638c000000008478);
       end
       8'd151: begin
-        vote_o         = vote_in_t'(144'hcbceef3fdde8e7ffec00400f85dfd5ffdfd2);
+        vote_o         = vote_in_t'(176'h80000800f7dbffdbee0204ca08880998420805da44ac);
         health_in_o    = health_in_t'(95'h221a293d460a382892417002);
         health_cfg_o   = health_cfg_t'(44'hb6b55334c09);
         health_state_o = health_state_t'(113'h1133fdffc41ed2b19fffffffe8b2f);
       end
       8'd152: begin
-        vote_o         = vote_in_t'(144'hb00ef9a42ce57330166e9a5ef9ec35d24660);
+        vote_o         = vote_in_t'(176'hffffffffddb29ee6afd7f20389f2c43479db669e89e4);
         health_in_o    = health_in_t'(95'h00ce08a9c3203230ba05c4d9);
         health_cfg_o   = health_cfg_t'(44'h1be79c6be6c);
         health_state_o = health_state_t'(113'h12cbfc54040ec2419ffffffff402e);
       end
       8'd153: begin
-        vote_o         = vote_in_t'(144'h8fb0254fda1b5e19863f1be86999b407b9e4);
+        vote_o         = vote_in_t'(176'h4222d4229f9959bc06b1ea72e9e7a1c4578dcc0281e4);
         health_in_o    = health_in_t'(95'h342a80e136d2383c0a010801);
         health_cfg_o   = health_cfg_t'(44'h031d71b9a91);
         health_state_o = health_state_t'(113'h15d20e0eb00e2829c000008003d1f);
       end
       8'd154: begin
-        vote_o         = vote_in_t'(144'hd2035f58a82467f251fc7888594347545cea);
+        vote_o         = vote_in_t'(176'hfef7efffdacc0cb842571cb5f1e0e350f8cbfc5a97f0);
         health_in_o    = health_in_t'(95'h300621344610240c18006001);
         health_cfg_o   = health_cfg_t'(44'hf19f1b26a47);
         health_state_o = health_state_t'(113'h0caa0ffe0e045640cb2cf68b50001);
       end
       8'd155: begin
-        vote_o         = vote_in_t'(144'hfef5ecc2909b72f140713d8c6a969dbc11f0);
+        vote_o         = vote_in_t'(176'h0000000081126f993d4b376e78c9180ef36e1cfdb2d0);
         health_in_o    = health_in_t'(95'h310a9922a2161c3c7e00dc01);
         health_cfg_o   = health_cfg_t'(44'ha44b3943e69);
         health_state_o = health_state_t'(113'h062407fefffef83e000200001b000);
       end
       8'd156: begin
-        vote_o         = vote_in_t'(144'hf778fdfffc00180e4327bffe6fb7ddee65ec);
+        vote_o         = vote_in_t'(176'h800050c0e2028508439eb78ff40a050026009008e6ce);
         health_in_o    = health_in_t'(95'h2d0680280223643c9c64c001);
         health_cfg_o   = health_cfg_t'(44'hb0e6a746181);
         health_state_o = health_state_t'(113'h0000fe0e3ffcc7b5edca5fe8880f0);
       end
       8'd157: begin
-        vote_o         = vote_in_t'(144'hc2439127d41fdfdc7916353e4fc46e155f12);
+        vote_o         = vote_in_t'(176'hffffffffde310022c3f9c1736eb5f148cafc03b52e00);
         health_in_o    = health_in_t'(95'h254244a9eab01c169e1b5001);
         health_cfg_o   = health_cfg_t'(44'h057f24d1050);
         health_state_o = health_state_t'(113'h09241116061f0191dfffffffe0202);
       end
       8'd158: begin
-        vote_o         = vote_in_t'(144'h86b072102f9058ad743ce5c82b765aca99f0);
+        vote_o         = vote_in_t'(176'hf621cfb9b9c210060406902a21421022a480902ca250);
         health_in_o    = health_in_t'(95'h22821a248301080c0a404800);
         health_cfg_o   = health_cfg_t'(44'h451f1f225b0);
         health_state_o = health_state_t'(113'h04d20201fc02e7b97ea08f55818f7);
       end
       8'd159: begin
-        vote_o         = vote_in_t'(144'hccffdbfd7acff9fd7c0208a80236fafd7c6c);
+        vote_o         = vote_in_t'(176'h00000000de41420003ffdbff9a62410a93ffefffdde4);
         health_in_o    = health_in_t'(95'h224231201645847ece014440);
         health_cfg_o   = health_cfg_t'(44'h7f83e34e841);
         health_state_o = health_state_t'(113'h1613fc0007fd02918000000041131);
       end
       8'd160: begin
-        vote_o         = vote_in_t'(144'h55cd7ce741d7d2d9b717dd41db3e6b3e2624);
+        vote_o         = vote_in_t'(176'h00000000cb90408b778c21662ccfc5641293d7f104ca);
         health_in_o    = health_in_t'(95'h2010003805447c0e4e004401);
         health_cfg_o   = health_cfg_t'(44'h3f303631872);
         health_state_o = health_state_t'(113'h0000fe3e07fcc3403288d932d02f3);
       end
       8'd161: begin
-        vote_o         = vote_in_t'(144'hf0102a118bf77ebffef77ffdfc210cb991ed);
+        vote_o         = vote_in_t'(176'hffffffffda8bac996acee0d30a17cfcf9553c3c99c30);
         health_in_o    = health_in_t'(95'h10a2202ed08405382e09bc02);
         health_cfg_o   = health_cfg_t'(44'h05aef5609bd);
         health_state_o = health_state_t'(113'h12ca00a5ea02b4a61fffffffe8107);
       end
       8'd162: begin
-        vote_o         = vote_in_t'(144'h8cf07785810f9daadec56d3a573c8aea89e4);
+        vote_o         = vote_in_t'(176'h00000000ca79e11a7d131fc325729ff4ee9420a09484);
         health_in_o    = health_in_t'(95'h30244b318206503c0b002001);
         health_cfg_o   = health_cfg_t'(44'h022471dbb07);
         health_state_o = health_state_t'(113'h0ec2007e287ec74062000000040f1);
       end
       8'd163: begin
-        vote_o         = vote_in_t'(144'hb33004d463a9805b8d2f85591985d7e6a6aa);
+        vote_o         = vote_in_t'(176'h874a2651a03c3460e08e92abe3df3f016554795ed7e9);
         health_in_o    = health_in_t'(95'h2806aea20b009c1e0c241001);
         health_cfg_o   = health_cfg_t'(44'h07d8653e20f);
         health_state_o = health_state_t'(113'h089548fe3e1ee79df9127c5a2147f);
       end
       8'd164: begin
-        vote_o         = vote_in_t'(144'h83f8fd7f1dfdfd5e9d10204618503c020a8e);
+        vote_o         = vote_in_t'(176'h0c2c4accc862e3a70a5956fe3f8867ab0d34cb6fe7e0);
         health_in_o    = health_in_t'(95'h265a0829920624385e001000);
         health_cfg_o   = health_cfg_t'(44'h0399d88f34a);
         health_state_o = health_state_t'(113'h0eda3a0604770631020000000e27f);
       end
       8'd165: begin
-        vote_o         = vote_in_t'(144'hb2efffefdca511c007ef5bff86ef53db86a0);
+        vote_o         = vote_in_t'(176'hc115e0af84b598d3427553f7c1c7742f806e22876504);
         health_in_o    = health_in_t'(95'h124b1b220000ec041c012400);
         health_cfg_o   = health_cfg_t'(44'h02be359b616);
         health_state_o = health_state_t'(113'h0000020fa002e7042000000050579);
       end
       8'd166: begin
-        vote_o         = vote_in_t'(144'h85cbbbcc977c35e42b537822d538e229c588);
+        vote_o         = vote_in_t'(176'h00000000dd9d5437982fa51ed5a2689543800c6141ec);
         health_in_o    = health_in_t'(95'h3142232a02046c04c6104203);
         health_cfg_o   = health_cfg_t'(44'h652dc2d6412);
         health_state_o = health_state_t'(113'h04d32a0e1ffc7039f8b20c10d9775);
       end
       8'd167: begin
-        vote_o         = vote_in_t'(144'h9210fa3259a3d87673c1599c9d59758a9085);
+        vote_o         = vote_in_t'(176'h000008114e0f2d6019d30f28ba34c23e834a8d028de4);
         health_in_o    = health_in_t'(95'h31833d242762083c1f406001);
         health_cfg_o   = health_cfg_t'(44'h00b566822eb);
         health_state_o = health_state_t'(113'h0edb2c0ffc062605800000002551a);
       end
       8'd168: begin
-        vote_o         = vote_in_t'(144'hef30c5d2059dc8bdf4f1f950ac0647fb6daa);
+        vote_o         = vote_in_t'(176'h54b995e8d8b521bb68a87fcd344a4c2b1454a82d13ed);
         health_in_o    = health_in_t'(95'h25938a28c288543c64013811);
         health_cfg_o   = health_cfg_t'(44'hafd02043f23);
         health_state_o = health_state_t'(113'h0542fffc0204c739c000000035210);
       end
       8'd169: begin
-        vote_o         = vote_in_t'(144'h8851f7f16384874e9ee14503fab8640a3df0);
+        vote_o         = vote_in_t'(176'h7535830a9ec99b62a93c08b37a9691988bf97f6eb030);
         health_in_o    = health_in_t'(95'h232645a40e0208286e50ec00);
         health_cfg_o   = health_cfg_t'(44'h7ff2af6e86d);
         health_state_o = health_state_t'(113'h0000fe0e0202e6b5bffffffff8cfe);
       end
       8'd170: begin
-        vote_o         = vote_in_t'(144'hc8924b0678b90789a3ba3c84097aa4a227ec);
+        vote_o         = vote_in_t'(176'h9dac0a54c500220e9f8337a9a0d3c7028ae22ec3c524);
         health_in_o    = health_in_t'(95'h2043b2a612a1443022013800);
         health_cfg_o   = health_cfg_t'(44'hb5336234218);
         health_state_o = health_state_t'(113'h06ba7fc00402983c4000000058002);
       end
       8'd171: begin
-        vote_o         = vote_in_t'(144'h6da72402921f8b44ca23346ad3c6ff619fea);
+        vote_o         = vote_in_t'(176'h00000000e8177c23df349d204838f28ac0a1cd7c0350);
         health_in_o    = health_in_t'(95'h206705b0db61880c4d001c11);
         health_cfg_o   = health_cfg_t'(44'h0553950b0c3);
         health_state_o = health_state_t'(113'h0e99f005fc3f0631e0000200124f6);
       end
       8'd172: begin
-        vote_o         = vote_in_t'(144'h8dd00f0a8bf6ae5529b82d7bc98964812044);
+        vote_o         = vote_in_t'(176'h7ca245ef79c615a843b5c32bdff60f8baa9d8d9300a9);
         health_in_o    = health_in_t'(95'h22a402303601901caa001404);
         health_cfg_o   = health_cfg_t'(44'h3f6bf54081b);
         health_state_o = health_state_t'(113'h0ea2020004f8c619ffffffffecca6);
       end
       8'd173: begin
-        vote_o         = vote_in_t'(144'hd464881038802004c860200018e00010fac8);
+        vote_o         = vote_in_t'(176'h00000000bc05d2a662bbe92fc28e606ddf87d92b4bf0);
         health_in_o    = health_in_t'(95'h288c48200439f438b201f001);
         health_cfg_o   = health_cfg_t'(44'h006a039842f);
         health_state_o = health_state_t'(113'h0001fc1e020306842000000406090);
       end
       8'd174: begin
-        vote_o         = vote_in_t'(144'h05e3d29dbfb5056687bc80db58a005521fe8);
+        vote_o         = vote_in_t'(176'h60953f5fd0ad031a69a04e11cd6101a2e82a89a1a093);
         health_in_o    = health_in_t'(95'h2f8700f8b44a310c0e000803);
         health_cfg_o   = health_cfg_t'(44'h11542abde42);
         health_state_o = health_state_t'(113'h0534021e6dfcd800e000000202401);
       end
       8'd175: begin
-        vote_o         = vote_in_t'(144'h8807fd7ab3ef15f55b3ed2c512960f7d7544);
+        vote_o         = vote_in_t'(176'h67359468f9426a20c6a36fb5a606eeaeb73c0ccf4fe4);
         health_in_o    = health_in_t'(95'h234b5329064c443074027400);
         health_cfg_o   = health_cfg_t'(44'h04a2f14c2d9);
         health_state_o = health_state_t'(113'h11abfe01fc0eb6a18000000024826);
       end
       8'd176: begin
-        vote_o         = vote_in_t'(144'h8d7eb2fdc18fcd0bcc47d0c0f5eac37e4b40);
+        vote_o         = vote_in_t'(176'h00000000bd1f44322e17dd39a13a23457e62f084ff0c);
         health_in_o    = health_in_t'(95'h20762ca0022c50152a41d401);
         health_cfg_o   = health_cfg_t'(44'h04bedb03d59);
         health_state_o = health_state_t'(113'h08a2fec07fff080d831b1e875617d);
       end
       8'd177: begin
-        vote_o         = vote_in_t'(144'hb29d28ac8ccd3e287b6b80098ca799dd9848);
+        vote_o         = vote_in_t'(176'h00000000d36dc60b1bb39517b7a6877dbf15d2bce8a4);
         health_in_o    = health_in_t'(95'h20c60c2a0680342c60007002);
         health_cfg_o   = health_cfg_t'(44'h0f56351b1c2);
         health_state_o = health_state_t'(113'h0624ff4ae604c6b8188bcb1b54cf9);
       end
       8'd178: begin
-        vote_o         = vote_in_t'(144'hf5c60cab080411c4f42f9cc1922909512ff0);
+        vote_o         = vote_in_t'(176'h00000000a02dd1f3735f1866d1f664d056290de599d5);
         health_in_o    = health_in_t'(95'h30a3e0286a822c2816220400);
         health_cfg_o   = health_cfg_t'(44'h005cb5910ab);
         health_state_o = health_state_t'(113'h0001fe1efe1f0635c00000004a0f9);
       end
       8'd179: begin
-        vote_o         = vote_in_t'(144'h84086eee619828e1df8beda857d417e6d782);
+        vote_o         = vote_in_t'(176'hcc211febaf7e7e7fffff7f33bd7ffe6fbceefee5fba4);
         health_in_o    = health_in_t'(95'h2202816003000c3e1a824804);
         health_cfg_o   = health_cfg_t'(44'h02a1de6d924);
         health_state_o = health_state_t'(113'h0000feb63f3ad73cbdda1e3961391);
       end
       8'd180: begin
-        vote_o         = vote_in_t'(144'hcd76cd8c01f4d30279303eb0d0011a46deb0);
+        vote_o         = vote_in_t'(176'hffffffffb2728e52732d1bf25b540b9e8b47d1af47f0);
         health_in_o    = health_in_t'(95'h285b1e200e45fc1c0e124c85);
         health_cfg_o   = health_cfg_t'(44'h6757062519f);
         health_state_o = health_state_t'(113'h16dafe7ffc3e67b9e214b02104083);
       end
       8'd181: begin
-        vote_o         = vote_in_t'(144'hbffca961b36b9edacd4d3804ef47cd0217f0);
+        vote_o         = vote_in_t'(176'h0c754918ad348e2f87a6d250275f17621e496a925be8);
         health_in_o    = health_in_t'(95'h23068062581a89244a0b7801);
         health_cfg_o   = health_cfg_t'(44'h01146df0d21);
         health_state_o = health_state_t'(113'h15a2de0607fe5835fa90e065b08e5);
       end
       8'd182: begin
-        vote_o         = vote_in_t'(144'h9653294050d560f8276f12910d5b2be83e24);
+        vote_o         = vote_in_t'(176'hefbf7fffa608084012201c0034201c4816081c0025e4);
         health_in_o    = health_in_t'(95'h05b222494a8c3528160c0c00);
         health_cfg_o   = health_cfg_t'(44'h0219551e0fd);
         health_state_o = health_state_t'(113'h14920e02bcf30785a00000081216f);
       end
       8'd183: begin
-        vote_o         = vote_in_t'(144'hfe0eae3692f68d60b89e437f58eb194e93ae);
+        vote_o         = vote_in_t'(176'hffffffff848125680800292418010c48040089041be8);
         health_in_o    = health_in_t'(95'h002676ad2a2104273c30590b);
         health_cfg_o   = health_cfg_t'(44'h8f42c80ce46);
         health_state_o = health_state_t'(113'h1253247ffc7e07158baa02d5148fe);
       end
       8'd184: begin
-        vote_o         = vote_in_t'(144'hc42b2979b27b6730ef066510c1cec596fc8e);
+        vote_o         = vote_in_t'(176'hffffffff8a69d6c0645e90f94d32dbace7032d836dce);
         health_in_o    = health_in_t'(95'h2c860535761a38343402e401);
         health_cfg_o   = health_cfg_t'(44'h051718d506c);
         health_state_o = health_state_t'(113'h0000067e07fce789879cba5fa19b2);
       end
       8'd185: begin
-        vote_o         = vote_in_t'(144'hd44407a14355f7ffc7550009015107b805e4);
+        vote_o         = vote_in_t'(176'h00000000c840008243d7f69f7e45008002c5000350c9);
         health_in_o    = health_in_t'(95'h3803802117323c3c0e001000);
         health_cfg_o   = health_cfg_t'(44'h78187ae00d4);
         health_state_o = health_state_t'(113'h16da1e7e0206484091c84f1b78007);
       end
       8'd186: begin
-        vote_o         = vote_in_t'(144'h8b7d74a7f77f3ca7f4302007552820071580);
+        vote_o         = vote_in_t'(176'h00101200f7683682194285b8cadb19494eee9eed02a8);
         health_in_o    = health_in_t'(95'h243e4d680065b83216004c01);
         health_cfg_o   = health_cfg_t'(44'h02789620c6e);
         health_state_o = health_state_t'(113'h11d21febfdb6f2b1800000201000e);
       end
       8'd187: begin
-        vote_o         = vote_in_t'(144'h9edbffdfafbb7fefec080906aefbefefef30);
+        vote_o         = vote_in_t'(176'h954459bdf08ab2e1960ccea0e40345b674a4c14fe5a0);
         health_in_o    = health_in_t'(95'h211e77a02e4c103554043411);
         health_cfg_o   = health_cfg_t'(44'h9d113cd7187);
         health_state_o = health_state_t'(113'h0da7feff4868e6b20800000004f03);
       end
       8'd188: begin
-        vote_o         = vote_in_t'(144'hb6fbff7fbbdffb79be0ac8081288ca2880d0);
+        vote_o         = vote_in_t'(176'h00000000cb5c0d64790c7eb1d873238b1993f45439ea);
         health_in_o    = health_in_t'(95'h312203a0ab299001142d6c01);
         health_cfg_o   = health_cfg_t'(44'h54950b75ac2);
         health_state_o = health_state_t'(113'h0913ca060204d68a00000000260f2);
       end
       8'd189: begin
-        vote_o         = vote_in_t'(144'hc8c8a40d805c7b35532b3314e68b4e16fa84);
+        vote_o         = vote_in_t'(176'h0000000094240486096dfef67c0580807beffee67e12);
         health_in_o    = health_in_t'(95'h062a04a7984b683c50408c40);
         health_cfg_o   = health_cfg_t'(44'h015d66ba564);
         health_state_o = health_state_t'(113'h16d61e02644af731c5fd7e247000f);
       end
       8'd190: begin
-        vote_o         = vote_in_t'(144'hf46113590f3e90255f6daff97b8096ad4e08);
+        vote_o         = vote_in_t'(176'h00000000acfcca369b68eb28d5009791542b194b1de4);
         health_in_o    = health_in_t'(95'h251a50204402c000bc010d02);
         health_cfg_o   = health_cfg_t'(44'h03297276f92);
         health_state_o = health_state_t'(113'h1536022c823ee631c0001000082e9);
       end
       8'd191: begin
-        vote_o         = vote_in_t'(144'hc31ad8d9d01c3ec10e0dd6a2de2c1d927b52);
+        vote_o         = vote_in_t'(176'h000000009701a8bbbd7b4d66e1a0049c40e11f42cdf0);
         health_in_o    = health_in_t'(95'h223c22208e4a38361e002809);
         health_cfg_o   = health_cfg_t'(44'h02933854628);
         health_state_o = health_state_t'(113'h0001fe3e02fe67ac8e83aab8e3003);
       end
       8'd192: begin
-        vote_o         = vote_in_t'(144'ha12f467b64a0e1fb7853093183e8298f9e92);
+        vote_o         = vote_in_t'(176'h98ffffe752013a8cbd3716e4302a3b90103e6723cbee);
         health_in_o    = health_in_t'(95'h2007288c0a20f5161a045011);
         health_cfg_o   = health_cfg_t'(44'h00b97c7094d);
         health_state_o = health_state_t'(113'h11161e000e7e50bdc00001000159b);
       end
       8'd193: begin
-        vote_o         = vote_in_t'(144'hb6b5a96d147f0b825ce1f0c9f159b4583fc8);
+        vote_o         = vote_in_t'(176'h00000000b3edfffa79fddfd77c094800002188021050);
         health_in_o    = health_in_t'(95'h21e574eae2de843c5f033000);
         health_cfg_o   = health_cfg_t'(44'h02d203802e8);
         health_state_o = health_state_t'(113'h16ba047e1e0f07a955fee8591485a);
       end
       8'd194: begin
-        vote_o         = vote_in_t'(144'hf2dadbffb4fad3ffec5293bc25fedbfff6cc);
+        vote_o         = vote_in_t'(176'h00000000c2c2266ad7eb71c5ff489178146153a58af0);
         health_in_o    = health_in_t'(95'h206a14223f181034180a7401);
         health_cfg_o   = health_cfg_t'(44'h01462403986);
         health_state_o = health_state_t'(113'h14a2fe1efffcd49ddadcd758220a4);
       end
       8'd195: begin
-        vote_o         = vote_in_t'(144'hd05bf2faa4edbca9d194f617293d591ca644);
+        vote_o         = vote_in_t'(176'h44478af4a6a2bb3d1925af34356c84d5da6cde589742);
         health_in_o    = health_in_t'(95'h301a9061ce34641d1a102000);
         health_cfg_o   = health_cfg_t'(44'h011c95f6837);
         health_state_o = health_state_t'(113'h15d63e0205fc57be0200000001cfa);
       end
       8'd196: begin
-        vote_o         = vote_in_t'(144'hc0bc0ae4bd4e95ecdbc9862ba7520e8eb9ec);
+        vote_o         = vote_in_t'(176'h23200100d2c13dd5f68c1aeb340a4e3a59a0250501ec);
         health_in_o    = health_in_t'(95'h205aa0220f90487d34004d04);
         health_cfg_o   = health_cfg_t'(44'h0025832d431);
         health_state_o = health_state_t'(113'h16d9a7fe0040c4b96fb3bcc1e28ef);
       end
       8'd197: begin
-        vote_o         = vote_in_t'(144'hf2b61771520602324224163550bc134503e4);
+        vote_o         = vote_in_t'(176'h00000000ddf0a4b636bc029496a39a27d8e996d20587);
         health_in_o    = health_in_t'(95'h213822a872a3b08c82080801);
         health_cfg_o   = health_cfg_t'(44'h8947da04df1);
         health_state_o = health_state_t'(113'h0d3a0e01fe04f731782f00c2c89c1);
       end
       8'd198: begin
-        vote_o         = vote_in_t'(144'h9b8ffcbf5bbff5577b9fdf77fb0414000be4);
+        vote_o         = vote_in_t'(176'h00000000d0b15369ccdd88e19a53a050631d7fe8fda6);
         health_in_o    = health_in_t'(95'h390aa43487058d0094017825);
         health_cfg_o   = health_cfg_t'(44'h02543bf1adb);
         health_state_o = health_state_t'(113'h1253fe03fe1ed741e76be8cd671f8);
       end
       8'd199: begin
-        vote_o         = vote_in_t'(144'hf37098a55341c6c53e6a4d76c50f06dae3e8);
+        vote_o         = vote_in_t'(176'hb3de21b4c56a3f16573f05ea6cfa4c58eb5cb9abafe4);
         health_in_o    = health_in_t'(95'h24df0822e640041a9ee07405);
         health_cfg_o   = health_cfg_t'(44'h05fb01b6623);
         health_state_o = health_state_t'(113'h16da0604043f07b9be02ad88d4c01);
       end
       8'd200: begin
-        vote_o         = vote_in_t'(144'h813732beb9a541b2dbd272ec933459de23e9);
+        vote_o         = vote_in_t'(176'hcf0aefdbfa2aed762c99895bf7c34f5f1615d9f1a3ac);
         health_in_o    = health_in_t'(95'h380b0028b09260748e008104);
         health_cfg_o   = health_cfg_t'(44'hdce32cb4ee2);
         health_state_o = health_state_t'(113'h05141ff23eff0841a002000008007);
       end
       8'd201: begin
-        vote_o         = vote_in_t'(144'h57f12ee03dbefa1bbbc8b92f575da8434904);
+        vote_o         = vote_in_t'(176'h100000288223104230cda81b817fde57f66ce7769fe4);
         health_in_o    = health_in_t'(95'h22a26a308bb0623c3aa2480f);
         health_cfg_o   = health_cfg_t'(44'h03c650200cd);
         health_state_o = health_state_t'(113'h04a47ffe00fec735fffffffff69d5);
       end
       8'd202: begin
-        vote_o         = vote_in_t'(144'hf670b6b0e7ed1c8d351d4433a620d4e3ff8c);
+        vote_o         = vote_in_t'(176'hffffffffce4b129e0124e01174a0b04c640d9726c1fc);
         health_in_o    = health_in_t'(95'h2e025670e6083c1c10822800);
         health_cfg_o   = health_cfg_t'(44'hfe5aec20392);
         health_state_o = health_state_t'(113'h08a3fdfc08fec841800010001fecf);
       end
       8'd203: begin
-        vote_o         = vote_in_t'(144'h8ba9864ab92e8094235258898d9d0bbfc310);
+        vote_o         = vote_in_t'(176'h6d2a3ccd6608e09895a38e053bce2e4e7abe6b2cef72);
         health_in_o    = health_in_t'(95'h260a112143b29c3805022800);
         health_cfg_o   = health_cfg_t'(44'h17bf35b9462);
         health_state_o = health_state_t'(113'h000006f003fcd70d600008000f0f2);
       end
       8'd204: begin
-        vote_o         = vote_in_t'(144'heb8a332c3cdd91b3ab70a0f6f0e394372504);
+        vote_o         = vote_in_t'(176'h00000000525fa6337acb42f5110b93abdf742c8723e8);
         health_in_o    = health_in_t'(95'h2474e070022a080886011801);
         health_cfg_o   = health_cfg_t'(44'h754ef69be75);
         health_state_o = health_state_t'(113'h1652adfd547f073da0004000069f2);
       end
       8'd205: begin
-        vote_o         = vote_in_t'(144'hb6a6fe9d740452903404508906bc7ef9f780);
+        vote_o         = vote_in_t'(176'hf78d1b69f6b757656eee1dc6a171bdd94e027a41cc3a);
         health_in_o    = health_in_t'(95'h3896bdbe425890b85a54f801);
         health_cfg_o   = health_cfg_t'(44'hff67e77508e);
         health_state_o = health_state_t'(113'h16dbfc0659fcb7bdc5bda8baa201f);
       end
       8'd206: begin
-        vote_o         = vote_in_t'(144'hdc8f939423ad6ca258356570f8e9dfc4d1f0);
+        vote_o         = vote_in_t'(176'hffaa36e7e2fae7c0f4eedaba0cebe446aea81b0cdbec);
         health_in_o    = health_in_t'(95'h2086022606d48836540a5000);
         health_cfg_o   = health_cfg_t'(44'h00d148da909);
         health_state_o = health_state_t'(113'h0e9a0e0e0404e739f81c16befa502);
       end
       8'd207: begin
-        vote_o         = vote_in_t'(144'ha46c521a871b23f95f5de1db8e16902802b0);
+        vote_o         = vote_in_t'(176'h00000000bf7771e9075cd31431e5376134e426c3e3fc);
         health_in_o    = health_in_t'(95'h0d0002c18f8a1c3858173421);
         health_cfg_o   = health_cfg_t'(44'h021ddb7b1bb);
         health_state_o = health_state_t'(113'h0515a23e1e049615c800000008202);
       end
       8'd208: begin
-        vote_o         = vote_in_t'(144'h819baa470744f4be744a6b89c35c7143ef08);
+        vote_o         = vote_in_t'(176'h00000000cbceef3fdde8e7ffec00400f85dfd5ffdfd2);
         health_in_o    = health_in_t'(95'h2606c2e054c0883c1b010c00);
         health_cfg_o   = health_cfg_t'(44'h0024e4dff64);
         health_state_o = health_state_t'(113'h0000020e00f243b5e00000008694b);
       end
       8'd209: begin
-        vote_o         = vote_in_t'(144'ha704a1678a7341012a2337a090c8fba2a8ee);
+        vote_o         = vote_in_t'(176'h00000000b00ef9a42ce57330166e9a5ef9ec35d24660);
         health_in_o    = health_in_t'(95'h280f40830a01b02822507800);
         health_cfg_o   = health_cfg_t'(44'h01f05b20a03);
         health_state_o = health_state_t'(113'h08d203fe021f07418400000000bee);
       end
       8'd210: begin
-        vote_o         = vote_in_t'(144'ha908df95264064389200bc508a5c19fa4cec);
+        vote_o         = vote_in_t'(176'h240000008fb0254fda1b5e19863f1be86999b407b9e4);
         health_in_o    = health_in_t'(95'h298ba4030e84383412016401);
         health_cfg_o   = health_cfg_t'(44'hba29ebfdb1a);
         health_state_o = health_state_t'(113'h0001fedc07fee721bfffffffee0f8);
       end
       8'd211: begin
-        vote_o         = vote_in_t'(144'hd616d9cbe4d41fe15e14cbc8ae61738d356a);
+        vote_o         = vote_in_t'(176'h00002000d2035f58a82467f251fc7888594347545cea);
         health_in_o    = health_in_t'(95'h213b283b0a86002f5e898001);
         health_cfg_o   = health_cfg_t'(44'h3dcb2b9769e);
         health_state_o = health_state_t'(113'h16b800043e1e86c20000000003c01);
       end
       8'd212: begin
-        vote_o         = vote_in_t'(144'hf01617881b9e6a8111744fcbbb747bedcb84);
+        vote_o         = vote_in_t'(176'hfffffffffef5ecc2909b72f140713d8c6a969dbc11f0);
         health_in_o    = health_in_t'(95'h206e0fea060964085c100c00);
         health_cfg_o   = health_cfg_t'(44'h0433c8796eb);
         health_state_o = health_state_t'(113'h0aaa7efe04fec6b9c020000012071);
       end
       8'd213: begin
-        vote_o         = vote_in_t'(144'h070040660ce5ce2e452dac187b8fd83199e8);
+        vote_o         = vote_in_t'(176'h00000000f778fdfffc00180e4327bffe6fb7ddee65ec);
         health_in_o    = health_in_t'(95'h209aa155e701bc3c1c4df400);
         health_cfg_o   = health_cfg_t'(44'h04064f4074f);
         health_state_o = health_state_t'(113'h152613fe0486d73da000000054e8d);
       end
       8'd214: begin
-        vote_o         = vote_in_t'(144'h9d37fbefe9e26b6d9d168cc4103b859ea5e0);
+        vote_o         = vote_in_t'(176'h00000000c2439127d41fdfdc7916353e4fc46e155f12);
         health_in_o    = health_in_t'(95'h250220e5a3119c1c10c13401);
         health_cfg_o   = health_cfg_t'(44'h0f038462679);
         health_state_o = health_state_t'(113'h06a7ca543efed70dbb95534530889);
       end
       8'd215: begin
-        vote_o         = vote_in_t'(144'hb24696918add2717a2d7824f0420bcf935ee);
+        vote_o         = vote_in_t'(176'hae2e67e586b072102f9058ad743ce5c82b765aca99f0);
         health_in_o    = health_in_t'(95'h2092133eaf61253c1c01ec02);
         health_cfg_o   = health_cfg_t'(44'h9858357ab91);
         health_state_o = health_state_t'(113'h0001fffe001e372040000000332b7);
       end
       8'd216: begin
-        vote_o         = vote_in_t'(144'hc6a44e9ff73ee923b307de57b008d6ae7304);
+        vote_o         = vote_in_t'(176'h00000000ccffdbfd7acff9fd7c0208a80236fafd7c6c);
         health_in_o    = health_in_t'(95'h300bb42a121464081d084800);
         health_cfg_o   = health_cfg_t'(44'h01b13038add);
         health_state_o = health_state_t'(113'h0ada1e7e043ed6b98000000049251);
       end
       8'd217: begin
-        vote_o         = vote_in_t'(144'h8891b0bc26dbd20be8be47a52b0c36cdddec);
+        vote_o         = vote_in_t'(176'h02eccb5655cd7ce741d7d2d9b717dd41db3e6b3e2624);
         health_in_o    = health_in_t'(95'h2c9a922972003c2c5e004000);
         health_cfg_o   = health_cfg_t'(44'h05634f14880);
         health_state_o = health_state_t'(113'h08d516040402553426b18db752952);
       end
       8'd218: begin
-        vote_o         = vote_in_t'(144'h09238794b62483e89ddaa31a703770dce1f0);
+        vote_o         = vote_in_t'(176'h7d04aa5cf0102a118bf77ebffef77ffdfc210cb991ed);
         health_in_o    = health_in_t'(95'h200214b03209681d19081801);
         health_cfg_o   = health_cfg_t'(44'h0144bd1e809);
         health_state_o = health_state_t'(113'h1112fefe0ffcf035a68c14883841f);
       end
       8'd219: begin
-        vote_o         = vote_in_t'(144'h948e884cfef38c8ba451b594819e143b9a30);
+        vote_o         = vote_in_t'(176'h000000008cf07785810f9daadec56d3a573c8aea89e4);
         health_in_o    = health_in_t'(95'h32892144120c08200a043d01);
         health_cfg_o   = health_cfg_t'(44'h8ff8dc357a5);
         health_state_o = health_state_t'(113'h052a02fefefec681800000000148a);
       end
       8'd220: begin
-        vote_o         = vote_in_t'(144'hc81f93c648c0d29a56bde2719b86b7d3cbe8);
+        vote_o         = vote_in_t'(176'h00000000b33004d463a9805b8d2f85591985d7e6a6aa);
         health_in_o    = health_in_t'(95'h3b9338301e821004c61c5800);
         health_cfg_o   = health_cfg_t'(44'h0217743175f);
         health_state_o = health_state_t'(113'h0a2404000404183da0942ff9870bb);
       end
       8'd221: begin
-        vote_o         = vote_in_t'(144'hfd4317ac2e1676798735954ff42d1fbdd4c8);
+        vote_o         = vote_in_t'(176'hffffffff83f8fd7f1dfdfd5e9d10204618503c020a8e);
         health_in_o    = health_in_t'(95'h28b2aeb02eac203d0c005010);
         health_cfg_o   = health_cfg_t'(44'h054f9e5da61);
         health_state_o = health_state_t'(113'h000003fffc00b83da48e03b98840f);
       end
       8'd222: begin
-        vote_o         = vote_in_t'(144'hd0f57c169128f36f1bde98750d2bbcfd630c);
+        vote_o         = vote_in_t'(176'hb7bfef2fb2efffefdca511c007ef5bff86ef53db86a0);
         health_in_o    = health_in_t'(95'h302240262a0a782e1e694109);
         health_cfg_o   = health_cfg_t'(44'h89dde524973);
         health_state_o = health_state_t'(113'h04944695fe0ec6bda9a4b5dcfc70f);
       end
       8'd223: begin
-        vote_o         = vote_in_t'(144'hd3fc1d9a8f20f3a3a5f2a30f9072a3e7442c);
+        vote_o         = vote_in_t'(176'h0000000085cbbbcc977c35e42b537822d538e229c588);
         health_in_o    = health_in_t'(95'h2102d0e813131c1512408807);
         health_cfg_o   = health_cfg_t'(44'h0730342a3e5);
         health_state_o = health_state_t'(113'h089402000fb0f7b03ffffffff007f);
       end
       8'd224: begin
-        vote_o         = vote_in_t'(144'he7c3dc9bf4fd1a2fc51d6008feffdd70f4a4);
+        vote_o         = vote_in_t'(176'h3ffe7337cd76cd8c01f4d30279303eb0d0011a46deb0);
         health_in_o    = health_in_t'(95'h268a91a0b212303c5f809801);
         health_cfg_o   = health_cfg_t'(44'hff98b04cdf9);
         health_state_o = health_state_t'(113'h16dbfc0ffffc36418400000000154);
       end
       8'd225: begin
-        vote_o         = vote_in_t'(144'hbaaedb8526e055e979fdbed091cfb99c7de4);
+        vote_o         = vote_in_t'(176'h00000000bffca961b36b9edacd4d3804ef47cd0217f0);
         health_in_o    = health_in_t'(95'h20420526121a440c04038c02);
         health_cfg_o   = health_cfg_t'(44'h0138ce0ed3b);
         health_state_o = health_state_t'(113'h04dafe91fe7ac6b9944d8c4dea10f);
       end
       8'd226: begin
-        vote_o         = vote_in_t'(144'hb17a0da90fdc078c4edffcbc8566de2df7f8);
+        vote_o         = vote_in_t'(176'hbf062cb88ba9864ab92e8094235258898d9d0bbfc310);
         health_in_o    = health_in_t'(95'h319220a0020aa4045e11f402);
         health_cfg_o   = health_cfg_t'(44'h606b2abecb5);
         health_state_o = health_state_t'(113'h10d207fe000e861de3697631f04da);
       end
       8'd227: begin
-        vote_o         = vote_in_t'(144'hbbfb7efeeec1129643ebdbfee7ef5ffee7f0);
+        vote_o         = vote_in_t'(176'hffffffffdc8f939423ad6ca258356570f8e9dfc4d1f0);
         health_in_o    = health_in_t'(95'h30b2051cd350a81c0f00d601);
         health_cfg_o   = health_cfg_t'(44'h0244745fc60);
         health_state_o = health_state_t'(113'h0cd9fefe0200d641c9e884fef25d5);
       end
       8'd228: begin
-        vote_o         = vote_in_t'(144'ha77f9b03cb75e0f67219ed435c2caa38b512);
+        vote_o         = vote_in_t'(176'h61c4a2398891b0bc26dbd20be8be47a52b0c36cdddec);
         health_in_o    = health_in_t'(95'h3a4084264b92943c3e021c01);
         health_cfg_o   = health_cfg_t'(44'h03c8d2b0d02);
         health_state_o = health_state_t'(113'h16ba3e7ffc1e37c20000008002cc4);
       end
       8'd229: begin
-        vote_o         = vote_in_t'(144'hc72d79dd921a1f465ac2f857b1b31a3891ec);
+        vote_o         = vote_in_t'(176'hf7f7fbfdac58357f3728be8be8028e0e66146936c78c);
         health_in_o    = health_in_t'(95'h362602209e301c341e4d7401);
         health_cfg_o   = health_cfg_t'(44'h85e24ab229a);
         health_state_o = health_state_t'(113'h09ba1e7ffe3e96b1c0000020023d1);
       end
       8'd230: begin
-        vote_o         = vote_in_t'(144'hbc8400084804a008419efb6f7fb6fb6efb32);
+        vote_o         = vote_in_t'(176'h00000000c40d88bca44d2e4a629f8e1d2d1e9b39c1ec);
         health_in_o    = health_in_t'(95'h2922c46c021e183416016101);
         health_cfg_o   = health_cfg_t'(44'h59d31020d34);
         health_state_o = health_state_t'(113'h15da1e0e0ee4f619e2357711c88f8);
       end
       8'd231: begin
-        vote_o         = vote_in_t'(144'hefee7802b4a2542433eb62835e36caee6eac);
+        vote_o         = vote_in_t'(176'h7b7fffffa77f9b03cb75e0f67219ed435c2caa38b512);
         health_in_o    = health_in_t'(95'h3523d4e03220181407006801);
         health_cfg_o   = health_cfg_t'(44'h7f6fb10d4ba);
         health_state_o = health_state_t'(113'h10dbfe04fe1ee1b9a0000000288f0);
       end
       8'd232: begin
-        vote_o         = vote_in_t'(144'hf5286d5c0e0182d666a554fb0e892cc8578c);
+        vote_o         = vote_in_t'(176'hb0c9400bde9885e528c8424d041ded76a9287e8b0644);
         health_in_o    = health_in_t'(95'h231640340208b0301e305c81);
         health_cfg_o   = health_cfg_t'(44'hfadb2640158);
         health_state_o = health_state_t'(113'h00000287fe0106bd8010000004107);
       end
       8'd233: begin
-        vote_o         = vote_in_t'(144'hc843072526854e709137056617dddaf75dec);
+        vote_o         = vote_in_t'(176'hdefd2bbeefee7802b4a2542433eb62835e36caee6eac);
         health_in_o    = health_in_t'(95'h33429c2016101c3e25004800);
         health_cfg_o   = health_cfg_t'(44'hab642747acc);
         health_state_o = health_state_t'(113'h10ca7e04a00ef721e000000015001);
       end
       8'd234: begin
-        vote_o         = vote_in_t'(144'hc40553345197f80788628c6f7677dc981cb0);
+        vote_o         = vote_in_t'(176'h4b4c0b74c843072526854e709137056617dddaf75dec);
         health_in_o    = health_in_t'(95'h20ee1c22cf787c1504121401);
         health_cfg_o   = health_cfg_t'(44'h5a2fd6bf25c);
         health_state_o = health_state_t'(113'h0534fffc003ec73dc00000003c407);
       end
       8'd235: begin
-        vote_o         = vote_in_t'(144'hd88edc19fb684dad32197f6858412708f6c6);
+        vote_o         = vote_in_t'(176'hff9ffdffdc2476df670d3004ffcff4e6babafa549c8e);
         health_in_o    = health_in_t'(95'h284206e0c2042c444b821400);
         health_cfg_o   = health_cfg_t'(44'hae830317771);
         health_state_o = health_state_t'(113'h06d9fffc7e069829b000000005cfe);
       end
       8'd236: begin
-        vote_o         = vote_in_t'(144'h991c0d8a949e11ef04e87951d7689f897ccc);
+        vote_o         = vote_in_t'(176'h21020000c40553345197f80788628c6f7677dc981cb0);
         health_in_o    = health_in_t'(95'h22460248372504150124f800);
         health_cfg_o   = health_cfg_t'(44'h393e68f69f9);
         health_state_o = health_state_t'(113'h0898fe1e0518d38580000000202a8);
       end
       8'd237: begin
-        vote_o         = vote_in_t'(144'h21fd1e1a5cfedea4b96ad30d26930b45b2a4);
+        vote_o         = vote_in_t'(176'hc9e718f9f4905b464ccba4b7214f1d0fbc7785b7a1d0);
         health_in_o    = health_in_t'(95'h3002022c12007a9412d85007);
         health_cfg_o   = health_cfg_t'(44'h0362807cb86);
         health_state_o = health_state_t'(113'h0acbfc041e7ea136134c082f040f6);
       end
       8'd238: begin
-        vote_o         = vote_in_t'(144'hdab8feb99bffc21814bd873a95db28aba704);
+        vote_o         = vote_in_t'(176'hdcdbdbc9c7a214bd18a3b17e2f1ddb7fe8771f1353ec);
         health_in_o    = health_in_t'(95'h200e10b806820a3c0e038c01);
         health_cfg_o   = health_cfg_t'(44'h005d944ffe7);
         health_state_o = health_state_t'(113'h0edac81ffe02d7c1a01000000c8f1);
       end
       8'd239: begin
-        vote_o         = vote_in_t'(144'hbdcedfe3fca8acca287854506c5aaa309530);
+        vote_o         = vote_in_t'(176'hf6bf7f7f8eb273d868bd49acd9923a667a9ba36777f0);
         health_in_o    = health_in_t'(95'h2001fe6032db601497003400);
         health_cfg_o   = health_cfg_t'(44'h01ad4f15c71);
         health_state_o = health_state_t'(113'h0ed4043ffd8f08407fffffffe04f4);
       end
       8'd240: begin
-        vote_o         = vote_in_t'(144'h9959df4a4ab630e3065430ad30d48f893644);
+        vote_o         = vote_in_t'(176'hffffffff21fd1e1a5cfedea4b96ad30d26930b45b2a4);
         health_in_o    = health_in_t'(95'h30429526d228e45f5c84dc01);
         health_cfg_o   = health_cfg_t'(44'h3006ee28481);
         health_state_o = health_state_t'(113'h14a43e063ffcf7a9200010001acc6);
       end
       8'd241: begin
-        vote_o         = vote_in_t'(144'hec04145202f75efffcb5003800ff16fe9fec);
+        vote_o         = vote_in_t'(176'h7fbfedffdab8feb99bffc21814bd873a95db28aba704);
         health_in_o    = health_in_t'(95'h24223422ea20342c5e885801);
         health_cfg_o   = health_cfg_t'(44'h03f6180a473);
         health_state_o = health_state_t'(113'h14d41e020fe8f6b61567897ba5007);
       end
       8'd242: begin
-        vote_o         = vote_in_t'(144'hb4067104baca4321fe0fb87a98bcd53595d0);
+        vote_o         = vote_in_t'(176'h00000000bdcedfe3fca8acca287854506c5aaa309530);
         health_in_o    = health_in_t'(95'h214a02223b57243d0aab2001);
         health_cfg_o   = health_cfg_t'(44'h0545f9f5576);
         health_state_o = health_state_t'(113'h09921e047e1ed241c000020014201);
       end
       8'd243: begin
-        vote_o         = vote_in_t'(144'he91b5ede04df8572302dce67a5c88ef9ddec);
+        vote_o         = vote_in_t'(176'h00000000ec04145202f75efffcb5003800ff16fe9fec);
         health_in_o    = health_in_t'(95'h210b04e84a8a205415c06c05);
         health_cfg_o   = health_cfg_t'(44'h94f42bcaa71);
         health_state_o = health_state_t'(113'h0aa5fffefe46073e000000008807f);
       end
       8'd244: begin
-        vote_o         = vote_in_t'(144'hca09cb0152217c38d4c76e0c1439fdef836c);
+        vote_o         = vote_in_t'(176'h000000003d8db8827238d7ccf0bfd68eac9cd5f2d370);
         health_in_o    = health_in_t'(95'h360e09225a90241024817c00);
         health_cfg_o   = health_cfg_t'(44'h006d9ffc51a);
         health_state_o = health_state_t'(113'h0a94dc003e0ed735ab931d16121fe);
       end
       8'd245: begin
-        vote_o         = vote_in_t'(144'h938e8648b06696a5360459ac5087802d1110);
+        vote_o         = vote_in_t'(176'h2179aa13e91b5ede04df8572302dce67a5c88ef9ddec);
         health_in_o    = health_in_t'(95'h108314ab8e41b8195a894001);
         health_cfg_o   = health_cfg_t'(44'h7f22540c01a);
         health_state_o = health_state_t'(113'h0000620e060f06921fffffffeb5f5);
       end
       8'd246: begin
-        vote_o         = vote_in_t'(144'h7df9cec60d9ea4c40ef024b6651cd40a9b6c);
+        vote_o         = vote_in_t'(176'hffffffffca09cb0152217c38d4c76e0c1439fdef836c);
         health_in_o    = health_in_t'(95'h20c209286e077c1c3e014400);
         health_cfg_o   = health_cfg_t'(44'h0097b0d6a15);
         health_state_o = health_state_t'(113'h122bfd3afffcd835a00000004a1b2);
       end
       8'd247: begin
-        vote_o         = vote_in_t'(144'hccd694c1b98a0a964815a9e10147b8d35f4c);
+        vote_o         = vote_in_t'(176'hfbbf76fbbaa3ab1403a0bd08f3594a97b9cd4e13d54c);
         health_in_o    = health_in_t'(95'h082cc0204322801052002000);
         health_cfg_o   = health_cfg_t'(44'h03184b6f7c4);
         health_state_o = health_state_t'(113'h05c67e7e1e0e5731a00000200827f);
       end
       8'd248: begin
-        vote_o         = vote_in_t'(144'ha424881415ffdffeffffddfcfc82980073f0);
+        vote_o         = vote_in_t'(176'h5592f1db9755c0f24dcee769acf00c0d71e210f3c54c);
         health_in_o    = health_in_t'(95'h38176120430d5c091620c421);
         health_cfg_o   = health_cfg_t'(44'h6e454f5ffd6);
         health_state_o = health_state_t'(113'h0abad5fefffe06c2000800000a8bc);
       end
       8'd249: begin
-        vote_o         = vote_in_t'(144'h0af506953e41a8971d762cf60233d86c61ec);
+        vote_o         = vote_in_t'(176'h7fffffffcd63b1d65ae63bb0516b9fe5dfa4a5aaa472);
         health_in_o    = health_in_t'(95'h220ea2f082c16c1c1e247400);
         health_cfg_o   = health_cfg_t'(44'h047557f0828);
         health_state_o = health_state_t'(113'h05421efe0400c839e0000000181b6);
       end
       8'd250: begin
-        vote_o         = vote_in_t'(144'ha4b24114260d48bd28094188cbbf5fffec0e);
+        vote_o         = vote_in_t'(176'hfffbeefd938e8648b06696a5360459ac5087802d1110);
         health_in_o    = health_in_t'(95'h25939a22a0a73c321a009800);
         health_cfg_o   = health_cfg_t'(44'h01a389da7e3);
         health_state_o = health_state_t'(113'h0000020efe0508360000000040b07);
       end
       8'd251: begin
-        vote_o         = vote_in_t'(144'h872b7851d7e12727519d3609c97619f1fdbc);
+        vote_o         = vote_in_t'(176'h575ae5107df9cec60d9ea4c40ef024b6651cd40a9b6c);
         health_in_o    = health_in_t'(95'h281608e0083354888a017801);
         health_cfg_o   = health_cfg_t'(44'h01a975cae62);
         health_state_o = health_state_t'(113'h14b3fdfe1e7ee6bca00000401f801);
       end
       8'd252: begin
-        vote_o         = vote_in_t'(144'ha06c8961b081bda29156042885566814db10);
+        vote_o         = vote_in_t'(176'h00000000d0707dede128d318264e34c7e4fcfd1b1ff0);
         health_in_o    = health_in_t'(95'h220244e00b92203c2ce03000);
         health_cfg_o   = health_cfg_t'(44'h01fbcbcecb6);
         health_state_o = health_state_t'(113'h0522060efe0e973dc2000000102e4);
       end
       8'd253: begin
-        vote_o         = vote_in_t'(144'hc833ef4d2cb1042e814205895e2599da1170);
+        vote_o         = vote_in_t'(176'h000000000af506953e41a8971d762cf60233d86c61ec);
         health_in_o    = health_in_t'(95'h221b11261a0358621c810000);
         health_cfg_o   = health_cfg_t'(44'h05e314acc03);
         health_state_o = health_state_t'(113'h122a0e1e3e0ec63da00000002201f);
       end
       8'd254: begin
-        vote_o         = vote_in_t'(144'hdcb5eb4de5e0af5aba7397dfb0f85facdfec);
+        vote_o         = vote_in_t'(176'hffbeffffa4b24114260d48bd28094188cbbf5fffec0e);
         health_in_o    = health_in_t'(95'h2a1222e002a0a230ae026008);
         health_cfg_o   = health_cfg_t'(44'h02b471cc609);
         health_state_o = health_state_t'(113'h09a2041e0ffc12321d84c3fca5103);
       end
       8'd255: begin
-        vote_o         = vote_in_t'(144'hf3dcc3011424eb664ab583a4dfdb56a94cf0);
+        vote_o         = vote_in_t'(176'h93532085aa7320ea59a2ca8b6e169ddb7b81f434f32c);
         health_in_o    = health_in_t'(95'h24104a302a1a045917609c90);
         health_cfg_o   = health_cfg_t'(44'h7f79333799e);
         health_state_o = health_state_t'(113'h0aaa001e0e0ef6318000000211d27);
@@ -1562,7 +1562,7 @@ module ery_selftest_table
   end
 
   // the rows follow the struct layouts that the script was written for
-  `ERY_ASSERT_INIT(VoteInWidth_A, $bits(vote_in_t) == 144 + WordWidth)
+  `ERY_ASSERT_INIT(VoteInWidth_A, $bits(vote_in_t) == 176)
   `ERY_ASSERT_INIT(HealthInWidth_A, $bits(health_in_t) == 95)
   `ERY_ASSERT_INIT(HealthCfgWidth_A, $bits(health_cfg_t) == 44)
   `ERY_ASSERT_INIT(HealthStateWidth_A, $bits(health_state_t) == 113)

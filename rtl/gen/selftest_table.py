@@ -4,8 +4,9 @@
 Each row holds one voter input word and one health manager decision: its inputs,
 its static inputs and its whole starting state, laid out as the packed structs
 of ery_pkg (first field highest). Candidate rows are drawn from a fixed seed
-after directed rows for the counters, the degraded timer, the quorum edges and
-the persistence and probation compares of each channel. A health row whose
+after directed rows for the counters, the degraded timer, the quorum edges, the
+peer trip word against energized and tripped local votes, and the persistence
+and probation compares of each channel. A health row whose
 channel state codes are all 0 starts its decision from the live state and
 static inputs, which the decision before it has committed, and some drawn
 decisions are followed by one to three such rows.
@@ -57,8 +58,8 @@ def pick(rng, choices):
 
 # voter
 
-def vote_word(rng, demand, voting, mode, group_1oo2=0, group_trip=0, valid=1):
-    fields = [(valid, 1), (rng.getrandbits(5), 5)]
+def vote_word(rng, demand, voting, mode, group_1oo2=0, group_trip=0, valid=1, peer_trip=0):
+    fields = [(peer_trip, 32), (valid, 1), (rng.getrandbits(5), 5)]
     fields += [(demand[c], 32) for c in reversed(range(NUM_CHAN))]
     fields += [(rng.getrandbits(1), 1), (voting, 4), (mode, 3), (group_1oo2, 1), (group_trip, 1)]
     return pack(fields)
@@ -103,7 +104,38 @@ def vote_directed(rng):
     return words
 
 
-def vote_random(rng):
+PEER_PATTERNS = [0x5555_5555, 0xAAAA_AAAA, 0xFFFF_FFFF, 0x0000_FFFF, 0xFFFF_0000, 0x3333_3333,
+                 0xCCCC_CCCC, 0x0F0F_0F0F, 0xF0F0_F0F0, 0x00FF_00FF, 0xFF00_FF00]
+
+
+def vote_peer(rng):
+    """Peer trip words over groups that the local vote energizes, partly energizes and trips."""
+    words = []
+    everywhere = lane_demand([0xF], 0)
+    for mode in (4, 3):
+        for peer_trip in PEER_PATTERNS:
+            words.append(vote_word(rng, everywhere, 0xF, mode, peer_trip=peer_trip))
+    for bit in range(0, 32, 3):
+        words.append(vote_word(rng, everywhere, 0xF, 4, peer_trip=1 << bit))
+        words.append(vote_word(rng, everywhere, 0xF, 4, peer_trip=0xFFFF_FFFF ^ (1 << bit)))
+    every = list(range(16))
+    for shift in range(8):
+        peer_trip = PEER_PATTERNS[shift % 2] if shift < 4 else rng.getrandbits(32)
+        words.append(vote_word(rng, lane_demand(every, shift), 0xF, (4, 3)[shift % 2],
+                               peer_trip=peer_trip))
+    for peer_trip in (0xFFFF_FFFF, 0x5555_5555):
+        words.append(vote_word(rng, everywhere, 0xF, 4, group_trip=1, peer_trip=peer_trip))
+        words.append(vote_word(rng, lane_demand([0x0], 0), 0xF, 4, peer_trip=peer_trip))
+    words.append(vote_word(rng, everywhere, 0xF, 4, valid=0, peer_trip=0xAAAA_AAAA))
+    return words
+
+
+def peer_random(rng):
+    return pick(rng, [(0, 4), (rng.getrandbits(32), 4), (bits(rng, 32, 0.1), 1),
+                      (bits(rng, 32, 0.9), 1), (0xFFFF_FFFF, 1)])
+
+
+def vote_random(rng, peer_rng):
     demand = [rng.getrandbits(32) for _ in range(NUM_CHAN)]
     if rng.random() < 0.25:
         keep = rng.getrandbits(32)
@@ -111,7 +143,7 @@ def vote_random(rng):
     voting = pick(rng, [(0xF, 3), (rng.getrandbits(4), 5)])
     mode = pick(rng, [(4, 3), (3, 3), (2, 3), (1, 3), (0, 1), (rng.randrange(5, 8), 1)])
     return vote_word(rng, demand, voting, mode, int(rng.random() < 0.2), int(rng.random() < 0.1),
-                     int(rng.random() < 0.9))
+                     int(rng.random() < 0.9), peer_random(peer_rng))
 
 
 # health manager
@@ -378,8 +410,13 @@ SCENARIOS = ['startup', 'degraded', 'operating', 'operating', 'mixed']
 def candidates(count, seed):
     """Candidate rows as (vote, health_in, health_cfg, health_state) packed pairs."""
     rng = random.Random(seed)
-    votes = vote_directed(rng)
-    votes += [vote_random(rng) for _ in range(count - len(votes))]
+    # The peer trip words come from a stream of their own, and the peer rows take the place
+    # of the last drawn words, so that the health candidates stay those of the older table.
+    peer_rng = random.Random(seed + 1)
+    directed = vote_directed(rng)
+    drawn = [vote_random(rng, peer_rng) for _ in range(count - len(directed))]
+    peer = vote_peer(peer_rng)
+    votes = directed + peer + drawn[:count - len(directed) - len(peer)]
     decisions = health_directed(rng)
     for i in range(count - len(decisions)):
         if i % 8 == 7:
