@@ -1600,12 +1600,14 @@ mutants-prove``).
 Layout and gate level
 ---------------------
 
-The block synthesizes to 228,849 cells (38,673 registers) and meets the
-64 MHz clock with 0.49 ns to spare by the estimate of synthesis
-(``make synth``, on this tree), the latest path running from the read
-data of the proof-test tracker's entry RAM into its work register. On
-the release 1.0 tree it gave 226,079 cells and 0.25 ns, with the
-latest path from ``om_tx_tready_i`` into the output frame CRC. That is
+The block synthesizes to 238,543 cells (40,294 registers) with the
+safety peer link and meets the 64 MHz clock with 0.38 ns to spare by
+the estimate of synthesis (``make synth``, on this tree), the latest
+path running from the read data of the proof-test tracker's entry RAM
+into its work register. Before the peer link it gave 228,849 cells
+(38,673 registers) and 0.49 ns on the same path. On the release 1.0
+tree it gave 226,079 cells and 0.25 ns, with the latest path from
+``om_tx_tready_i`` into the output frame CRC. That is
 past the 40,000 cells up to which the block may
 be laid out whole, so it is placed and routed unit by unit. Every unit
 instantiated by ``ery_top`` is synthesized alone and taken through the
@@ -1653,7 +1655,7 @@ with their default parameters.
 the reports. It fails on a missing report, an unparsed line or a unit
 that does not pass.
 
-All 24 units pass (``make pnr``, one unit at a time on 3 or 4 threads).
+The 24 units of release 1.0 all pass (``make pnr``, one unit at a time on 3 or 4 threads).
 The nine units whose RTL changed for release 1.0 (``safe_state``,
 ``voter``, ``selftest``, ``out_ctrl``, ``health``, ``diag_port``,
 ``proof_track``, ``resync``, ``soe``) were laid out again on the released
@@ -1669,7 +1671,16 @@ registers, and the row of ``out_ctrl`` its held start after reset and
 its split into three files. These units have not been laid out again
 since. ``selftest`` was laid
 out again with the regenerated pattern table, which it holds as a
-constant ROM (``make pnr/selftest``).
+constant ROM (``make pnr/selftest``). ``voter`` was laid out again with
+the peer AND and its ``local_energize`` word (``make pnr/voter``), and
+``peer_link`` was laid out for the first time (``make pnr/peer_link``).
+Both pass at both corners and are proved equal to their RTL, laid out
+on two threads. Their rows were printed by ``make pnr-table
+PNR_UNITS="voter peer_link"``. ``make pnr`` over all 25 units was not
+run on this tree, so ``make pnr-table`` over all of them stops at the
+missing reports of the other 23, whose rows are from the trees named
+above. The
+``selftest`` row predates the table regenerated for the peer trip word.
 Cells count every instance but fill cells, including taps and the
 buffers added by the flow, and the area is that of these cells and the
 macros. Slack is the worst of each corner in ns after routing.
@@ -1738,14 +1749,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``voter``
-     - 1,217
+     - 1,565
      - 0
-     - 17,954
-     - 0.61
-     - 9.523
-     - 0.361
-     - 10.195
-     - 0.199
+     - 24,082
+     - 0.64
+     - 9.320
+     - 0.413
+     - 10.109
+     - 0.190
      - 0
      - 0
      - yes
@@ -1977,6 +1988,18 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - 0
      - yes
+   * - ``peer_link``
+     - 8,372
+     - 0
+     - 132,264
+     - 0.57
+     - 2.575
+     - 0.264
+     - 4.937
+     - 0.190
+     - 0
+     - 0
+     - yes
 
 ``xcheck`` and ``soe`` are laid out at the reduced size given above.
 Payload registers that cross between ``clk_i`` and ``tck_i`` under a
@@ -2098,12 +2121,22 @@ measured, the checks not yet run and the weaknesses found so far.
        loads only the live state at the job's start, which is the reset
        state in this measurement, so no table reaches these.
        Another 335 of logic and 319 at the test multiplexers feed only
-       the sample register. The voter reaches 92.02% of copy A (3,804 of
-       4,134) and 92.75% of copy B (4,283 of 4,618) with either table
-       (``make stuck-at-voter-a stuck-at-voter-b``). It leaves the
-       stuck-at-0 of the 144 live input pins, which are all zero while a
-       pattern is injected, 184 reset faults and 2 of the test enable,
-       and copy B also 5 of logic. Over the 771 compared clocks of a
+       the sample register. The table was regenerated again when
+       ``vote_in_t`` gained its leading ``peer_trip`` word. The health
+       rows stayed the same, and the health figures above were measured
+       again on it. 156 of the 256 voter rows now inject a peer trip
+       word that is not zero, over groups that the local vote energizes,
+       partly energizes or trips. The voter reaches 91.27% of copy A
+       (4,456 of 4,882) and 92.17% of copy B (5,040 of 5,468) (``make
+       stuck-at-voter-a stuck-at-voter-b``). It leaves the stuck-at-0 of
+       the 176 live input pins, which are all zero while a pattern is
+       injected, 248 reset faults and 2 of the test enable, and copy B
+       also 2 of logic. Every other fault of copy A is detected, those
+       of the peer AND and of the ``local_energize`` registers included.
+       Before the peer AND the voter reached 92.02% (3,804 of 4,134) and
+       92.75% (4,283 of 4,618). The drop comes from the 32 live peer
+       trip pins and 64 more reset faults, which came with the registers
+       of the peer trip and ``local_energize`` words. Over the 771 compared clocks of a
        whole-table job the fault-free copies of each unit never differ
        (``make stuck-at-pair-voter stuck-at-pair-health``). The fault
        simulation now runs the faults side by side through the whole
@@ -2115,21 +2148,12 @@ measured, the checks not yet run and the weaknesses found so far.
        on the table before this one the new method gives exactly the
        voter figures that the earlier method had measured. The table
        keeps 256 rows, so a whole-table job still takes 772 clocks. On
-       the new table the unit tests ``selftest`` and ``health`` and the
-       top-level tests ``diag_selftest``, ``selftest_stop``,
-       ``selftest_dr17`` and ``dr17_selftest_tick`` pass under Verilator
-       at every seed of their lists (``make test-one T=<test>``). The
-       rest of ``make test`` was not run on it
-   * - self-test table and the peer trip word
-     - the table was not regenerated when ``vote_in_t`` gained its
-       leading ``peer_trip`` word. Its rows fill the low 144 bits, so
-       every pattern injects a peer trip word of zero and the peer AND
-       of the voters, with the ``local_energize`` result it leaves
-       beside ``energize``, is tested only with that word clear. The
-       width check at the end of ``rtl/ery_selftest_table.sv`` was
-       changed by hand to accept the wider word until the table is
-       regenerated. The voter stuck-at figures above were measured
-       before the peer AND was added and were not measured again
+       the table regenerated for the peer trip word the unit tests
+       ``selftest`` and ``health`` pass under Verilator at seed 1 (``make
+       run/unit/selftest``, ``make run/unit/health``). The top-level
+       tests ``diag_selftest``, ``selftest_stop``, ``selftest_dr17`` and
+       ``dr17_selftest_tick`` were not yet run on it, and the rest of
+       ``make test`` was not run on it
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on

@@ -107,11 +107,11 @@ lists.
 | faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses over 2,003 cycles of eight seeds, all passed, with 179 faults (31 CRC, 26 sequence, 32 late, 26 state hash, 32 persistent demand, 32 persistent input disagreements), 181 resyncs started and 176 committed, no restart; 62 min 42 s with three seeds at a time, over the hour (known issue) | `make test-long` |
 | voted outputs against the fault-free vote | none changed | none changed in the same runs (0 voted and 0 independent output mismatches) | `make test-long` |
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
-| self-test stuck-at coverage | 90% of each unit | voter 92.02% (copy A), 92.75% (copy B); health manager 85.91% (copy A), 87.01% (copy B) with the table regenerated for the save and restore design, where 1,109 faults of copy A feed only the save bank, most of them out of reach of any table, **missed** (known issue) | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
+| self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A), 92.17% (copy B) with the table regenerated for the peer trip word; health manager 85.91% (copy A), 87.01% (copy B) with the table regenerated for the save and restore design, where 1,109 faults of copy A feed only the save bank, most of them out of reach of any table, **missed** (known issue) | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
 | line and branch coverage of `rtl/` | 90% each | CI set on this tree: 98.8% of lines (6,031 of 6,107), 98.6% of branches (1,447 of 1,468) over its 96 passing runs; the whole suite was last measured on the release 1.0 tree, 98.7% and 98.4% over 138 runs | `make coverage-ci`, `make coverage` |
 | test-plan cover points | every point hit | CI set on this tree: 63 of 69, `ResyncChunkCrc_C` included; the other six are resync result codes reached only by seeds that the regression runs, listed in `dv/coverage/regress_points.txt`; `make regress` and `make coverage` were not run on this tree | `make coverage-ci` |
-| synthesis estimate | 15.625 ns | 228,849 cells, 0.49 ns slack | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | 24 of 24 units pass on the release 1.0 tree, each proved equal to its RTL; worst setup slack 0.680 ns, worst hold slack 0.134 ns (both `ery_agreed_store`); `ery_xcheck` and `ery_soe` at the reduced sizes above; since then `ery_selftest` was laid out again and passes, while `ery_cfg_crc`, `ery_diag_sched`, `ery_health`, `ery_march`, `ery_out_ctrl`, `ery_proof_track`, `ery_regfile` and `ery_resync` changed and were not laid out again | `make pnr`, `make pnr-table`, `make pnr/selftest` |
+| synthesis estimate | 15.625 ns | 238,543 cells, 0.38 ns slack, with the peer link | `make synth` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | 24 of 24 units pass on the release 1.0 tree, each proved equal to its RTL; worst setup slack 0.680 ns, worst hold slack 0.134 ns (both `ery_agreed_store`); `ery_xcheck` and `ery_soe` at the reduced sizes above; since then `ery_selftest` and `ery_voter` were laid out again and pass, and `ery_peer_link` was laid out for the first time and passes (setup slack 2.575 ns slow, 4.937 ns fast), while `ery_cfg_crc`, `ery_diag_sched`, `ery_health`, `ery_march`, `ery_out_ctrl`, `ery_proof_track`, `ery_regfile` and `ery_resync` changed and were not laid out again | `make pnr`, `make pnr-table`, `make pnr/selftest`, `make pnr/voter`, `make pnr/peer_link` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on a netlist from before the health, scheduler, self-test table and output control changes | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | 10 of 10 (two of them cover runs) | `make formal` |
