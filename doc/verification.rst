@@ -2136,7 +2136,12 @@ measured, the checks not yet run and the weaknesses found so far.
        Before the peer AND the voter reached 92.02% (3,804 of 4,134) and
        92.75% (4,283 of 4,618). The drop comes from the 32 live peer
        trip pins and 64 more reset faults, which came with the registers
-       of the peer trip and ``local_energize`` words. Over the 771 compared clocks of a
+       of the peer trip and ``local_energize`` words. The table before
+       this one, whose peer trip words are all zero, gives 87.34% of
+       copy A (4,264 of 4,882) on the same netlist, by
+       ``dv/selftest/stuck_at.py --unit voter --copy a --table`` run by
+       hand on the netlist of ``make stuck-at-voter-a``, with copy B not
+       run. Over the 771 compared clocks of a
        whole-table job the fault-free copies of each unit never differ
        (``make stuck-at-pair-voter stuck-at-pair-health``). The fault
        simulation now runs the faults side by side through the whole
@@ -2150,10 +2155,11 @@ measured, the checks not yet run and the weaknesses found so far.
        keeps 256 rows, so a whole-table job still takes 772 clocks. On
        the table regenerated for the peer trip word the unit tests
        ``selftest`` and ``health`` pass under Verilator at seed 1 (``make
-       run/unit/selftest``, ``make run/unit/health``). The top-level
-       tests ``diag_selftest``, ``selftest_stop``, ``selftest_dr17`` and
-       ``dr17_selftest_tick`` were not yet run on it, and the rest of
-       ``make test`` was not run on it
+       run/unit/selftest``, ``make run/unit/health``), and so do the top-level
+       tests ``diag_selftest`` (seed 1), ``selftest_stop``,
+       ``selftest_dr17`` and ``dr17_selftest_tick`` (seed 0), the first
+       seed of each list (``make test-one T=<test> SEED=<seed>``). Their
+       other seeds and the rest of ``make test`` were not run on it
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on
