@@ -162,6 +162,7 @@ module ery_tb_model
   int unsigned independent_mismatches;
   int unsigned single_channel_exceptions;
   int unsigned plant_trip_exceptions;
+  int unsigned peer_exceptions;
 
   // sync expectations taken at each tick
   logic [31:0] sync_word0[CycleRing];
@@ -706,6 +707,7 @@ module ery_tb_model
     present[TC_NO_VOTER] = (mode == MODE_NONE);
     present[TC_DEGRADED] = (mode == MODE_1OO1) && (degraded_remaining == 0);
     present[TC_HASH_SPLIT] = hash_split_present;
+    if (tb_top.u_peer_ref.trip_present()) present |= NumTripCauses'(32'h1 << ery_tb_peer_pkg::TripPeer);
     return present;
   endfunction
 
@@ -846,6 +848,8 @@ module ery_tb_model
 
   function automatic bit core_rules_ok();
     logic [31:0] w[CoreCfgWords];
+    int unsigned peer_wdog = ery_tb_peer_pkg::CorePeerWdog;
+    int unsigned peer_ctrl = ery_tb_peer_pkg::CorePeerCtrl;
     foreach (w[i]) w[i] = core_shadow[i];
     if (w[CorePeriod] < PeriodMin || w[CorePeriod] > PeriodMax) return 1'b0;
     if (w[CoreWinOpen] >= w[CoreWinClose]) return 1'b0;
@@ -855,6 +859,8 @@ module ery_tb_model
     if (w[CoreXcheckFilter] < 1 || w[CoreXcheckFilter] > 15) return 1'b0;
     if (w[CoreWdogMin] >= w[CoreWdogMax]) return 1'b0;
     if (w[CoreAckWindow] == 0) return 1'b0;
+    if (w[peer_wdog] < 1 || w[peer_wdog] > ery_tb_peer_pkg::PeerWdogMax) return 1'b0;
+    if (w[peer_ctrl][15:8] == 0) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1502,6 +1508,7 @@ module ery_tb_model
     cycle_exact[slot] = eval_start_exact;
     cycle_tag[slot] = cycle;
     cycle_known[slot] = 1'b1;
+    tb_top.u_peer_ref.vote_pass(cycle, eval_start);
     apply_commits(eval_start);
 
     // outputs dropped with no cause found at this decision
@@ -1556,6 +1563,7 @@ module ery_tb_model
     logic [NumOutputs-1:0] vote;
     logic [31:0] group1oo2;
     logic [31:0] groups_tripped;
+    logic [NumOutputs-1:0] peer_kept;
     bit single;
     bit known;
     int unsigned slot;
@@ -1569,6 +1577,7 @@ module ery_tb_model
     single = cycle_mode[slot] == MODE_1OO2 || cycle_mode[slot] == MODE_1OO1;
     group1oo2 = cycle_group1oo2[slot];
     groups_tripped = cycle_groups_tripped[slot];
+    peer_kept = tb_top.u_peer_ref.pass_mask(cycle) & ~tb_top.u_peer_ref.pass_loose_mask(cycle);
     for (int o = 0; o < NumOutputs; o++) begin
       independent_outputs++;
       if (image[o] == vote[o]) continue;
@@ -1576,6 +1585,8 @@ module ery_tb_model
         single_channel_exceptions++;
       end else if (!image[o] && groups_tripped[o/32]) begin
         plant_trip_exceptions++;
+      end else if (!image[o] && !peer_kept[o]) begin
+        peer_exceptions++;
       end else begin
         independent_mismatches++;
         if (independent_mismatches <= 4) begin
@@ -1599,6 +1610,7 @@ module ery_tb_model
     logic [31:0] flags;
     logic [NumOutputs-1:0] image;
     logic [NumOutputs-1:0] expected_image;
+    logic [NumOutputs-1:0] peer_loose;
     int unsigned latency;
     cycle = check_frame[1];
     slot = cycle % CycleRing;
@@ -1630,10 +1642,11 @@ module ery_tb_model
       model_error($sformatf("cycle %0d trip flag %0b, expected %0b", cycle, flags[0],
                             cycle_trip[slot]));
     end
-    expected_image = cycle_image[slot];
-    if (image != expected_image) begin
+    expected_image = cycle_image[slot] & tb_top.u_peer_ref.pass_mask(cycle);
+    peer_loose = tb_top.u_peer_ref.pass_loose_mask(cycle);
+    if (((image ^ expected_image) & ~peer_loose) != 0) begin
       for (int o = 0; o < NumOutputs; o++) begin
-        if (image[o] != expected_image[o]) begin
+        if (image[o] != expected_image[o] && !peer_loose[o]) begin
           model_error($sformatf("cycle %0d output %0d is %0b, expected %0b", cycle, o, image[o],
                                 expected_image[o]));
           break;

@@ -2,6 +2,7 @@ module tb_top;
 
   import ery_pkg::*;
   import ery_tb_pkg::*;
+  import ery_tb_peer_pkg::*;
 
   localparam realtime ClockHalf = 7.8125ns;
 
@@ -30,6 +31,14 @@ module tb_top;
   logic om_rx_tready;
   logic [WordWidth-1:0] om_rx_tdata;
   logic om_rx_tlast;
+  logic peer_rx_tvalid;
+  logic peer_rx_tready;
+  logic [WordWidth-1:0] peer_rx_tdata;
+  logic peer_rx_tlast;
+  logic peer_tx_tvalid;
+  logic peer_tx_tready;
+  logic [WordWidth-1:0] peer_tx_tdata;
+  logic peer_tx_tlast;
   logic out_enable;
   logic out_enable_n;
   logic psel;
@@ -80,6 +89,14 @@ module tb_top;
     .om_rx_tready_o  (om_rx_tready),
     .om_rx_tdata_i   (om_rx_tdata),
     .om_rx_tlast_i   (om_rx_tlast),
+    .peer_rx_tvalid_i(peer_rx_tvalid),
+    .peer_rx_tready_o(peer_rx_tready),
+    .peer_rx_tdata_i (peer_rx_tdata),
+    .peer_rx_tlast_i (peer_rx_tlast),
+    .peer_tx_tvalid_o(peer_tx_tvalid),
+    .peer_tx_tready_i(peer_tx_tready),
+    .peer_tx_tdata_o (peer_tx_tdata),
+    .peer_tx_tlast_o (peer_tx_tlast),
     .out_enable_o    (out_enable),
     .out_enable_n_o  (out_enable_n),
     .psel_i          (psel),
@@ -134,6 +151,31 @@ module tb_top;
     .rx_tready_i(om_rx_tready),
     .rx_tdata_o (om_rx_tdata),
     .rx_tlast_o (om_rx_tlast)
+  );
+
+  // safety peer and its reference model
+  ery_tb_peer_bfm u_peer (
+    .clk_i      (clk),
+    .tx_tvalid_o(peer_rx_tvalid),
+    .tx_tready_i(peer_rx_tready),
+    .tx_tdata_o (peer_rx_tdata),
+    .tx_tlast_o (peer_rx_tlast),
+    .rx_tvalid_i(peer_tx_tvalid),
+    .rx_tready_o(peer_tx_tready),
+    .rx_tdata_i (peer_tx_tdata),
+    .rx_tlast_i (peer_tx_tlast)
+  );
+
+  ery_tb_peer_model u_peer_ref (
+    .clk_i      (clk),
+    .rx_tvalid_i(peer_rx_tvalid),
+    .rx_tready_i(peer_rx_tready),
+    .rx_tdata_i (peer_rx_tdata),
+    .rx_tlast_i (peer_rx_tlast),
+    .tx_tvalid_i(peer_tx_tvalid),
+    .tx_tready_i(peer_tx_tready),
+    .tx_tdata_i (peer_tx_tdata),
+    .tx_tlast_i (peer_tx_tlast)
   );
 
   ery_tb_apb_bfm u_apb (
@@ -233,5 +275,6 @@ module tb_top;
   `include "ery_tb_tests_channel.svh"
   `include "ery_tb_tests_records.svh"
   `include "ery_tb_tests_selftest.svh"
+  `include "ery_tb_tests_peer.svh"
 
 endmodule

@@ -1,0 +1,505 @@
+  // safety peer link
+
+  localparam logic [31:0] PeerTxId = 32'h0000_CAFE;
+  localparam logic [31:0] PeerRxId = 32'h0000_BEEF;
+  localparam logic [31:0] PeerEnable = 32'h0000_0301;
+  localparam logic [31:0] PeerTrip = 32'h0000_0303;
+  localparam logic [31:0] PeerTripAuto = 32'h0000_0307;
+
+  int unsigned peer_period;
+  int unsigned peer_wdog;
+  int unsigned peer_group;
+
+  // The peer's cycle follows the seed: ten times shorter than the local cycle, about two thirds
+  // of it, or ten times longer. The odd clocks keep it from locking to the local cycle.
+  function automatic void peer_timing();
+    case (seed % 3)
+      1: peer_period = 6_400 + 21;
+      2: peer_period = 41_000 + 3;
+      default: peer_period = 640_000 - 37;
+    endcase
+    peer_wdog = (2 * (cfg_period + peer_period)) / ClkPerUs;
+  endfunction
+
+  // map entry k onto a group, with the action while the link is not OK
+  function automatic logic [31:0] map_entry(int unsigned k, int unsigned group, bit deenergize);
+    return {25'b0, deenergize, 1'b1, 5'(group)} << (8 * k);
+  endfunction
+
+  function automatic logic [31:0] tx_groups(int unsigned group0, int unsigned group1);
+    return {3'b0, 5'(group1), 3'b0, 5'(group0), 16'b0};
+  endfunction
+
+  task automatic peer_configure(logic [31:0] ctrl, logic [31:0] map,
+                                logic [31:0] tx_id = PeerTxId, logic [31:0] rx_id = PeerRxId);
+    write_core(CorePeerCtrl, ctrl);
+    write_core(CorePeerMap, map);
+    write_core(CorePeerWdog, peer_wdog);
+    write_core(CorePeerTxId, tx_id);
+    write_core(CorePeerRxId, rx_id);
+    commit_core();
+    u_peer.send_id = rx_id;
+    u_peer.expect_id = tx_id;
+  endtask
+
+  // a group the channels energize, so that a de-energized word shows
+  function automatic int unsigned energized_group(int unsigned skip = 99);
+    for (int g = 1; g < NumGroups; g++) begin
+      if (g != skip && u_model.exp_image[32*g+:32] != 0) return g;
+    end
+    return 1;
+  endfunction
+
+  task automatic peer_wait_state(peer_state_e wanted, int unsigned cycles, string why);
+    int unsigned cycle;
+    for (int i = 0; i < cycles && u_peer_ref.state != wanted; i++) next_cycle(cycle);
+    if (u_peer_ref.state != wanted) begin
+      tb_fail($sformatf("%s: peer link %s after %0d cycles, expected %s", why,
+                        u_peer_ref.state.name(), cycles, wanted.name()));
+    end
+  endtask
+
+  // cycles for the link to pass STARTUP at the peer's cycle
+  function automatic int unsigned startup_cycles();
+    return 3 + (4 * peer_period) / cfg_period;
+  endfunction
+
+  // link up and the outputs enabled, with entry 0 of the map on the returned group
+  task automatic peer_bring_up(logic [31:0] ctrl = PeerEnable, bit deenergize = 1'b1);
+    peer_timing();
+    bring_up();
+    peer_group = energized_group();
+    u_peer.start(peer_period);
+    peer_configure(ctrl, map_entry(0, peer_group, deenergize) | tx_groups(peer_group, 3));
+    peer_wait_state(PEER_OK, startup_cycles(), "bring-up");
+    if (u_model.tripped()) begin
+      wait_clocks(200);
+      acknowledge(0);
+    end
+    run_cycles(1);
+    peer_check_window("link up");
+  endtask
+
+  // A window read waits until neither side sends for a while, so that the counters hold still.
+  task automatic peer_quiet();
+    longint unsigned deadline;
+    deadline = clk_count + 2 * cfg_period;
+    while (clk_count < deadline) begin
+      if (!peer_tx_tvalid && !peer_rx_tvalid && u_peer.beat == 0 &&
+          !(u_peer.babble || u_peer.babble_left != 0) &&
+          (!u_peer.sending || u_peer.next_build > clk_count + 400) &&
+          (u_peer.queue_head == u_peer.queue_tail ||
+           u_peer.queue_release[u_peer.queue_head%64] > clk_count + 400) &&
+          u_peer_ref.wd_restart + longint'(u_peer_ref.wdog) * ClkPerUs > clk_count + 400) break;
+      @(posedge clk);
+    end
+    wait_clocks(4);
+  endtask
+
+  task automatic peer_check_window(string why);
+    logic [31:0] data;
+    int unsigned expected_count;
+    peer_quiet();
+    reg_check({why, ": PEER_STATUS"}, RegPeerStatus, u_peer_ref.status_word(), u_peer_ref.status_mask());
+    reg_check({why, ": PEER_RX_SEQ"}, RegPeerRxSeq, u_peer_ref.rx_seq);
+    reg_check({why, ": PEER_TX_SEQ"}, RegPeerTxSeq, u_peer_ref.tx_seq);
+    if (u_peer_ref.marked) reg_check({why, ": PEER_MARK"}, RegPeerMark, u_peer_ref.mark_seq);
+    for (int k = 0; k < PeerCrossWords; k++) begin
+      reg_check($sformatf("%s: PEER_APPLIED%0d", why, k), RegPeerApplied + 16'(4 * k),
+                u_peer_ref.applied[k], ~u_peer_ref.applied_loose[k]);
+      if (u_peer_ref.guess_count == 1) begin
+        reg_check($sformatf("%s: PEER_HELD%0d", why, k), RegPeerHeld + 16'(4 * k),
+                  u_peer_ref.held_word(k));
+      end
+    end
+    expected_count = u_peer_ref.wdog_count();
+    reg_read(RegPeerWdogCount, data);
+    if (u_peer_ref.enabled() && (data[19:0] + 2 < expected_count || data[19:0] > expected_count + 2)) begin
+      tb_fail($sformatf("%s: PEER_WDOG_COUNT %0d, expected about %0d", why, data[19:0], expected_count));
+    end
+    if (u_peer_ref.count_slack != 0) return;
+    reg_check({why, ": PEER_VALID"}, RegPeerValid, u_peer_ref.valid_count);
+    reg_check({why, ": PEER_ERR_LEN"}, RegPeerErrLen,
+              {16'(u_peer_ref.err_count[PR_LONG]), 16'(u_peer_ref.err_count[PR_SHORT])});
+    reg_check({why, ": PEER_ERR_CHECK"}, RegPeerErrCheck,
+              {16'(u_peer_ref.err_count[PR_TYPE]), 16'(u_peer_ref.err_count[PR_CRC])});
+    reg_check({why, ": PEER_ERR_SEQ"}, RegPeerErrSeq,
+              {16'(u_peer_ref.err_count[PR_WATCHDOG]), 16'(u_peer_ref.err_count[PR_SEQUENCE])});
+    reg_check({why, ": PEER_TX_COUNT"}, RegPeerTxCount, u_peer_ref.tx_count);
+    reg_check({why, ": PEER_TX_REPLACED"}, RegPeerTxReplaced, 32'h0);
+  endtask
+
+  task automatic peer_check_irq(string why);
+    logic [31:0] data;
+    reg_read(RegIrqStatus, data);
+    if (data[IrqPeer] != u_peer_ref.irq_pending) begin
+      tb_fail($sformatf("%s: IRQ_STATUS peer bit %0b, expected %0b", why, data[IrqPeer],
+                        u_peer_ref.irq_pending));
+    end
+    reg_write(RegIrqStatus, 32'h1 << IrqPeer);
+    u_peer_ref.irq_pending = 1'b0;
+  endtask
+
+  task automatic peer_restart(bit refuse = 1'b0);
+    reg_write(RegPeerCmd, 32'h1);
+    u_peer_ref.restart_command(u_apb.last_done);
+    wait_clocks(4);
+    if (u_peer_ref.restart_refused != refuse) begin
+      tb_fail($sformatf("restart command refused %0b, expected %0b", u_peer_ref.restart_refused, refuse));
+    end
+  endtask
+
+  function automatic logic [31:0] peer_pass_word(int unsigned cycle, int unsigned group);
+    logic [NumOutputs-1:0] mask;
+    mask = u_peer_ref.pass_mask(cycle);
+    return mask[32*group+:32];
+  endfunction
+
+  function automatic bit peer_pass_loose(int unsigned cycle, int unsigned output_index);
+    logic [NumOutputs-1:0] mask;
+    mask = u_peer_ref.pass_loose_mask(cycle);
+    return mask[output_index];
+  endfunction
+
+  // the link fails for the reason, and the entry's group is de-energized while it is down
+  task automatic peer_expect_failure(logic [2:0] code, string why);
+    int unsigned cycle;
+    peer_wait_state(PEER_FAILED, 2 + u_peer.delay_clocks / cfg_period + peer_period / cfg_period, why);
+    if (u_peer_ref.reason != code) begin
+      tb_fail($sformatf("%s: peer link failed for reason %0d, expected %0d", why, u_peer_ref.reason, code));
+    end
+    next_cycle(cycle);
+    if (peer_pass_word(cycle, peer_group) != 0) begin
+      tb_fail($sformatf("%s: group %0d not de-energized with the link down", why, peer_group));
+    end
+    peer_check_window(why);
+    peer_check_irq(why);
+  endtask
+
+  task automatic peer_recover(string why);
+    peer_restart();
+    peer_wait_state(PEER_OK, startup_cycles(), why);
+    run_cycles(1);
+    peer_check_window(why);
+  endtask
+
+  // one transport fault on a link that is up
+  task automatic peer_fault_case(peer_fault_e fault, logic [2:0] code, string why);
+    u_peer.fault_next = fault;
+    peer_expect_failure(code, why);
+    peer_recover({why, ", restarted"});
+  endtask
+
+  // tests
+
+  task automatic test_peer_corrupt();
+    peer_bring_up();
+    peer_fault_case(PF_CORRUPT, PR_CRC, "corrupt word");
+    peer_fault_case(PF_CORRUPT, PR_CRC, "second corrupt word");
+  endtask
+
+  // a telegram from another sender, then the block's own telegram turned back, then the block's
+  // telegrams taken by a receiver that expects another ID, which then echoes nothing new
+  task automatic test_peer_misroute();
+    peer_bring_up();
+    peer_fault_case(PF_FOREIGN_ID, PR_CRC, "foreign sender");
+    peer_fault_case(PF_REFLECT, PR_CRC, "own telegram turned back");
+    u_peer.expect_id = PeerTxId ^ 32'h0000_0100;
+    u_peer.check_block = 1'b0;
+    peer_expect_failure(PR_WATCHDOG, "wrong receiver");
+    if (u_peer.block_crc_failures == 0) tb_fail("wrong receiver took the block's telegrams");
+    u_peer.expect_id = PeerTxId;
+    u_peer.check_block = 1'b1;
+    peer_recover("right receiver again");
+  endtask
+
+  task automatic test_peer_repeat();
+    peer_bring_up();
+    peer_fault_case(PF_REPEAT, PR_SEQUENCE, "repeated telegram");
+  endtask
+
+  task automatic test_peer_delete();
+    peer_bring_up();
+    peer_fault_case(PF_DELETE, PR_SEQUENCE, "deleted telegram");
+  endtask
+
+  task automatic test_peer_insert();
+    peer_bring_up();
+    peer_fault_case(PF_INSERT, PR_CRC, "inserted telegram");
+  endtask
+
+  task automatic test_peer_reorder();
+    peer_bring_up();
+    peer_fault_case(PF_REORDER, PR_SEQUENCE, "swapped telegrams");
+  endtask
+
+  task automatic test_peer_length();
+    peer_bring_up();
+    peer_fault_case(PF_SHORT, PR_SHORT, "short telegram");
+    peer_fault_case(PF_LONG, PR_LONG, "long telegram");
+  endtask
+
+  // A queue that holds every telegram just under the watchdog limit keeps CRC and sequence good
+  // and still expires the round-trip watchdog. A random delay below the limit then runs with
+  // automatic restart while the model checks the age of every sample taken while OK.
+  task automatic test_peer_delay_queue();
+    int unsigned passes;
+    peer_bring_up(PeerEnable | 32'h4);
+    u_peer.delay_clocks = peer_wdog * ClkPerUs - 64;
+    peer_expect_failure(PR_WATCHDOG, "delaying queue");
+    if (u_peer_ref.err_count[PR_CRC] + u_peer_ref.err_count[PR_SEQUENCE] != 0) begin
+      tb_fail("delaying queue failed a telegram check");
+    end
+    u_peer.delay_clocks = 0;
+    u_peer.delay_max = peer_wdog * ClkPerUs / 2;
+    passes = u_peer_ref.passes;
+    run_cycles(6 + (6 * peer_period) / cfg_period);
+    u_peer.delay_max = 0;
+    $display("peer age of applied words: %0d clocks at most over %0d passes, bound %0d", u_peer_ref.age_max,
+             u_peer_ref.passes - passes, 2 * peer_wdog * ClkPerUs);
+    if (u_peer_ref.age_max == 0) tb_fail("no sample taken while the link was OK");
+    peer_wait_state(PEER_OK, startup_cycles() + 2, "queue emptied");
+  endtask
+
+  // Babbling across a trip with automatic restart: one record per state change, none lost.
+  task automatic test_peer_babble();
+    int unsigned first;
+    int unsigned seen;
+    int unsigned trips;
+    logic [63:0] record;
+    set_core(CorePosttrip, 4000);
+    peer_bring_up(PeerTripAuto);
+    first = u_peer_ref.record_count;
+    u_peer.babble = 1'b1;
+    run_cycles(4);
+    if (!u_model.trip_latched[TripPeer]) tb_fail("babbling link did not trip");
+    acknowledge(1);
+    u_peer.babble = 1'b0;
+    peer_wait_state(PEER_OK, startup_cycles() + 2, "babble ended");
+    wait_clocks(200);
+    acknowledge(0);
+    run_cycles(1);
+    peer_check_window("after babble");
+
+    soe_read_all();
+    seen = 0;
+    trips = 0;
+    for (int i = 0; i < u_rec.record_count; i++) begin
+      record = u_rec.records[i];
+      if (record[63:58] == EV_TRIP && record[TripPeer]) trips++;
+      if (record[63:58] != EventPeer) continue;
+      if (seen >= u_peer_ref.record_count) begin
+        tb_fail($sformatf("EV_PEER record %0d with no state change: %s", seen, u_rec.record_text(record)));
+      end else if (record[31:0] != u_peer_ref.record_data[seen] ||
+                   !u_rec.time_in(record, u_peer_ref.record_clock[seen], u_peer_ref.record_clock[seen] + 64)) begin
+        tb_fail($sformatf("EV_PEER record %0d: %s, expected data %08h at clock %0d", seen,
+                          u_rec.record_text(record), u_peer_ref.record_data[seen],
+                          u_peer_ref.record_clock[seen]));
+      end
+      seen++;
+    end
+    $display("peer babble: %0d EV_PEER records for %0d state changes, %0d while babbling, %0d short telegrams",
+             seen, u_peer_ref.record_count, u_peer_ref.record_count - first, u_peer_ref.err_count[PR_SHORT]);
+    if (seen != u_peer_ref.record_count) begin
+      tb_fail($sformatf("%0d EV_PEER records for %0d state changes", seen, u_peer_ref.record_count));
+    end
+    if (trips != 1) tb_fail($sformatf("%0d EV_TRIP records of the peer cause, expected 1", trips));
+    reg_check("SOE_DROPPED", RegSoeDropped, 32'h0);
+  endtask
+
+  // DR-23: each side maps the other's group back onto its own; a trip and acknowledge on each
+  // side, and both groups energize again.
+  task automatic test_peer_mutual();
+    int unsigned cycle;
+    logic [31:0] vote;
+    peer_bring_up();
+    vote = u_model.exp_image[32*peer_group+:32];
+
+    software_trip();
+    run_cycles(1);
+    if (u_peer.received[0] != 0) tb_fail("tripped block sent an energized group");
+    wait_clocks(200);
+    acknowledge(0);
+    run_cycles(2);
+    if (u_peer.received[0] != vote) begin
+      tb_fail($sformatf("peer group after the block's acknowledge %08h, vote %08h", u_peer.received[0], vote));
+    end
+
+    u_peer.tripped = 1'b1;
+    next_cycle(cycle);
+    next_cycle(cycle);
+    if (peer_pass_word(cycle, peer_group) != 0) tb_fail("peer trip did not de-energize the group");
+    if (u_peer.received[0] != vote) tb_fail("block sent its group after the peer AND");
+    u_peer.tripped = 1'b0;
+    next_cycle(cycle);
+    next_cycle(cycle);
+    if (peer_pass_word(cycle, peer_group) != '1) tb_fail("group stayed de-energized after the peer's acknowledge");
+    if (u_model.cycle_image[cycle%64][32*peer_group+:32] == 0) tb_fail("block group not energized again");
+    if (u_peer.received[0] == 0) tb_fail("peer group not energized again");
+    peer_check_window("both acknowledged");
+  endtask
+
+  // DR-24: a demand of one peer cycle de-energizes the output for one vote pass.
+  task automatic test_peer_short_demand();
+    int unsigned cycle;
+    int unsigned hits;
+    int unsigned bit_index;
+    logic [31:0] word;
+    peer_bring_up();
+    bit_index = $urandom_range(31, 0);
+    u_peer.demand_once[0] = ~(32'h1 << bit_index);
+    hits = 0;
+    for (int i = 0; i < 3 + peer_period / cfg_period; i++) begin
+      next_cycle(cycle);
+      if (peer_pass_loose(cycle, 32 * peer_group + bit_index)) tb_fail("demand pass not decided");
+      word = peer_pass_word(cycle, peer_group);
+      if (!word[bit_index]) begin
+        hits++;
+        reg_check("PEER_APPLIED0 of the demand", RegPeerApplied, ~(32'h1 << bit_index), 32'h1 << bit_index);
+      end
+    end
+    if (hits != 1) tb_fail($sformatf("peer demand of one peer cycle reached %0d vote passes", hits));
+  endtask
+
+  // DR-25: a silent peer with trip on loss holds the start-up trip until the link is OK.
+  task automatic test_peer_silent();
+    peer_timing();
+    startup();
+    peer_configure(PeerTrip, map_entry(0, 4, 1'b1));
+    run_cycles(1);
+    if (!u_model.trip_latched[TripPeer]) tb_fail("silent peer did not latch the peer cause");
+    acknowledge(1);
+    peer_wait_state(PEER_FAILED, peer_wdog * ClkPerUs / cfg_period + 2, "silent peer");
+    acknowledge(1);
+    peer_check_window("silent");
+    u_peer.start(peer_period);
+    peer_restart();
+    peer_wait_state(PEER_OK, startup_cycles(), "peer speaks");
+    wait_clocks(200);
+    acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail("outputs not enabled after the link came up");
+  endtask
+
+  // DR-25: a cut in service trips, and the acknowledge is refused until the link recovers.
+  task automatic test_peer_cut();
+    peer_bring_up(PeerTrip);
+    u_peer.sending = 1'b0;
+    peer_expect_failure(PR_WATCHDOG, "cut");
+    if (!u_model.trip_latched[TripPeer]) tb_fail("cut did not trip");
+    acknowledge(1);
+    peer_restart();
+    run_cycles(1);
+    acknowledge(1);
+    u_peer.start(peer_period);
+    peer_wait_state(PEER_OK, startup_cycles(), "cut repaired");
+    wait_clocks(200);
+    acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail("outputs not enabled after the link recovered");
+  endtask
+
+  // The peer's numbers cross 2^32. The block's own numbers cannot reach it in a test, so the
+  // modulo rule of the echo is shown with echoes behind the mark and 2^31 ahead of it.
+  task automatic test_peer_seq_wrap();
+    u_peer.seq_next = 32'hFFFF_FFFF - 2;
+    peer_bring_up();
+    run_cycles(1 + (4 * peer_period) / cfg_period);
+    if (u_peer.seq_next > 32'h1000) tb_fail("peer numbers did not wrap");
+    if (u_peer_ref.state != PEER_OK) tb_fail("link dropped across the wrap");
+    peer_check_window("after the wrap");
+
+    u_peer.echo_frozen = 1'b1;
+    peer_expect_failure(PR_WATCHDOG, "echo behind the mark");
+    u_peer.echo_frozen = 1'b0;
+    peer_recover("echo again");
+    u_peer.echo_offset = 32'h8000_0000;
+    peer_expect_failure(PR_WATCHDOG, "echo 2^31 ahead");
+    u_peer.echo_offset = '0;
+    peer_recover("echo again");
+  endtask
+
+  // enable, remap and disable with telegrams flowing; the sequence starts again at each enable
+  task automatic test_peer_commit();
+    int unsigned cycle;
+    int unsigned second;
+    int unsigned sent;
+    peer_bring_up();
+    u_peer.word[0] = 32'hF0F0_0FF0;
+    run_cycles(2);
+    second = energized_group(peer_group);
+    peer_configure(PeerEnable, map_entry(0, second, 1'b1) | map_entry(1, peer_group, 1'b0) | tx_groups(second, peer_group));
+    next_cycle(cycle);
+    next_cycle(cycle);
+    if (u_peer_ref.state != PEER_OK) tb_fail("remap left OK");
+    if (peer_pass_word(cycle, second) != 32'hF0F0_0FF0) tb_fail("remapped group not masked");
+    peer_check_window("remapped");
+
+    peer_configure(32'h0000_0300, '0);
+    run_cycles(2);
+    if (u_peer_ref.state != PEER_DISABLED) tb_fail("link not disabled");
+    sent = u_peer.block_telegrams;
+    run_cycles(1);
+    if (u_peer.block_telegrams != sent) tb_fail("disabled link sent a telegram");
+    peer_check_window("disabled");
+
+    peer_configure(PeerEnable, map_entry(0, peer_group, 1'b1) | tx_groups(peer_group, 3));
+    peer_wait_state(PEER_OK, startup_cycles(), "enabled again");
+    run_cycles(1);
+    peer_check_window("enabled again");
+  endtask
+
+  // a reset of the block while the peer sends, the peer's telegram cut in the middle
+  task automatic test_peer_reset();
+    peer_bring_up();
+    peer_check_irq("before reset");
+    while (!(u_peer.tx_tvalid_o && u_peer.beat == 3)) @(posedge clk);
+    hub_reset(10);
+    u_peer.expect_id = PeerTxId;
+    run_cycles(2);
+    if (u_peer_ref.state != PEER_DISABLED) tb_fail("link not disabled after reset");
+    if (u_peer.block_telegrams != u_peer.block_checked) tb_fail("block telegrams left unchecked");
+    peer_check_window("after reset");
+    peer_configure(PeerEnable, map_entry(0, 2, 1'b0) | tx_groups(2, 3));
+    peer_wait_state(PEER_OK, startup_cycles(), "enabled after reset");
+    run_cycles(1);
+    peer_check_window("enabled after reset");
+  endtask
+
+  // output latency with the link at full rate, telegrams back to back
+  task automatic test_peer_perf();
+    for (int c = 0; c < NumChan; c++) begin
+      tx_gap_pct[c] = 0;
+      sync_ready_pct[c] = 50;
+    end
+    om_ready_pct = 50;
+    peer_timing();
+    peer_period = PeerTelegramWords;
+    bring_up();
+    peer_group = energized_group();
+    u_peer.start(peer_period);
+    u_peer.ready_pct = 50;
+    peer_configure(PeerEnable, map_entry(0, peer_group, 1'b1) | map_entry(1, 5, 1'b0) | tx_groups(peer_group, 5));
+    peer_wait_state(PEER_OK, 4, "full rate");
+    run_cycles(8);
+    u_model.report_latency("output_latency_peer");
+    $display("peer passes %0d, %0d with open bits", u_peer_ref.passes, u_peer_ref.loose_passes);
+  endtask
+
+  `ERY_TB_TEST("peer_corrupt", test_peer_corrupt())
+  `ERY_TB_TEST("peer_misroute", test_peer_misroute())
+  `ERY_TB_TEST("peer_repeat", test_peer_repeat())
+  `ERY_TB_TEST("peer_delete", test_peer_delete())
+  `ERY_TB_TEST("peer_insert", test_peer_insert())
+  `ERY_TB_TEST("peer_reorder", test_peer_reorder())
+  `ERY_TB_TEST("peer_delay_queue", test_peer_delay_queue())
+  `ERY_TB_TEST("peer_length", test_peer_length())
+  `ERY_TB_TEST("peer_babble", test_peer_babble())
+  `ERY_TB_TEST("peer_mutual", test_peer_mutual())
+  `ERY_TB_TEST("peer_short_demand", test_peer_short_demand())
+  `ERY_TB_TEST("peer_silent", test_peer_silent())
+  `ERY_TB_TEST("peer_cut", test_peer_cut())
+  `ERY_TB_TEST("peer_seq_wrap", test_peer_seq_wrap())
+  `ERY_TB_TEST("peer_commit", test_peer_commit())
+  `ERY_TB_TEST("peer_reset", test_peer_reset())
+  `ERY_TB_TEST("peer_perf", test_peer_perf())
