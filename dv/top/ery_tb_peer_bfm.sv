@@ -22,6 +22,7 @@ module ery_tb_peer_bfm
   localparam int unsigned QueueWords = 8;
   localparam int unsigned SentDepth = 4096;
   localparam int unsigned BlockDepth = 16;
+  localparam int unsigned BoundaryLate = 2 * OutputLatencyMax;
 
   // controls
   bit sending;
@@ -278,7 +279,7 @@ module ery_tb_peer_bfm
     for (int i = 0; i < PeerTelegramWords; i++) words[i] = block_word[slot][i];
     built = block_built[slot];
     block_checked++;
-    if (built - tb_top.u_model.eval_start_of(cycle) > OutputLatencyMax + 64) begin
+    if (built - tb_top.u_model.eval_start_of(cycle) > BoundaryLate) begin
       bfm_error($sformatf("block telegram built at %0d, %0d clocks after the evaluation start",
                           built, built - tb_top.u_model.eval_start_of(cycle)));
     end
@@ -343,7 +344,7 @@ module ery_tb_peer_bfm
       built = block_built[slot];
       cycle = block_cycle(built);
       if (cycle == 0 || (cycle == tb_top.u_model.eval_cycle &&
-                         built > tb_top.u_model.eval_start_of(cycle) + OutputLatencyMax + 64)) begin
+                         built > tb_top.u_model.eval_start_of(cycle) + BoundaryLate)) begin
         if (clk_count > built + 2 * cfg_period) begin
           bfm_error($sformatf("block telegram built at %0d outside a configuration boundary", built));
           block_head++;

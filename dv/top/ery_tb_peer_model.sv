@@ -83,6 +83,7 @@ module ery_tb_peer_model
   int unsigned invalid_since;
   int unsigned count_slack;
   bit irq_pending;
+  int unsigned trip_latches;
 
   // held word events (telegram words and entries to STARTUP) in arrival order
   typedef struct packed {
@@ -221,6 +222,12 @@ module ery_tb_peer_model
   initial begin
     boundary_offset = 300;
     reset_model();
+
+    // check values of the specification
+    if (telegram_crc(32'h0000_CAFE, 32'h3100_4200, 32'h10, 32'hF, 32'hFFFF_FFFF, 32'hFFFF_0000) != 32'hC673_4910 ||
+        telegram_crc(32'h0000_BEEF, 32'h3100_4200, 32'h10, 32'hF, 32'hFFFF_FFFF, 32'hFFFF_0000) != 32'hB2F8_2424) begin
+      peer_error("CRC-32P4 check values of the telegram not met");
+    end
   end
 
   // queries for the tests, the peer model and the reference model
@@ -337,6 +344,13 @@ module ery_tb_peer_model
     marked = 1'b0;
   endfunction
 
+  function automatic void latch_peer(longint unsigned when);
+    logic [31:0] latched;
+    latched = 32'(tb_top.u_model.trip_latched);
+    if (!latched[TripPeer]) trip_latches++;
+    tb_top.u_model.latch_cause(TripPeer, when, 1'b1);
+  endfunction
+
   function automatic void change(peer_state_e next, logic [2:0] why, longint unsigned when);
     bit present;
     logic [31:0] data;
@@ -373,7 +387,7 @@ module ery_tb_peer_model
       PEER_DISABLED: epoch_clock = when;
       default: ;
     endcase
-    if (trip_present() && !present) tb_top.u_model.latch_cause(TripPeer, when, 1'b1);
+    if (trip_present() && !present) latch_peer(when);
   endfunction
 
   function automatic void take_echo(logic [31:0] value, longint unsigned when);
@@ -464,7 +478,7 @@ module ery_tb_peer_model
       end
       tx_id = next_tx;
       rx_id = next_rx;
-      if (trip_present() && !present) tb_top.u_model.latch_cause(TripPeer, when, 1'b1);
+      if (trip_present() && !present) latch_peer(when);
     end
     if (ctrl[2] && state == PEER_FAILED && failed_at < when) change(PEER_STARTUP, PR_NONE, when);
   endfunction
@@ -574,13 +588,15 @@ module ery_tb_peer_model
     bit unseen;
     bit overflow;
     bit truncated;
+    bit was_enabled;
 
     // a commit that no telegram showed: the link stays or becomes disabled
     if (tb_top.u_model.commit_waiting[0] && tb_top.u_model.commit_request[0] < eval_start &&
         tb_top.u_model.commit_request[0] != commit_taken && last_boundary < eval_start) begin
+      was_enabled = enabled();
       boundary(eval_start + boundary_offset);
       if (enabled()) peer_error("enabled link without a telegram at the boundary");
-      count_slack += 4;
+      if (was_enabled) count_slack++;
     end
     bound_known = last_boundary >= eval_start;
     if (bound_known) boundary_offset = int'(last_boundary - eval_start);
