@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had
 only the requirements and the plan, and again later by a second reading
 of the plan against the requirements, and the changes made after the
-second landing were read once more (DR-17 to DR-22). Each finding below is a case that
+second landing were read once more (DR-17 to DR-22). The plan of the safety peer link
+was reviewed in the same way (DR-23 to DR-27). Each finding below is a case that
 failed on the plan, with its fix. The last column names the test that
 shows the case now passes, or says why there is none yet. Tests are in
 ``dv/top/tests*.list`` unless marked as unit tests. Whether each has
@@ -182,6 +183,51 @@ document.
      - It latches ``TC_ECC``, ends the resync with code 10, and the
        forwarded frame ends with an inverted CRC.
      - ``resync_buffer_ecc``, unit test ``resync``
+   * - DR-23
+     - Two solvers that map groups onto each other held each other
+       de-energized for good: both start tripped and send zeros, and
+       after each acknowledge each side sends its group after the peer
+       AND, which is still 0.
+     - critical
+     - The telegram carries the local groups as the local channels voted
+       them, before the peer AND, and zero while tripped. Both voter
+       copies present that word as a compared output.
+     - ``peer_mutual``
+   * - DR-24
+     - A peer demand shorter than the local cycle was lost: with the
+       peer at 1 ms and the block at 100 ms, only the newest telegram
+       was sampled at the vote pass.
+     - critical
+     - Each received word is held as the AND of every valid telegram
+       since the last vote pass, and the pass samples and restarts it.
+     - ``peer_short_demand``
+   * - DR-25
+     - Link loss tripped only on the edge from OK to FAILED, so a peer
+       off at power-up never tripped, and a cut link could be
+       acknowledged while still FAILED.
+     - critical
+     - Link loss is a level trip cause, present while the link is
+       enabled, set to trip and not OK, STARTUP included.
+     - ``peer_silent``, ``peer_cut``
+   * - DR-26
+     - Delay was not detected: a queue held every telegram just under
+       the gap limit, CRC and sequence stayed good, and applied words
+       grew seconds old.
+     - major
+     - Each telegram echoes the newest sequence number received, and
+       the watchdog times the round trip from a marked telegram to a
+       valid echo of it.
+     - ``peer_delay_queue`` (expiry, and the age bound over a random
+       delay)
+   * - DR-27
+     - A babbling peer link flooded the event recorder: each short
+       telegram moved STARTUP to FAILED with a record and restart was
+       immediate, so trip and mode records were dropped.
+     - major
+     - A record only when the link state changes, every invalid
+       telegram counted, and automatic restart at most once per local
+       cycle, at the configuration boundary.
+     - ``peer_babble``
    * - R-1
      - Leaving a demand dissenter out of the vote disabled 1oo2-trip
        groups and lost a valid 2oo4 trip (A and B demand output 5, A

@@ -62,6 +62,12 @@ Testbench
    * - ``ery_tb_tests_selftest.svh``
      - tests of the health self-test access, with the run list
        ``tests_selftest.list``
+   * - ``ery_tb_peer_bfm.sv``, ``ery_tb_peer_model.sv``
+     - safety peer model with its transport faults, and the reference
+       model of the peer link
+   * - ``ery_tb_peer_pkg.sv``, ``ery_tb_tests_peer.svh``
+     - CRC-32P4, peer window offsets, fault kinds, and the tests of the
+       peer link with the run list ``tests_peer.list``
 
 Channel processors
 ~~~~~~~~~~~~~~~~~~
@@ -211,6 +217,10 @@ Every measured target is printed as a line
      - ``campaign``, ``campaign_long``
      - voted outputs of non-trip cycles that differ from the vote of the
        channels' fault-free demands, outside the single-channel cases
+   * - ``output_latency_peer``
+     - ``peer_perf``
+     - as ``output_latency``, with the peer link enabled and the peer's
+       telegrams back to back
    * - ``output_latency_full_jobs``
      - ``perf_jobs``
      - as ``output_latency``, with a full 128-job table due every cycle
@@ -1189,6 +1199,188 @@ apart, and any other difference fails the test.
    * - ``proof_tracker``
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C
+
+Safety peer link
+----------------
+
+The peer model (``ery_tb_peer_bfm.sv``) stands in for the second logic
+solver and the transport between the two. It sends one telegram per
+peer cycle on the block's ``peer_rx`` port, built from its own sending
+ID, sequence number, echo and two cross-trip words. Its cycle is set in
+clocks, from a random phase, and is never a fraction of ``PERIOD``: the
+seed chooses 6,421 clocks (ten times shorter than the local cycle of
+64,000), 41,003 clocks or 639,963 clocks (ten times longer). The
+``PEER_WDOG`` of a test is twice the local and the peer cycle together.
+Each telegram passes through a transport queue that releases it at a
+set or random delay, in order. The model takes the block's telegrams
+at a ``tready`` rate set by the test and echoes the newest one whose
+CRC holds under the ID it expects.
+
+One fault is injected into the next telegram on request:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Fault
+     - Telegram sent
+   * - ``PF_CORRUPT``
+     - one bit of words 0 to 4 inverted after the CRC
+   * - ``PF_FOREIGN_ID``
+     - CRC under the ID of another sender
+   * - ``PF_REFLECT``
+     - the block's own latest telegram turned back to it, ahead of the
+       telegram of the cycle
+   * - ``PF_REPEAT``
+     - the telegram twice
+   * - ``PF_DELETE``
+     - no telegram, its sequence number used
+   * - ``PF_INSERT``
+     - six random words ahead of the telegram
+   * - ``PF_REORDER``
+     - the telegram held and sent after the next one
+   * - ``PF_SHORT``, ``PF_LONG``
+     - five beats, or seven with ``tlast`` on the seventh
+
+The test can also set a delay that holds every telegram just under the
+watchdog limit, or a random delay up to a bound, freeze or offset the
+echo, let the receiving side expect another ID (the block's telegrams
+delivered to the wrong receiver), trip the peer, clear chosen bits of
+one telegram only, and babble, that is send random beats with
+``tlast`` on every first or second beat.
+
+Each telegram of the block is checked for six beats, the CRC under the
+block's ``PEER_TX_ID``, the type and the zero bits of the header, a
+sequence number of 0 for the first telegram after an enable and one
+more for each later one, and an echo equal to the reference model's
+newest valid sequence number within two clocks of the boundary. The
+check waits until the reference model has evaluated the telegram's
+cycle, and then compares the tripped flag and the mode at the boundary,
+the link state before or after any change on the boundary clock, and
+the cross-trip words with the vote of ``TX_GROUP0`` and ``TX_GROUP1``
+before the peer AND, zero while tripped. The words are left unchecked
+when a cause latched or the trip was released within 80 clocks of the
+boundary, or when the trip state changed between the evaluation start
+and the boundary, since the model holds the image of the evaluation
+start only.
+
+The reference model of the link (``ery_tb_peer_model.sv``) watches both
+peer ports and runs the receive checks, the watchdog, the link states,
+the counters and the expected ``EV_PEER`` records clock by clock, one
+clock behind the ports. The clock of a configuration boundary is the
+clock before the block's telegram is offered. A boundary that offers no
+telegram (the link stays disabled or is disabled there) is placed at
+the evaluation start plus the offset measured at the boundary before,
+and the counters are no longer compared after such a boundary disabled
+a running link. A core commit takes effect at the first boundary after
+its request, and the model reports an error for a request within 1,088
+clocks before a boundary. It latches ``TC_PEER`` in the reference model
+whenever the cause becomes present, adds it to the present causes that
+refuse an acknowledge, and sets the expected interrupt.
+
+The vote pass start is not visible at the ports. The model takes it to
+lie after the evaluation start and before the boundary (or within
+1,024 clocks of the evaluation start where no boundary shows), and
+forms the held words when the reference model evaluates the cycle.
+A telegram that ends at least two clocks before the window is in the
+sample and one that ends later than two clocks before its end is not.
+For one that ends inside it, the model keeps both outcomes, up to four
+guesses of the held words at a time, and leaves open the output bits in
+which the outcomes differ. It does the same for a link state that
+changes inside the window. The applied words are ANDed into the image
+of the cycle in the output frame check, and the bits left open are not
+compared. The fault-free vote check takes a bit de-energized by an
+applied word as an exception. With more than four guesses open, or a
+window not yet seen whole, the mapped groups of that pass and the next
+are left open. Each pass taken with the link OK checks that the newest
+sampled telegram was built less than 2 x ``PEER_WDOG`` microseconds
+before the window.
+
+The window registers are compared after a quiet spell of 400 clocks
+on both ports and away from the watchdog expiry, between the reference
+model's evaluation and the next tick. ``PEER_WDOG_COUNT`` is compared
+within 2 microseconds, ``PEER_HELD`` only with one guess open,
+``PEER_MARK`` only while a telegram is marked, and the consecutive count
+of ``PEER_STATUS`` only in STARTUP and OK.
+
+The model follows these readings of the specification, which the
+specification leaves open:
+
+* telegrams that arrive while the link is disabled are framed but not
+  counted;
+* the watchdog runs in FAILED, and every expiry there is counted, but an
+  expiry is not an invalid telegram in the count of the ``EV_PEER``
+  record, which includes the telegram that caused the change;
+* a telegram is built at the boundary that enables the link, and none at
+  the boundary that disables it;
+* a change of ID with the link already in STARTUP restarts STARTUP
+  without a record;
+* an automatic restart is not taken on a boundary on which the link
+  failed, as for the restart command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``peer_corrupt``
+     - two corrupted telegrams on a link that is up, each failing the
+       link for the CRC, the mapped group de-energized while FAILED,
+       restart command, OK again
+   * - ``peer_misroute``
+     - a telegram of another sender and the block's own telegram turned
+       back fail the CRC; then the peer expects another ID, finds the
+       block's telegrams failing and echoes nothing new, and the
+       watchdog expires
+   * - ``peer_repeat``, ``peer_delete``, ``peer_reorder``
+     - a repeated, a deleted and a swapped telegram fail the sequence
+       check
+   * - ``peer_insert``
+     - an inserted random telegram fails the CRC
+   * - ``peer_length``
+     - a short and a long telegram, each counted once
+   * - ``peer_delay_queue``
+     - every telegram held just under the watchdog limit: no CRC or
+       sequence failure, the watchdog expires (DR-26); then a random
+       delay up to half the limit with automatic restart, while every
+       sample taken OK is checked against the age bound
+   * - ``peer_babble``
+     - ``tlast`` every beat or two for four cycles with trip on loss and
+       automatic restart, across the trip. Every ``EV_PEER`` record in
+       the ring equals one state change of the model, in order and
+       time, the peer cause is recorded once, and no event is lost
+       (DR-27)
+   * - ``peer_mutual``
+     - each side maps the other's group onto its own: a block trip
+       and acknowledge, then a peer trip and acknowledge, and both
+       groups energize again (DR-23)
+   * - ``peer_short_demand``
+     - one telegram with one bit clear, at a peer cycle ten times
+       shorter than the local cycle, de-energizes the output for exactly
+       one vote pass, and ``PEER_APPLIED0`` shows it (DR-24)
+   * - ``peer_silent``
+     - the peer silent from reset with trip on loss: the acknowledge is
+       refused in STARTUP and FAILED and taken once the link is OK
+       (DR-25)
+   * - ``peer_cut``
+     - the peer stops in service with trip on loss: FAILED, trip, the
+       acknowledge refused in FAILED and STARTUP, taken after recovery
+       (DR-25)
+   * - ``peer_seq_wrap``
+     - the peer's sequence numbers cross 2^32 with the link OK; echoes
+       behind the mark and 2^31 ahead of it never restart the watchdog
+   * - ``peer_commit``
+     - a remap while telegrams flow keeps the link OK and moves the
+       applied word, a disable stops the telegrams, an enable starts
+       the block's numbers at 0 again
+   * - ``peer_reset``
+     - a block reset in the middle of a peer telegram: the ports at
+       their reset values, the link DISABLED and the window at 0, then
+       enabled and OK again
+   * - ``peer_perf``
+     - output latency with the channel links at full rate and the peer
+       sending telegrams back to back, both map entries enabled
 
 Formal
 ------
