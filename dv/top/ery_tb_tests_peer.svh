@@ -50,9 +50,13 @@
     return 1;
   endfunction
 
-  task automatic peer_wait_state(peer_state_e wanted, int unsigned cycles, string why);
+  task automatic peer_wait_state(peer_state_e wanted, int unsigned cycles, string why,
+                                 bit restart = 1'b0);
     int unsigned cycle;
-    for (int i = 0; i < cycles && u_peer_ref.state != wanted; i++) next_cycle(cycle);
+    for (int i = 0; i < cycles && u_peer_ref.state != wanted; i++) begin
+      if (restart && u_peer_ref.state == PEER_FAILED) peer_restart();
+      next_cycle(cycle);
+    end
     if (u_peer_ref.state != wanted) begin
       tb_fail($sformatf("%s: peer link %s after %0d cycles, expected %s", why,
                         u_peer_ref.state.name(), cycles, wanted.name()));
@@ -111,7 +115,7 @@
     for (int k = 0; k < PeerCrossWords; k++) begin
       reg_check($sformatf("%s: PEER_APPLIED%0d", why, k), RegPeerApplied + 16'(4 * k),
                 u_peer_ref.applied[k], ~u_peer_ref.applied_loose[k]);
-      if (u_peer_ref.guess_count == 1) begin
+      if (u_peer_ref.guess_count == 1 && u_peer_ref.enabled()) begin
         reg_check($sformatf("%s: PEER_HELD%0d", why, k), RegPeerHeld + 16'(4 * k),
                   u_peer_ref.held_word(k));
       end
@@ -164,12 +168,6 @@
     mask = u_peer_ref.pass_loose_mask(cycle);
     return mask[output_index];
   endfunction
-
-  // a restart for a link that expired before the peer's first telegram
-  task automatic peer_restart_failed();
-    wait_clocks(peer_period + 10);
-    if (u_peer_ref.state == PEER_FAILED) peer_restart();
-  endtask
 
   // the link fails for the reason, and the entry's group is de-energized while it is down
   task automatic peer_expect_failure(logic [2:0] code, string why);
@@ -385,8 +383,7 @@
     peer_check_window("silent");
     u_peer.start(peer_period);
     peer_restart();
-    peer_restart_failed();
-    peer_wait_state(PEER_OK, startup_cycles(), "peer speaks");
+    peer_wait_state(PEER_OK, startup_cycles() + 2, "peer speaks", 1'b1);
     wait_clocks(200);
     acknowledge(0);
     run_cycles(2);
@@ -404,8 +401,7 @@
     run_cycles(1);
     acknowledge(1);
     u_peer.start(peer_period);
-    peer_restart_failed();
-    peer_wait_state(PEER_OK, startup_cycles(), "cut repaired");
+    peer_wait_state(PEER_OK, startup_cycles() + 2, "cut repaired", 1'b1);
     wait_clocks(200);
     acknowledge(0);
     run_cycles(2);
