@@ -247,9 +247,9 @@ module ery_tb_peer_model
     return state_log[(state_count > StateDepth) ? state_count % StateDepth : 0];
   endfunction
 
-  // the header may carry the state before or after a change on its own clock
+  // the header carries the state that the boundary clock leaves the link in
   function automatic bit state_ok(longint unsigned built, logic [1:0] value);
-    return value == state_at(built - 1) || value == state_at(built) || value == state_at(built + 1);
+    return value == state_at(built);
   endfunction
 
   function automatic logic [31:0] echo_at(longint unsigned when);
@@ -307,12 +307,8 @@ module ery_tb_peer_model
     return word;
   endfunction
 
-  // the count is left open outside STARTUP and OK, and the mark while a telegram may start
   function automatic logic [31:0] status_mask();
-    logic [31:0] mask;
-    mask = 32'h00FF_1FDF;
-    if (state == PEER_FAILED || state == PEER_DISABLED) mask[23:16] = '0;
-    return mask;
+    return 32'h00FF_1FDF;
   endfunction
 
   // link state changes, records and the trip cause
@@ -384,7 +380,10 @@ module ery_tb_peer_model
         relearn = 1'b1;
         failed_at = when;
       end
-      PEER_DISABLED: epoch_clock = when;
+      PEER_DISABLED: begin
+        epoch_clock = when;
+        consecutive = 0;
+      end
       default: ;
     endcase
     if (trip_present() && !present) latch_peer(when);
@@ -471,6 +470,9 @@ module ery_tb_peer_model
         ctrl = next_ctrl;
         tx_seq = '0;
         enabled_clock = when;
+        take_echo('0, when);
+        peer_header = '0;
+        peer_link = '0;
         change(PEER_STARTUP, PR_NONE, when);
       end else begin
         ctrl = next_ctrl;
@@ -490,8 +492,9 @@ module ery_tb_peer_model
     cmd_tail++;
   endfunction
 
-  // everything that happens on clock t, in the order of the specification
-  function automatic void step(longint unsigned t);
+  // Everything that happens on clock t, in the order of the specification. An entry to STARTUP
+  // restarts the watchdog before an expiry due on its clock is counted.
+  function automatic void step(longint unsigned t, bit on_boundary);
     while (cmd_head != cmd_tail && cmd_clock[cmd_head%CmdDepth] <= t) begin
       if (state == PEER_FAILED) begin
         restart_refused = 1'b0;
@@ -501,6 +504,7 @@ module ery_tb_peer_model
       end
       cmd_head++;
     end
+    if (on_boundary) boundary(t);
     if (state != PEER_DISABLED && t >= wd_restart + longint'(wdog) * ClkPerUs) begin
       err_count[PR_WATCHDOG]++;
       reason = PR_WATCHDOG;
@@ -706,6 +710,7 @@ module ery_tb_peer_model
   endfunction
 
   always @(posedge clk_i) begin
+    bit offer;
     if (seen_epoch != reset_epoch) begin
       reset_model();
       seen_epoch = reset_epoch;
@@ -719,21 +724,19 @@ module ery_tb_peer_model
       tx_size = 0;
       tx_offered = 1'b0;
     end else begin
-      step(clk_count - 1);
-
-      // a telegram offered from a clock with nothing waiting was built on the clock before
-      if (tx_tvalid_i && !tx_offered && tx_size == 0) begin
+      // A telegram offered with nothing waiting was built on the clock before. It starts, and
+      // takes its number, on the clock it is first offered.
+      offer = tx_tvalid_i && !tx_offered && tx_size == 0;
+      step(clk_count - 1, offer);
+      if (offer) begin
         tx_offered = 1'b1;
-        boundary(clk_count - 1);
+        if (!marked && state != PEER_DISABLED) begin
+          marked = 1'b1;
+          mark_seq = tx_seq;
+        end
+        tx_seq++;
       end
       if (tx_tvalid_i && tx_tready_i) begin
-        if (tx_size == 0) begin
-          if (!marked && state != PEER_DISABLED) begin
-            marked = 1'b1;
-            mark_seq = tx_seq;
-          end
-          tx_seq++;
-        end
         tx_size++;
         if (tx_tlast_i) begin
           tx_count++;

@@ -104,6 +104,10 @@
     wait_clocks(4);
   endtask
 
+  function automatic logic [15:0] count16(int unsigned code);
+    return (u_peer_ref.err_count[code] > 16'hFFFF) ? 16'hFFFF : 16'(u_peer_ref.err_count[code]);
+  endfunction
+
   task automatic peer_check_window(string why);
     logic [31:0] data;
     int unsigned expected_count;
@@ -120,19 +124,16 @@
                   u_peer_ref.held_word(k));
       end
     end
-    expected_count = u_peer_ref.wdog_count();
+    expected_count = u_peer_ref.enabled() ? u_peer_ref.wdog_count() : 0;
     reg_read(RegPeerWdogCount, data);
-    if (u_peer_ref.enabled() && (data[19:0] + 2 < expected_count || data[19:0] > expected_count + 2)) begin
+    if (data[19:0] + 2 < expected_count || data[19:0] > expected_count + 2) begin
       tb_fail($sformatf("%s: PEER_WDOG_COUNT %0d, expected about %0d", why, data[19:0], expected_count));
     end
     if (u_peer_ref.count_slack != 0) return;
     reg_check({why, ": PEER_VALID"}, RegPeerValid, u_peer_ref.valid_count);
-    reg_check({why, ": PEER_ERR_LEN"}, RegPeerErrLen,
-              {16'(u_peer_ref.err_count[PR_LONG]), 16'(u_peer_ref.err_count[PR_SHORT])});
-    reg_check({why, ": PEER_ERR_CHECK"}, RegPeerErrCheck,
-              {16'(u_peer_ref.err_count[PR_TYPE]), 16'(u_peer_ref.err_count[PR_CRC])});
-    reg_check({why, ": PEER_ERR_SEQ"}, RegPeerErrSeq,
-              {16'(u_peer_ref.err_count[PR_WATCHDOG]), 16'(u_peer_ref.err_count[PR_SEQUENCE])});
+    reg_check({why, ": PEER_ERR_LEN"}, RegPeerErrLen, {count16(PR_LONG), count16(PR_SHORT)});
+    reg_check({why, ": PEER_ERR_CHECK"}, RegPeerErrCheck, {count16(PR_TYPE), count16(PR_CRC)});
+    reg_check({why, ": PEER_ERR_SEQ"}, RegPeerErrSeq, {count16(PR_WATCHDOG), count16(PR_SEQUENCE)});
     reg_check({why, ": PEER_TX_COUNT"}, RegPeerTxCount, u_peer_ref.tx_count);
     reg_check({why, ": PEER_TX_REPLACED"}, RegPeerTxReplaced, 32'h0);
   endtask
