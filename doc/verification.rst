@@ -1256,7 +1256,7 @@ more for each later one, and an echo equal to the reference model's
 newest valid sequence number within two clocks of the boundary. The
 check waits until the reference model has evaluated the telegram's
 cycle, and then compares the tripped flag and the mode at the boundary,
-the link state before or after any change on the boundary clock, and
+the link state that the boundary clock leaves the link in, and
 the cross-trip words with the vote of ``TX_GROUP0`` and ``TX_GROUP1``
 before the peer AND, zero while tripped. The words are left unchecked
 when a cause latched or the trip was released within 80 clocks of the
@@ -1268,7 +1268,8 @@ The reference model of the link (``ery_tb_peer_model.sv``) watches both
 peer ports and runs the receive checks, the watchdog, the link states,
 the counters and the expected ``EV_PEER`` records clock by clock, one
 clock behind the ports. The clock of a configuration boundary is the
-clock before the block's telegram is offered. A boundary that offers no
+clock before the block's telegram is first offered, and a telegram
+takes its number and the mark on that offer. A boundary that offers no
 telegram (the link stays disabled or is disabled there) is placed at
 the evaluation start plus the offset measured at the boundary before,
 and the counters are no longer compared after such a boundary disabled
@@ -1303,20 +1304,17 @@ within 2 microseconds, ``PEER_HELD`` only with one guess open,
 ``PEER_MARK`` only while a telegram is marked, and the consecutive count
 of ``PEER_STATUS`` only in STARTUP and OK.
 
-The model follows these readings of the specification, which the
-specification leaves open:
+Where the specification leaves an order open, the model takes these
+readings:
 
-* telegrams that arrive while the link is disabled are framed but not
-  counted;
-* the watchdog runs in FAILED, and every expiry there is counted, but an
-  expiry is not an invalid telegram in the count of the ``EV_PEER``
-  record, which includes the telegram that caused the change;
-* a telegram is built at the boundary that enables the link, and none at
-  the boundary that disables it;
+* on one clock it takes a restart command first, then the boundary
+  (commit and automatic restart), then a watchdog expiry, then the
+  outcome of a telegram, so an automatic restart is not taken on the
+  boundary clock on which a telegram fails the link;
 * a change of ID with the link already in STARTUP restarts STARTUP
-  without a record;
-* an automatic restart is not taken on a boundary on which the link
-  failed, as for the restart command.
+  without a record, since the state does not change;
+* an invalid telegram decided on the clock of an expiry that fails the
+  link is counted after the expiry's record.
 
 .. list-table::
    :header-rows: 1
