@@ -715,8 +715,8 @@ module ery_tb_peer_model
       reset_model();
       seen_epoch = reset_epoch;
     end
-    if (hub_in_reset) begin
-      if (!tb_top.rst_n && (rx_tready_i !== 1'b0 || tx_tvalid_i !== 1'b0) && clk_count > 4) begin
+    if (!tb_top.rst_n) begin
+      if ((rx_tready_i !== 1'b0 || tx_tvalid_i !== 1'b0) && clk_count > 4) begin
         peer_error("peer link port not at its reset value during reset");
       end
       rx_synced = 1'b0;
