@@ -1380,6 +1380,80 @@ readings:
      - output latency with the channel links at full rate and the peer
        sending telegrams back to back, both map entries enabled
 
+Safety peer link bench
+~~~~~~~~~~~~~~~~~~~~~~
+
+The peer link has a unit bench of its own, ``dv/unit/peer_link``, run by
+``make run/unit/peer_link`` and in the unit set of ``make test``.
+
+The bench holds a clock-by-clock reference model of the link written
+from the specification, with a CRC-32P4 computed bit by bit over bytes
+from the polynomial, checked first against the check values of the
+specification. A local cycle of 120 clocks drives the vote pass, the
+pre-peer words of every group and the configuration boundary, and a
+microsecond tick comes every 16 clocks. A peer model sends telegrams on
+its own period through a transport queue with an optional delay and
+gaps between beats. It injects short, long, corrupted, wrong-ID,
+wrong-type, repeated, skipped, reordered and inserted telegrams and a
+babbling stream, and checks every telegram the unit sends (length, CRC
+under ``PEER_TX_ID``, type, consecutive sequence numbers). On every
+clock the bench compares with the model ``tready``, every beat offered
+on ``peer_tx``, ``trip_o``, ``EV_PEER`` and its data,
+``state_change_o``, the peer trip word of the vote word's group and the
+answer to every window access, among them a background reader of
+random registers and unmapped indices.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks beyond the model
+   * - CRC
+     - ``123456789`` under 0xFFFF_FFFF and the two telegram check values
+   * - reset values
+     - every register after reset, nothing sent while disabled
+   * - valid stream
+     - enable to STARTUP with ``trip_o``, OK after the valid telegrams
+       and an echo, a peer sequence that wraps at 2^32
+   * - invalid reasons
+     - each of the nine faults from OK gives FAILED, its reason in
+       ``PEER_STATUS`` and one ``EV_PEER`` with that reason
+   * - restart command
+     - refused in OK (bit 6), refused without the safety gate, no
+       command without byte 0, taken in FAILED, window errors
+   * - automatic restart
+     - a babbling link for eight cycles gives at most one entry to
+       STARTUP per boundary and one ``EV_PEER`` per state change
+   * - watchdog
+     - restarts on echoes keep the count below ``PEER_WDOG``, a delaying
+       queue expires it (reason 6), expiries go on in FAILED
+   * - held words
+     - a peer demand in one telegram of a peer period of 9 clocks reaches
+       the next vote pass and is gone in the one after
+   * - vote start edge
+     - a telegram whose last beat is on the vote start clock is in the
+       sample of the next pass only
+   * - actions
+     - applied words in OK, with de-energize and ignore in FAILED, and of
+       a disabled entry
+   * - backpressure
+     - ``tready`` low for five cycles starts one telegram, queues one and
+       replaces three, then a stream ready 30% of the time
+   * - tripped
+     - cross-trip words equal the pre-peer words of ``TX_GROUP0`` and
+       ``1``, 0 and the tripped flag while tripped
+   * - configuration changes
+     - an RX ID change, a disable and a TX ID change with telegrams in
+       flight both ways, nothing counted while disabled, the sequence
+       from 0 after the enable
+   * - reset in flight
+     - reset with a telegram half sent and one half received
+   * - random
+     - 1,500 cycles of random peer periods (12 to 1,212 clocks), faults,
+       delays, gaps, backpressure, trips, map, group and ID commits,
+       restart commands and resets
+
 Formal
 ------
 
@@ -1485,6 +1559,20 @@ the behaviour the property is about.
      - whenever the intake FIFO is empty, the events offered so far
        equal the records written to the ring (second markers aside) plus
        ``SOE_DROPPED``
+   * - ``ery_peer_link``
+     - ``PeerZeroReached``
+     - a bit of a cross-trip word that is 0 in a valid telegram taken in
+       STARTUP or OK is 1 in ``vote_peer_trip_o`` for every vote word of
+       the entry's target group in the next vote pass that starts two or
+       more clocks after the telegram's last beat, when the link is OK
+       and the entry enabled at that start, unless the link entered
+       STARTUP or was disabled in between
+   * -
+     - ``ActionWhileNotOk``
+     - in a pass that started with the link STARTUP or FAILED, the peer
+       trip word of a group is all ones when an enabled entry with the
+       de-energize action targets it and 0 otherwise, and in a pass that
+       started with the link DISABLED it is always 0
 
 Assumptions and cuts
 ~~~~~~~~~~~~~~~~~~~~
@@ -1531,6 +1619,15 @@ Assumptions and cuts
   22 clocks of events) cannot be reached, so loss is proved for the
   frozen ring only, and loss by overflow is left to the ``soe`` unit
   test.
+* ``ery_peer_link`` is proved whole with its configuration free on
+  every clock. The property takes the cross-trip words from the beats
+  on ``peer_rx`` and watches inside the unit which telegram is taken
+  (``take_held``), the link state and the entries to STARTUP and
+  DISABLED. Four helper assertions, proved with the rest, make the
+  properties inductive (framing against the beats, the words kept, the
+  zeros held, the vote start sample). Which telegrams are valid is left
+  to the ``peer_link`` unit test, as is the bound on the age of the
+  applied words.
 
 Results
 ~~~~~~~
@@ -1538,8 +1635,10 @@ Results
 The ``health`` proof was run again alone after the save and restore of
 the self-test were added (``dv/formal/run.sh health``, the script of
 ``make formal``). With the restore left without its complement back it
-fails ``RestoredExactly`` at step 19. The other rows are from the last
-whole run.
+fails ``RestoredExactly`` at step 19. The two ``peer_link`` rows were
+run alone in the same way (``dv/formal/run.sh peer_link
+peer_link_reach``), and ``make formal`` was not run again on this tree.
+The other rows are from the last whole run.
 
 .. list-table:: Proof results (``make formal``, one run on the shared machine)
    :header-rows: 1
@@ -1589,6 +1688,14 @@ whole run.
      - cover, depth 8
      - reached
      - 2 s
+   * - ``peer_link``
+     - unbounded, ``abc pdr``
+     - pass
+     - 11 s
+   * - ``peer_link_reach``
+     - cover, depth 16
+     - both reached
+     - 3 s
 
 The steps took 3 min 0 s in all, the simulator runs 6 s of it. The
 whole ``make formal`` call took 10 min 52 s on the shared machine at a
@@ -1596,6 +1703,18 @@ load average near 50, most of it before the first step started, which
 was not looked into. ``resync_reach`` forwards a first chunk at step 19
 and closes a resync that forwarded one at step 22. ``soe_reach`` drains
 the FIFO after both a written and a dropped event at step 5.
+``peer_link_reach`` applies a zero of a telegram taken in STARTUP to a
+pass that starts with the link OK at step 11, and a de-energize action
+at step 3.
+
+The ``peer_link`` proof without the helper assertions ran out of its
+600 s without an answer. Against planted faults in a copy of the unit
+it failed each time: a FAILED link that ignores the de-energize action
+fails ``ActionWhileNotOk`` at step 4, and an OK pass that applies all
+ones fails ``PeerZeroReached`` at step 11 (a bounded run at depth 20).
+An OK pass that applies the newest word instead of the held one fails
+the helper ``SampleKept`` at step 17 in a bounded run at depth 20, and
+``abc pdr`` gave no answer on that fault within 600 s.
 
 The proofs were also run once against a planted fault in a copy of the
 unit, or against a property made false on purpose, and each of these
@@ -2190,6 +2309,16 @@ measured, the checks not yet run and the weaknesses found so far.
        ``selftest_dr17`` and ``dr17_selftest_tick`` pass under Verilator
        at every seed of their lists (``make test-one T=<test>``). The
        rest of ``make test`` was not run on it
+   * - self-test table and the peer trip word
+     - the table was not regenerated when ``vote_in_t`` gained its
+       leading ``peer_trip`` word. Its rows fill the low 144 bits, so
+       every pattern injects a peer trip word of zero and the peer AND
+       of the voters, with the ``local_energize`` result it leaves
+       beside ``energize``, is tested only with that word clear. The
+       width check at the end of ``rtl/ery_selftest_table.sv`` was
+       changed by hand to accept the wider word until the table is
+       regenerated. The voter stuck-at figures above were measured
+       before the peer AND was added and were not measured again
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on

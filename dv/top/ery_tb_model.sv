@@ -848,8 +848,6 @@ module ery_tb_model
 
   function automatic bit core_rules_ok();
     logic [31:0] w[CoreCfgWords];
-    int unsigned peer_wdog = ery_tb_peer_pkg::CorePeerWdog;
-    int unsigned peer_ctrl = ery_tb_peer_pkg::CorePeerCtrl;
     foreach (w[i]) w[i] = core_shadow[i];
     if (w[CorePeriod] < PeriodMin || w[CorePeriod] > PeriodMax) return 1'b0;
     if (w[CoreWinOpen] >= w[CoreWinClose]) return 1'b0;
@@ -859,8 +857,8 @@ module ery_tb_model
     if (w[CoreXcheckFilter] < 1 || w[CoreXcheckFilter] > 15) return 1'b0;
     if (w[CoreWdogMin] >= w[CoreWdogMax]) return 1'b0;
     if (w[CoreAckWindow] == 0) return 1'b0;
-    if (w[peer_wdog] < 1 || w[peer_wdog] > ery_tb_peer_pkg::PeerWdogMax) return 1'b0;
-    if (w[peer_ctrl][15:8] == 0) return 1'b0;
+    if (w[CorePeerWdog] < 1 || w[CorePeerWdog] >= (1 << PeerWdogWidth)) return 1'b0;
+    if (w[CorePeerCtrl][15:8] == 0) return 1'b0;
     return 1'b1;
   endfunction
 

@@ -3,9 +3,7 @@ package ery_tb_peer_pkg;
   import ery_pkg::*;
 
   // core bank words of the peer link
-  localparam int unsigned CorePeerCtrl = 13;
   localparam int unsigned CorePeerMap = 14;
-  localparam int unsigned CorePeerWdog = 15;
   localparam int unsigned CorePeerTxId = 16;
   localparam int unsigned CorePeerRxId = 17;
   localparam int unsigned CorePeerWords = 18;
