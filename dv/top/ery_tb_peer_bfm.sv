@@ -276,6 +276,8 @@ module ery_tb_peer_bfm
     bit trip_known;
     bit trip_then;
     int unsigned group;
+    int unsigned group_before;
+    logic [31:0] expected_before;
     for (int i = 0; i < PeerTelegramWords; i++) words[i] = block_word[slot][i];
     built = block_built[slot];
     block_checked++;
@@ -327,7 +329,9 @@ module ery_tb_peer_bfm
         continue;
       end
       expected = trip_then ? '0 : tb_top.u_model.cycle_image[cycle%64][32*group+:32];
-      if (words[3+k] != expected) begin
+      group_before = tb_top.u_peer_ref.tx_group_before(built, k);
+      expected_before = trip_then ? '0 : tb_top.u_model.cycle_image[cycle%64][32*group_before+:32];
+      if (words[3+k] != expected && words[3+k] != expected_before) begin
         bfm_error($sformatf("block telegram %0d cross-trip %0d (group %0d) %08h, expected %08h",
                             words[1], k, group, words[3+k], expected));
       end

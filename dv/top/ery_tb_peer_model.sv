@@ -279,6 +279,13 @@ module ery_tb_peer_model
     return value[16+8*word+:GroupWidth];
   endfunction
 
+  // the group before a map change on the boundary clock, whose vote the unit may still hold
+  function automatic int unsigned tx_group_before(longint unsigned built, int unsigned word);
+    logic [31:0] value;
+    value = (map_changed == built) ? map_before : ((map_changed <= built) ? map : map_before);
+    return value[16+8*word+:GroupWidth];
+  endfunction
+
   function automatic logic [NumOutputs-1:0] pass_mask(int unsigned cycle);
     if (pass_valid[cycle%PassRing] && pass_tag[cycle%PassRing] == cycle) return pass_and[cycle%PassRing];
     return '1;
