@@ -607,7 +607,12 @@ module ery_tb_peer_model
       was_enabled = enabled();
       boundary(eval_start + boundary_offset);
       if (enabled()) peer_error("enabled link without a telegram at the boundary");
-      if (was_enabled) count_slack++;
+
+      // telegrams taken since the boundary were dropped by the disabled link
+      if (was_enabled) begin
+        count_slack++;
+        take_echo(echo_at(eval_start + boundary_offset), clk_count);
+      end
     end
     bound_known = last_boundary >= eval_start;
     if (bound_known) boundary_offset = int'(last_boundary - eval_start);
