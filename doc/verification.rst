@@ -1384,6 +1384,72 @@ readings:
      - output latency with the channel links at full rate and the peer
        sending telegrams back to back, both map entries enabled
 
+Results of the peer link tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every test of ``tests_peer.list`` was run once at seed 1 (the peer
+cycle of 6,421 clocks) under Verilator, on the bench built at the merge
+of the integrated peer link (``make build/sim/top/verilator/built
+COVERAGE=0``). ``peer_short_demand``, ``peer_corrupt`` and
+``peer_length`` ran through ``make test-one T=<test> SEED=1
+COVERAGE=0``, and the others through the same simulator command from a
+copy of that build, one core each. The later seeds of the list were not
+run. The bench of these runs predates two changes of the model: the
+telegram built on a boundary that changes the map may carry the old
+group's word, and the sequence number is taken back after a boundary
+that disabled the link. Neither run was repeated on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - Test
+     - Result
+     - Run time
+     - Errors
+   * - ``peer_cut``
+     - pass
+     - 114 s
+     -
+   * - ``peer_silent``
+     - pass
+     - 98 s
+     -
+   * - ``peer_babble``
+     - pass
+     - 107 s
+     - 13 ``EV_PEER`` records for 13 state changes, 11 of them while
+       babbling over 170,479 short telegrams
+   * - ``peer_mutual``
+     - fail
+     - 112 s
+     - cross-trip word after the peer AND, and the test's own DR-23
+       check
+   * - ``peer_corrupt``, ``peer_length``, ``peer_short_demand``,
+       ``peer_misroute``, ``peer_delay_queue``, ``peer_seq_wrap``,
+       ``peer_repeat``, ``peer_delete``, ``peer_insert``,
+       ``peer_reorder``
+     - fail
+     - 84 s to 141 s
+     - cross-trip word after the peer AND only
+   * - ``peer_commit``
+     - fail
+     - 141 s
+     - cross-trip word after the peer AND, and ``PEER_RX_SEQ`` after the
+       disable (a model error, corrected since)
+   * - ``peer_reset``
+     - fail
+     - 102 s
+     - the TX_GROUP of the telegram at the enabling boundary only, which
+       the model now accepts
+
+In every failing run but ``peer_commit`` the link states, reasons,
+counters, window registers, IRQ bit 14, restart commands, the
+acknowledge refusals and the output frames matched the model, and the
+only errors were those in the table. The age of the newest sampled
+telegram in ``peer_delay_queue`` was 85,910 clocks at most against a
+bound of 281,600.
+
 Safety peer link bench
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2272,6 +2338,36 @@ measured, the checks not yet run and the weaknesses found so far.
 
    * - Item
      - Reason
+   * - peer cross-trip word
+     - the block sends the cross-trip word of its ``TX_GROUP`` after the
+       peer AND. With entry 0 of ``PEER_MAP`` on group 1 (de-energize)
+       and ``TX_GROUP0`` on group 1, the telegram carries 0x0000_0000
+       while the link is not OK and 0xBFDF_BFB5 for the vote
+       0xBFDF_BFBD when the peer clears bit 3 of one telegram. The
+       transmit rule and DR-23 require the vote before the AND, so the
+       RTL is to be fixed. All peer tests but ``peer_cut``,
+       ``peer_silent`` and ``peer_babble`` fail on it
+   * - peer TX_GROUP at a map change
+     - the telegram built on the boundary that changes ``TX_GROUP0`` and
+       ``TX_GROUP1`` carries the vote of the old groups (seen at the
+       enabling boundary, where both words held the vote of group 0).
+       The specification does not say which group the telegram of that
+       boundary carries, and the model accepts either
+   * - peer model reruns
+     - the two model changes made after the runs (see Results of the
+       peer link tests) were not run, and the seeds 2 and 3 of
+       ``tests_peer.list`` (peer cycles of 41,003 and 639,963 clocks)
+       were not run at all. ``peer_perf`` and its target
+       ``output_latency_peer`` are given under Results of the peer link
+       tests only if its run ended
+   * - peer coverage gaps
+     - the block's own sequence numbers never cross 2^32 in a test, so
+       the wrap of the mark comparison is shown only with echoes behind
+       the mark and 2^31 ahead of it. The replacement of a waiting
+       telegram (``PEER_TX_REPLACED``) is not driven at top level, where
+       the peer takes the block's telegrams at least half the time. The
+       peer tests were not run under Icarus Verilog, where the new files
+       build
    * - self-test stuck-at coverage
      - target 90%, missed for the health manager. With the table
        regenerated for the design that commits test decisions and
