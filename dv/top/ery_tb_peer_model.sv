@@ -15,9 +15,9 @@ module ery_tb_peer_model
 );
 
   localparam int unsigned DoneDepth = 8;
-  localparam int unsigned LogDepth = 16384;
+  localparam int unsigned LogDepth = 32768;
   localparam int unsigned StateDepth = 64;
-  localparam int unsigned EchoDepth = 16;
+  localparam int unsigned EchoDepth = 16384;
   localparam int unsigned PassRing = 64;
   localparam int unsigned Guesses = 4;
   localparam int unsigned RecordDepth = 256;
