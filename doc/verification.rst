@@ -1394,10 +1394,11 @@ COVERAGE=0``). ``peer_short_demand``, ``peer_corrupt`` and
 ``peer_length`` ran through ``make test-one T=<test> SEED=1
 COVERAGE=0``, and the others through the same simulator command from a
 copy of that build, one core each. The later seeds of the list were not
-run. The bench of these runs predates two changes of the model: the
+run. The bench of these runs predates three changes of the model: the
 telegram built on a boundary that changes the map may carry the old
-group's word, and the sequence number is taken back after a boundary
-that disabled the link. Neither run was repeated on them.
+group's word, the sequence number is taken back after a boundary that
+disabled the link, and two cycles of held word events and echoes are
+kept.
 
 .. list-table::
    :header-rows: 1
@@ -1442,6 +1443,14 @@ that disabled the link. Neither run was repeated on them.
      - 102 s
      - the TX_GROUP of the telegram at the enabling boundary only, which
        the model now accepts
+   * - ``peer_perf``
+     - fail
+     - about 90 s
+     - ``output_latency_peer`` 442 clocks at worst over 27 cycles
+       (target 1,024, ``TARGET`` line PASS). The run failed on the
+       model, whose rings of held word events and of echoes were too
+       short for over 10,000 telegrams a cycle, and on the cross-trip
+       word after the peer AND
 
 In every failing run but ``peer_commit`` the link states, reasons,
 counters, window registers, IRQ bit 14, restart commands, the
@@ -2357,9 +2366,7 @@ measured, the checks not yet run and the weaknesses found so far.
      - the two model changes made after the runs (see Results of the
        peer link tests) were not run, and the seeds 2 and 3 of
        ``tests_peer.list`` (peer cycles of 41,003 and 639,963 clocks)
-       were not run at all. ``peer_perf`` and its target
-       ``output_latency_peer`` are given under Results of the peer link
-       tests only if its run ended
+       were not run at all
    * - peer coverage gaps
      - the block's own sequence numbers never cross 2^32 in a test, so
        the wrap of the mark comparison is shown only with echoes behind
