@@ -1398,7 +1398,11 @@ run. The bench of these runs predates three changes of the model: the
 telegram built on a boundary that changes the map may carry the old
 group's word, the sequence number is taken back after a boundary that
 disabled the link, and two cycles of held word events and echoes are
-kept.
+kept. On the bench rebuilt with them (``make
+build/sim/top/verilator/built COVERAGE=0``), ``peer_reset`` and
+``peer_cut``, ``peer_silent`` and ``peer_babble`` were run again
+through ``make test-one T=<test> SEED=1 COVERAGE=0`` and passed (102 s,
+110 s, 87 s and 102 s). The other tests were not run on it.
 
 .. list-table::
    :header-rows: 1
@@ -1439,10 +1443,11 @@ kept.
      - cross-trip word after the peer AND, and ``PEER_RX_SEQ`` after the
        disable (a model error, corrected since)
    * - ``peer_reset``
-     - fail
+     - pass
      - 102 s
-     - the TX_GROUP of the telegram at the enabling boundary only, which
-       the model now accepts
+     - failed first only on the TX_GROUP of the telegram at the enabling
+       boundary, which the model now accepts, and passed on the rebuilt
+       bench
    * - ``peer_perf``
      - fail
      - about 90 s
