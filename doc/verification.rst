@@ -62,6 +62,12 @@ Testbench
    * - ``ery_tb_tests_selftest.svh``
      - tests of the health self-test access, with the run list
        ``tests_selftest.list``
+   * - ``ery_tb_peer_bfm.sv``, ``ery_tb_peer_model.sv``
+     - safety peer model with its transport faults, and the reference
+       model of the peer link
+   * - ``ery_tb_peer_pkg.sv``, ``ery_tb_tests_peer.svh``
+     - CRC-32P4, peer window offsets, fault kinds, and the tests of the
+       peer link with the run list ``tests_peer.list``
 
 Channel processors
 ~~~~~~~~~~~~~~~~~~
@@ -211,6 +217,10 @@ Every measured target is printed as a line
      - ``campaign``, ``campaign_long``
      - voted outputs of non-trip cycles that differ from the vote of the
        channels' fault-free demands, outside the single-channel cases
+   * - ``output_latency_peer``
+     - ``peer_perf``
+     - as ``output_latency``, with the peer link enabled and the peer's
+       telegrams back to back
    * - ``output_latency_full_jobs``
      - ``perf_jobs``
      - as ``output_latency``, with a full 128-job table due every cycle
@@ -1241,12 +1251,275 @@ apart, and any other difference fails the test.
      - tracker counts, last pass cycles, overdue flag, weighted coverage
        and the record's CRC-32C
 
+Safety peer link
+----------------
+
+The peer model (``ery_tb_peer_bfm.sv``) stands in for the second logic
+solver and the transport between the two. It sends one telegram per
+peer cycle on the block's ``peer_rx`` port, built from its own sending
+ID, sequence number, echo and two cross-trip words. Its cycle is set in
+clocks, from a random phase, and is never a fraction of ``PERIOD``: the
+seed chooses 6,421 clocks (ten times shorter than the local cycle of
+64,000), 41,003 clocks or 639,963 clocks (ten times longer). The
+``PEER_WDOG`` of a test is twice the local and the peer cycle together.
+Each telegram passes through a transport queue that releases it at a
+set or random delay, in order. The model takes the block's telegrams
+at a ``tready`` rate set by the test and echoes the newest one whose
+CRC holds under the ID it expects.
+
+One fault is injected into the next telegram on request:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Fault
+     - Telegram sent
+   * - ``PF_CORRUPT``
+     - one bit of words 0 to 4 inverted after the CRC
+   * - ``PF_FOREIGN_ID``
+     - CRC under the ID of another sender
+   * - ``PF_REFLECT``
+     - the block's own latest telegram turned back to it, ahead of the
+       telegram of the cycle
+   * - ``PF_REPEAT``
+     - the telegram twice
+   * - ``PF_DELETE``
+     - no telegram, its sequence number used
+   * - ``PF_INSERT``
+     - six random words ahead of the telegram
+   * - ``PF_REORDER``
+     - the telegram held and sent after the next one
+   * - ``PF_SHORT``, ``PF_LONG``
+     - five beats, or seven with ``tlast`` on the seventh
+
+The test can also set a delay that holds every telegram just under the
+watchdog limit, or a random delay up to a bound, freeze or offset the
+echo, let the receiving side expect another ID (the block's telegrams
+delivered to the wrong receiver), trip the peer, clear chosen bits of
+one telegram only, and babble, that is send random beats with
+``tlast`` on every first or second beat.
+
+Each telegram of the block is checked for six beats, the CRC under the
+block's ``PEER_TX_ID``, the type and the zero bits of the header, a
+sequence number of 0 for the first telegram after an enable and one
+more for each later one, and an echo equal to the reference model's
+newest valid sequence number within two clocks of the boundary. The
+check waits until the reference model has evaluated the telegram's
+cycle, and then compares the tripped flag and the mode at the boundary,
+the link state that the boundary clock leaves the link in, and
+the cross-trip words with the vote of ``TX_GROUP0`` and ``TX_GROUP1``
+before the peer AND, zero while tripped. On a boundary that changes
+``TX_GROUP0`` or ``TX_GROUP1`` the vote of the old or the new group is
+taken, because the vote pass before it still ran under the old map and
+the specification does not say which the telegram carries. The words
+are left unchecked
+when a cause latched or the trip was released within 80 clocks of the
+boundary, or when the trip state changed between the evaluation start
+and the boundary, since the model holds the image of the evaluation
+start only.
+
+The reference model of the link (``ery_tb_peer_model.sv``) watches both
+peer ports and runs the receive checks, the watchdog, the link states,
+the counters and the expected ``EV_PEER`` records clock by clock, one
+clock behind the ports. The clock of a configuration boundary is the
+clock before the block's telegram is first offered, and a telegram
+takes its number and the mark on that offer. A boundary that offers no
+telegram (the link stays disabled or is disabled there) is placed at
+the evaluation start plus the offset measured at the boundary before,
+and the counters are no longer compared after such a boundary disabled
+a running link. A core commit takes effect at the first boundary after
+its request, and the model reports an error for a request within 1,088
+clocks before a boundary. It latches ``TC_PEER`` in the reference model
+whenever the cause becomes present, adds it to the present causes that
+refuse an acknowledge, and sets the expected interrupt.
+
+The vote pass start is not visible at the ports. The model takes it to
+lie after the evaluation start and before the boundary (or within
+1,024 clocks of the evaluation start where no boundary shows), and
+forms the held words when the reference model evaluates the cycle.
+A telegram that ends at least two clocks before the window is in the
+sample and one that ends later than two clocks before its end is not.
+For one that ends inside it, the model keeps both outcomes, up to four
+guesses of the held words at a time, and leaves open the output bits in
+which the outcomes differ. It does the same for a link state that
+changes inside the window. The applied words are ANDed into the image
+of the cycle in the output frame check, and the bits left open are not
+compared. The fault-free vote check takes a bit de-energized by an
+applied word as an exception. With more than four guesses open, or a
+window not yet seen whole, the mapped groups of that pass and the next
+are left open. Each pass taken with the link OK checks that the newest
+sampled telegram was built less than 2 x ``PEER_WDOG`` microseconds
+before the window.
+
+The window registers are compared after a quiet spell of 400 clocks
+on both ports and away from the watchdog expiry, between the reference
+model's evaluation and the next tick. ``PEER_WDOG_COUNT`` is compared
+within 2 microseconds, ``PEER_HELD`` only with one guess open,
+``PEER_MARK`` only while a telegram is marked, and the consecutive count
+of ``PEER_STATUS`` only in STARTUP and OK.
+
+Where the specification leaves an order open, the model takes these
+readings:
+
+* on one clock it takes a restart command first, then the boundary
+  (commit and automatic restart), then a watchdog expiry, then the
+  outcome of a telegram, so an automatic restart is not taken on the
+  boundary clock on which a telegram fails the link;
+* a change of ID with the link already in STARTUP restarts STARTUP
+  without a record, since the state does not change;
+* an invalid telegram decided on the clock of an expiry that fails the
+  link is counted after the expiry's record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``peer_corrupt``
+     - two corrupted telegrams on a link that is up, each failing the
+       link for the CRC, the mapped group de-energized while FAILED,
+       restart command, OK again
+   * - ``peer_misroute``
+     - a telegram of another sender and the block's own telegram turned
+       back fail the CRC; then the peer expects another ID, finds the
+       block's telegrams failing and echoes nothing new, and the
+       watchdog expires
+   * - ``peer_repeat``, ``peer_delete``, ``peer_reorder``
+     - a repeated, a deleted and a swapped telegram fail the sequence
+       check
+   * - ``peer_insert``
+     - an inserted random telegram fails the CRC
+   * - ``peer_length``
+     - a short and a long telegram, each counted once
+   * - ``peer_delay_queue``
+     - every telegram held just under the watchdog limit: no CRC or
+       sequence failure, the watchdog expires (DR-26); then a random
+       delay up to half the limit with automatic restart, while every
+       sample taken OK is checked against the age bound
+   * - ``peer_babble``
+     - ``tlast`` every beat or two for four cycles with trip on loss and
+       automatic restart, across the trip. Every ``EV_PEER`` record in
+       the ring equals one state change of the model, in order and
+       time, the peer cause is recorded once, and no event is lost
+       (DR-27)
+   * - ``peer_mutual``
+     - each side maps the other's group onto its own: a block trip
+       and acknowledge, then a peer trip and acknowledge, and both
+       groups energize again (DR-23)
+   * - ``peer_short_demand``
+     - one telegram with one bit clear, at a peer cycle ten times
+       shorter than the local cycle, de-energizes the output for exactly
+       one vote pass, and ``PEER_APPLIED0`` shows it (DR-24)
+   * - ``peer_silent``
+     - the peer silent from reset with trip on loss: the acknowledge is
+       refused in STARTUP and FAILED and taken once the link is OK
+       (DR-25)
+   * - ``peer_cut``
+     - the peer stops in service with trip on loss: FAILED, trip, the
+       acknowledge refused in FAILED and STARTUP, taken after recovery
+       (DR-25)
+   * - ``peer_seq_wrap``
+     - the peer's sequence numbers cross 2^32 with the link OK; echoes
+       behind the mark and 2^31 ahead of it never restart the watchdog
+   * - ``peer_commit``
+     - a remap while telegrams flow keeps the link OK and moves the
+       applied word, a disable stops the telegrams, an enable starts
+       the block's numbers at 0 again
+   * - ``peer_reset``
+     - a block reset in the middle of a peer telegram: the ports at
+       their reset values, the link DISABLED and the window at 0, then
+       enabled and OK again
+   * - ``peer_perf``
+     - output latency with the channel links at full rate and the peer
+       sending telegrams back to back, both map entries enabled
+
+Results of the peer link tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every test of ``tests_peer.list`` was run once at seed 1 (the peer
+cycle of 6,421 clocks) under Verilator, on the bench built at the merge
+of the integrated peer link (``make build/sim/top/verilator/built
+COVERAGE=0``). ``peer_short_demand``, ``peer_corrupt`` and
+``peer_length`` ran through ``make test-one T=<test> SEED=1
+COVERAGE=0``, and the others through the same simulator command from a
+copy of that build, one core each. The later seeds of the list were not
+run. The bench of these runs predates three changes of the model: the
+telegram built on a boundary that changes the map may carry the old
+group's word, the sequence number is taken back after a boundary that
+disabled the link, and two cycles of held word events and echoes are
+kept. On the bench rebuilt with them (``make
+build/sim/top/verilator/built COVERAGE=0``), ``peer_reset`` and
+``peer_cut``, ``peer_silent`` and ``peer_babble`` were run again
+through ``make test-one T=<test> SEED=1 COVERAGE=0`` and passed (102 s,
+110 s, 87 s and 102 s). The other tests were not run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - Test
+     - Result
+     - Run time
+     - Errors
+   * - ``peer_cut``
+     - pass
+     - 114 s
+     -
+   * - ``peer_silent``
+     - pass
+     - 98 s
+     -
+   * - ``peer_babble``
+     - pass
+     - 107 s
+     - 13 ``EV_PEER`` records for 13 state changes, 11 of them while
+       babbling over 170,479 short telegrams
+   * - ``peer_mutual``
+     - fail
+     - 112 s
+     - cross-trip word after the peer AND, and the test's own DR-23
+       check
+   * - ``peer_corrupt``, ``peer_length``, ``peer_short_demand``,
+       ``peer_misroute``, ``peer_delay_queue``, ``peer_seq_wrap``,
+       ``peer_repeat``, ``peer_delete``, ``peer_insert``,
+       ``peer_reorder``
+     - fail
+     - 84 s to 141 s
+     - cross-trip word after the peer AND only
+   * - ``peer_commit``
+     - fail
+     - 141 s
+     - cross-trip word after the peer AND, and ``PEER_RX_SEQ`` after the
+       disable (a model error, corrected since)
+   * - ``peer_reset``
+     - pass
+     - 102 s
+     - failed first only on the TX_GROUP of the telegram at the enabling
+       boundary, which the model now accepts, and passed on the rebuilt
+       bench
+   * - ``peer_perf``
+     - fail
+     - about 90 s
+     - ``output_latency_peer`` 442 clocks at worst over 27 cycles
+       (target 1,024, ``TARGET`` line PASS). The run failed on the
+       model, whose rings of held word events and of echoes were too
+       short for over 10,000 telegrams a cycle, and on the cross-trip
+       word after the peer AND
+
+In every failing run but ``peer_commit`` the link states, reasons,
+counters, window registers, IRQ bit 14, restart commands, the
+acknowledge refusals and the output frames matched the model, and the
+only errors were those in the table. The age of the newest sampled
+telegram in ``peer_delay_queue`` was 85,910 clocks at most against a
+bound of 281,600.
+
 Safety peer link bench
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The peer link has a unit bench of its own, ``dv/unit/peer_link``, run by
-``make run/unit/peer_link`` and in the unit set of ``make test``. The
-top-level testbench does not yet drive the peer link ports.
+``make run/unit/peer_link`` and in the unit set of ``make test``.
 
 The bench holds a clock-by-clock reference model of the link written
 from the specification, with a CRC-32P4 computed bit by bit over bytes
@@ -2170,6 +2443,34 @@ measured, the checks not yet run and the weaknesses found so far.
 
    * - Item
      - Reason
+   * - peer cross-trip word
+     - the block sends the cross-trip word of its ``TX_GROUP`` after the
+       peer AND. With entry 0 of ``PEER_MAP`` on group 1 (de-energize)
+       and ``TX_GROUP0`` on group 1, the telegram carries 0x0000_0000
+       while the link is not OK and 0xBFDF_BFB5 for the vote
+       0xBFDF_BFBD when the peer clears bit 3 of one telegram. The
+       transmit rule and DR-23 require the vote before the AND, so the
+       RTL is to be fixed. All peer tests but ``peer_cut``,
+       ``peer_silent`` and ``peer_babble`` fail on it
+   * - peer TX_GROUP at a map change
+     - the telegram built on the boundary that changes ``TX_GROUP0`` and
+       ``TX_GROUP1`` carries the vote of the old groups (seen at the
+       enabling boundary, where both words held the vote of group 0).
+       The specification does not say which group the telegram of that
+       boundary carries, and the model accepts either
+   * - peer model reruns
+     - the two model changes made after the runs (see Results of the
+       peer link tests) were not run, and the seeds 2 and 3 of
+       ``tests_peer.list`` (peer cycles of 41,003 and 639,963 clocks)
+       were not run at all
+   * - peer coverage gaps
+     - the block's own sequence numbers never cross 2^32 in a test, so
+       the wrap of the mark comparison is shown only with echoes behind
+       the mark and 2^31 ahead of it. The replacement of a waiting
+       telegram (``PEER_TX_REPLACED``) is not driven at top level, where
+       the peer takes the block's telegrams at least half the time. The
+       peer tests were not run under Icarus Verilog, where the new files
+       build
    * - self-test stuck-at coverage
      - target 90%, missed for the health manager. With the table
        regenerated for the design that commits test decisions and
