@@ -35,10 +35,13 @@ run_row() {
   NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$file" > "$copy/$file"
 
-  # a top-level test runs at its CI seed, the first one its list gives
+  # A top-level test runs at its CI seed, the first one its list gives. Its rows take turns,
+  # because a top-level build can need several gigabytes when little of it is cached.
   seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/top/tests*.list)
-  make -C "$copy" --no-print-directory test-one T="$test" ${seed:+SEED=$seed} SIM="$sim" \
-    TEST_TIMEOUT=600 JOBS=2 > "$copy/run.log" 2>&1
+  run=(make -C "$copy" --no-print-directory test-one T="$test" ${seed:+SEED=$seed} SIM="$sim"
+    TEST_TIMEOUT=600 JOBS=2)
+  [ -f "dv/unit/$test/tb.f" ] || run=(flock build/mutants/top.lock "${run[@]}")
+  "${run[@]}" > "$copy/run.log" 2>&1
   result=$(cat "$copy/build/results/$sim/$test".* 2>/dev/null | cut -d' ' -f1 | sort -u | tr '\n' ' ')
   case $result in
     *BUILD-FAIL*|*TIMEOUT*|*KNOWN*|"") ;;
@@ -68,8 +71,14 @@ run_row() {
 }
 export -f run_row
 
-rows=$(awk -F'\t' -v units=" $* " '$1 ~ /^M[0-9]+$/ && (units == "  " || index(units, " " $2 " "))' "$table")
+# rows of top-level tests first, so that the long ones do not come last
+rows=$(awk -F'\t' -v units=" $* " '$1 ~ /^M[0-9]+$/ && (units == "  " || index(units, " " $2 " "))' "$table" |
+  while IFS= read -r row; do
+    test=$(cut -f6 <<< "$row")
+    printf '%d\t%s\n' "$([ -f "dv/unit/$test/tb.f" ] && echo 1 || echo 0)" "$row"
+  done | sort -s -t$'\t' -k1,1n | cut -f2-)
 [ -n "$rows" ] || { echo "mutants: no row for the units named"; exit 1; }
+mkdir -p build/mutants
 verdicts=$(printf '%s\n' "$rows" | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_row "$1"' _ {})
 printf '%s\n' "$verdicts" | sed 's/^[A-Z]* //' | sort
 
