@@ -63,7 +63,16 @@ lint:
 # simulator commands: $(1) file list, $(2) top, $(3) build folder, $(4) build jobs or test,
 # $(5) seed
 COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage/coverage.vlt)
-SIM_BUILD_verilator = verilator --binary --assert --timing -j $(4) $(COVERAGE_FLAGS) \
+# Each generated file is compiled alone, not in groups, so that a planted fault, which
+# changes one or two of them, takes every other object from the compiler cache. A unit
+# bench runs for seconds but takes minutes to compile, mostly its test program, so its
+# model code is compiled at UNIT_OPT_FAST; the top-level bench keeps the simulator's own.
+# The runtime library is compiled at -O3 for every bench, because at -Os the assertion
+# control query that guards each concurrent assertion stays a loop in a call, which took
+# a quarter of a top-level run.
+UNIT_OPT_FAST ?= -O0
+SIM_BUILD_verilator = verilator --binary --assert --timing -j $(4) --output-groups 0 $(COVERAGE_FLAGS) \
+  -MAKEFLAGS "OPT_GLOBAL=-O3 $(if $(filter %/sim/top/verilator,$(3)),,OPT_FAST=$(UNIT_OPT_FAST))" \
   --x-assign unique --x-initial unique -f $(1) --top-module $(2) -Mdir $(3) -o sim
 # Verilator draws a fresh start state for seed 0, so its seed is the test seed plus one.
 SIM_RUN_verilator = $(3)/sim +test=$(4) +seed=$(5) +verilator+seed+$$(($(5) + 1)) +verilator+rand+reset+2 \
@@ -223,12 +232,12 @@ model:
 	  timeout 300 $$out > $$out.log 2>&1; rc=$$?; tail -n 4 $$out.log; \
 	  if [ $$rc -ne 0 ]; then echo "model $$name failed with exit code $$rc"; exit 1; fi; done
 
-# planted faults, built without coverage counters
+# planted faults, built with the flags of make test so that they share its cached objects
 mutants:
-	COVERAGE=0 dv/mutants/run.sh
+	dv/mutants/run.sh
 
 mutants-ci:
-	COVERAGE=0 dv/mutants/run.sh --ci
+	dv/mutants/run.sh --ci
 
 # equivalence proofs of the planted faults listed in dv/mutants/equivalent.txt, outside CI
 mutants-prove:
