@@ -69,7 +69,9 @@ COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user d
 # model code is compiled at UNIT_OPT_FAST; the top-level bench keeps the simulator's own.
 # The runtime library is compiled at -O3 for every bench, because at -Os the assertion
 # control query that guards each concurrent assertion stays a loop in a call, which took
-# a quarter of a top-level run.
+# a quarter of a top-level run. Verilator passes these flags to its make in place of its own
+# -j, so the compile takes its job slots from the calling make and runs one file at a time
+# under a make without -j.
 UNIT_OPT_FAST ?= -O0
 SIM_BUILD_verilator = verilator --binary --assert --timing -j $(4) --output-groups 0 $(COVERAGE_FLAGS) \
   -MAKEFLAGS "OPT_GLOBAL=-O3 $(if $(filter %/sim/top/verilator,$(3)),,OPT_FAST=$(UNIT_OPT_FAST))" \
