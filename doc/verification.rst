@@ -450,10 +450,38 @@ order of ``dv/top/run_times.txt``, which ``make run-times`` writes from
 the last ``make test``. A run that the file does not list is taken as
 long and starts first. Every result line records the run time in
 seconds. A run times out after 30 minutes, and a run of the long list
-after four hours. The simulator's runtime library is the same for every
-bench, so its objects are kept in a compiler cache (``build/ccache``)
-that the planted-fault copies share. Planted-fault runs are built
-without coverage counters.
+after four hours.
+
+Every bench compiles its generated files one by one, not in groups,
+through a compiler cache (``build/ccache``). The compile takes its job
+slots from the calling make, so a bench built by a make without ``-j``
+compiles one file at a time. The planted-fault copies are built with
+the flags of ``make test`` and share that cache, so a planted fault
+compiles only the generated files it changes (one of the 72 files of
+the top-level bench for M055). Rows of top-level tests run first and
+one at a time. A unit bench runs for seconds but takes minutes to
+compile, most of it for its test program, so its model code is
+compiled at ``-O0`` (``UNIT_OPT_FAST``). The ``health`` bench then
+takes 120 s of processor time to build and 2.9 s to run, against 291 s
+and 0.5 s at the simulator's default ``-Os`` (the build command of
+``make test`` with an empty cache, and the run of ``make test-one
+T=health``). With the bench's other objects cached, the planted fault
+M010 in ``ery_health.sv`` built and ran in 33 s (``dv/mutants/run.sh``
+on that row alone). The top-level bench keeps ``-Os``.
+
+A profile of ``smoke`` (seed 1) on the top-level bench as ``make test``
+builds it (89 s, sampled with perf) puts about 51% of the time in the
+logic of the design and about 4% in the testbench's models,
+bus-functional models and test program. A quarter (25%)
+goes to the assertion control query that the simulator's runtime
+library makes before each concurrent assertion and cover property,
+which at ``-Os`` stays a loop behind a call. A further 12% goes to the
+bit-count and wide-zero helpers, which ``-Os`` leaves out of line, 7%
+to the timing coroutines and 6% to the scheduler. The runtime library
+is therefore compiled at ``-O3`` for every bench, which cut the same
+run to 76 s with the bench's other objects unchanged. The logic of
+``ery_xcheck`` is evaluated twice each clock, in the active and in the
+NBA region, about 11% of the run.
 
 Icarus Verilog
 ~~~~~~~~~~~~~~
