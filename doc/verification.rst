@@ -746,13 +746,54 @@ unknown, and they do not fail the run.
 Results
 ~~~~~~~
 
-``.ci/run`` was rehearsed on a clean clone of this tree with an empty
-home folder, on the eight-core machine with nothing else running. It
-passed every step in 53 min 50 s (lint 8 s, test 29 min 18 s, elab 1 s,
-coverage 2 s, formal 5 min 15 s, planted faults 19 min 1 s), with
-354 min 21 s of user and 6 min 28 s of system processor time. The test step ran
-the CI set of 96 runs (29 unit benches and 67 top-level runs), and every
-run passed. The planted-fault step gave 46 killed, 0 survived, 2 waived, 2 proved equivalent.
+``.ci/run`` was run on a clean clone of this tree with an empty home
+folder, pinned to two cores (``taskset -c 0,1 ./.ci/run``), while other
+work used the other six cores of the machine. The steps are given below
+next to the eight-core rehearsal of the tree before the build changes
+described under Run time, which passed every step on the idle machine
+with 354 min 21 s of user and 6 min 28 s of system processor time. That
+tree was not run on two cores to its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Step
+     - Command
+     - Two cores, this tree
+     - Eight cores, tree before
+   * - lint
+     - ``make lint``
+     - 8 s, 7 s of processor time
+     - 8 s
+   * - test
+     - ``make test``
+     - 95 min 48 s, 177 min 9 s user and 4 min 27 s system
+     - 29 min 18 s
+   * - elab
+     - ``make elab``
+     - 1 s, 1 s of processor time
+     - 1 s
+   * - coverage
+     - ``make coverage-ci``
+     - 2 s, 2.5 s of processor time
+     - 2 s
+   * - formal
+     - ``make formal``
+     - started, not timed to its end
+     - 5 min 15 s
+   * - planted faults
+     - ``make mutants-ci``
+     - not reached when timed
+     - 19 min 1 s
+
+The top-level runs of the two-core test step took 8,301 s over 67 runs
+(``make test``), the longest ``campaign`` (seed 5) at 453 s against
+489 s on the idle machine. All 96 runs passed, and the coverage of the
+CI set is as before (``make coverage-ci``). On the tree before, the
+test step ran the same 96 runs (29 unit benches and 67 top-level runs)
+and every run passed, and the planted-fault step gave 46 killed, 0
+survived, 2 waived, 2 proved equivalent.
 
 The CI set covers 6,031 of 6,107 lines (98.8%) and 1,447 of 1,468
 branches (98.6%) of ``rtl/`` (``make coverage-ci``), and hits 63 of the
@@ -2068,17 +2109,22 @@ measured, the checks not yet run and the weaknesses found so far.
        gls``)
    * - CI time
      - ``.ci/run`` should take under 30 minutes on eight cores and under
-       100 minutes on two, about 180 minutes of processor time. On a
-       clean clone of this tree on the idle eight-core machine it took
-       53 min 50 s, with 354 min 21 s of user and 6 min 28 s of system processor
-       time, so both targets are missed. The top-level runs of the CI set
-       take most of it (8,743 s of run time over 67 runs, 489 s for the
-       longest, ``campaign`` seed 5). A rehearsal pinned to two cores
-       (``taskset -c 0,1``) was stopped after 47 minutes, still building
-       its benches while other work filled the rest of the machine and its
-       memory, so the two-core time was not measured. A build of the
-       top-level bench with ``-O2`` in place of Verilator's ``-Os`` was
-       started to compare run times and stopped unfinished
+       100 minutes on two, about 180 minutes of processor time. Pinned to
+       two cores on this tree (``taskset -c 0,1 ./.ci/run`` on a clean
+       clone, other work on the other six cores) the test step alone
+       took 95 min 48 s, with 177 min 9 s of user and 4 min 27 s of
+       system processor time, so the two-core target is missed, and the
+       eight-core time was not measured on this tree. The tree before the build changes took 53 min 50 s on the
+       idle eight-core machine with 354 min 21 s of user and 6 min 28 s of
+       system processor time. The top-level runs now take most of the
+       time (about 130 s each over 67 runs, mostly in the design's own
+       logic, see Run time). Of the unit benches, ``regfile`` takes the
+       longest to build (252 s of conversion and 1,071 s of compile in
+       the two-core run, beside other builds), then ``soe``. Not tried
+       yet: the top-level bench at ``-O2``, which would inline the
+       bit-count and wide-zero helpers at a longer build, one evaluation
+       of the ``ery_xcheck`` logic each clock in place of two, and a
+       smaller test program for the ``regfile`` and ``soe`` benches
    * - Icarus Verilog
      - target missed. The top-level testbench and every unit bench but
        ``health`` and ``out_ctrl`` build under Icarus Verilog 13, with the
