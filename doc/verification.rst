@@ -780,7 +780,7 @@ tree was not run on two cores to its end.
      - 2 s
    * - formal
      - ``make formal``
-     - started, not timed to its end
+     - 6 min 30 s, 6 min 26 s user and 7 s system
      - 5 min 15 s
    * - planted faults
      - ``make mutants-ci``

@@ -117,7 +117,7 @@ lists.
 | formal proofs | every proof passes | 10 of 10 (two of them cover runs) | `make formal` |
 | planted faults | every row killed, at most two waived | 46 killed, 0 survived, 2 waived, 2 proved equivalent | `make mutants-ci` |
 | Icarus Verilog | every bench and four top tests | the top-level testbench and every unit bench but `health` and `out_ctrl` build; 28 of the 29 unit benches were run on this tree and all pass but `resync`, which fails (not triaged), and `health` and `out_ctrl`, which no longer build, and `chan_rx` was stopped unfinished for lack of time; the vote pass that never ended was an Icarus fault and now runs, `smoke` cut at cycle 5 shows no error but the cut, and no top-level test has run to its end, **missed** | `make test-icarus` |
-| CI time | under 30 minutes on eight cores, under 100 minutes on two | pinned to two cores on this tree, with other work on the other six: lint 8 s, then the test step 95 min 48 s with 177 min 9 s user and 4 min 27 s system processor time, all 96 runs passed, so the whole run is over 100 minutes, **missed**; formal and the planted faults were not timed to their end; the eight-core time was not measured on this tree, where the tree before the build changes took 53 min 50 s with 354 min 21 s user and 6 min 28 s system processor time (known issue) | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
+| CI time | under 30 minutes on eight cores, under 100 minutes on two | pinned to two cores on this tree, with other work on the other six: lint 8 s, then the test step 95 min 48 s with 177 min 9 s user and 4 min 27 s system processor time, all 96 runs passed, so the whole run is over 100 minutes, **missed**; formal 6 min 30 s with 6 min 26 s user processor time, and the planted faults were not timed to their end; the eight-core time was not measured on this tree, where the tree before the build changes took 53 min 50 s with 354 min 21 s user and 6 min 28 s system processor time (known issue) | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
 | tests | all pass | the CI set passes on this tree: 29 unit benches and 67 top-level runs, each test at the first seed of its list; the other seeds and the long campaign (`make regress`) were not run on this tree but for the campaign's eight seeds, which pass; `dv/known_issues.txt` lists the checks that do not pass | `make test`, `make test-long` |
 
 The known issues, with the targets missed and the checks not yet run,
