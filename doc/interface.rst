@@ -1407,7 +1407,10 @@ were ANDed in, and 0 while the system is tripped on that clock. A word
 sent after the peer AND would let two solvers that map groups onto each
 other hold each other de-energized for good after any trip. The unit
 keeps the latest word of each group from the vote words, 0 until the
-first after reset. The header carries the tripped flag, the mode and
+first after reset. The words are taken during the vote pass with the
+``TX_GROUP0`` and ``TX_GROUP1`` in force then, so the telegram built on
+a boundary that changes them still carries the groups of the pass that
+ended there. The header carries the tripped flag, the mode and
 the link state that the clock leaves the link in (STARTUP on the
 boundary that enables it), and the echo is the sequence number of the
 newest valid telegram received.

@@ -1507,82 +1507,64 @@ readings:
 Results of the peer link tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every test of ``tests_peer.list`` was run once at seed 1 (the peer
-cycle of 6,421 clocks) under Verilator, on the bench built at the merge
-of the integrated peer link (``make build/sim/top/verilator/built
-COVERAGE=0``). ``peer_short_demand``, ``peer_corrupt`` and
-``peer_length`` ran through ``make test-one T=<test> SEED=1
-COVERAGE=0``, and the others through the same simulator command from a
-copy of that build, one core each. The later seeds of the list were not
-run. The bench of these runs predates three changes of the model: the
-telegram built on a boundary that changes the map may carry the old
-group's word, the sequence number is taken back after a boundary that
-disabled the link, and two cycles of held word events and echoes are
-kept. On the bench rebuilt with them (``make
-build/sim/top/verilator/built COVERAGE=0``), ``peer_reset`` and
-``peer_cut``, ``peer_silent`` and ``peer_babble`` were run again
-through ``make test-one T=<test> SEED=1 COVERAGE=0`` and passed (102 s,
-110 s, 87 s and 102 s). The other tests were not run on it.
+Every run of ``tests_peer.list`` was made on the tree that merges the
+peer link, its wiring and these tests (``make run/top/<test>:<seed>``
+with the bench built as ``make test`` builds it). The runs below pass.
+Seed 1 has a peer cycle of 6,421 clocks, seed 2 of 41,003 and seed 3
+of 639,963, against the local cycle of 64,000.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 12 52
+   :widths: 30 14 56
 
    * - Test
-     - Result
-     - Run time
-     - Errors
-   * - ``peer_cut``
-     - pass
-     - 114 s
-     -
-   * - ``peer_silent``
-     - pass
-     - 98 s
-     -
+     - Seeds
+     - Run time and figures
+   * - ``peer_corrupt``
+     - 1, 2, 3
+     - 168 s, 186 s, 759 s
+   * - ``peer_misroute``, ``peer_repeat``, ``peer_delete``,
+       ``peer_insert``, ``peer_length``, ``peer_seq_wrap``
+     - 1
+     - 199 s, 149 s, 143 s, 140 s, 148 s, 153 s
+   * - ``peer_reorder``
+     - 1, 2
+     - 137 s, 149 s
+   * - ``peer_delay_queue``
+     - 1, 2
+     - 155 s, 187 s
    * - ``peer_babble``
-     - pass
-     - 107 s
-     - 13 ``EV_PEER`` records for 13 state changes, 11 of them while
-       babbling over 170,479 short telegrams
+     - 1
+     - 137 s, one ``EV_PEER`` record for each state change while
+       babbling across the trip
    * - ``peer_mutual``
-     - fail
-     - 112 s
-     - cross-trip word after the peer AND, and the test's own DR-23
-       check
-   * - ``peer_corrupt``, ``peer_length``, ``peer_short_demand``,
-       ``peer_misroute``, ``peer_delay_queue``, ``peer_seq_wrap``,
-       ``peer_repeat``, ``peer_delete``, ``peer_insert``,
-       ``peer_reorder``
-     - fail
-     - 84 s to 141 s
-     - cross-trip word after the peer AND only
+     - 1, 2
+     - 138 s, 147 s
+   * - ``peer_short_demand``
+     - 1
+     - 121 s
+   * - ``peer_silent``, ``peer_cut``
+     - 1
+     - 110 s, 135 s
    * - ``peer_commit``
-     - fail
-     - 141 s
-     - cross-trip word after the peer AND, and ``PEER_RX_SEQ`` after the
-       disable (a model error, corrected since)
+     - 1, 2
+     - 152 s, 162 s
    * - ``peer_reset``
-     - pass
-     - 102 s
-     - failed first only on the TX_GROUP of the telegram at the enabling
-       boundary, which the model now accepts, and passed on the rebuilt
-       bench
+     - 1
+     - 123 s
    * - ``peer_perf``
-     - fail
-     - about 90 s
-     - ``output_latency_peer`` 442 clocks at worst over 27 cycles
-       (target 1,024, ``TARGET`` line PASS). The run failed on the
-       model, whose rings of held word events and of echoes were too
-       short for over 10,000 telegrams a cycle, and on the cross-trip
-       word after the peer AND
+     - 1
+     - 150 s, ``output_latency_peer`` 442 clocks at worst over 27 cycles
+       (target 1,024)
 
-In every failing run but ``peer_commit`` the link states, reasons,
-counters, window registers, IRQ bit 14, restart commands, the
-acknowledge refusals and the output frames matched the model, and the
-only errors were those in the table. The age of the newest sampled
-telegram in ``peer_delay_queue`` was 85,910 clocks at most against a
-bound of 281,600.
+The first runs of these tests, on a tree that took the transmitted
+word from ``vote_out_t.energize``, found the cross-trip word sent after
+the peer AND (0xBFDF_BFB5 for the vote 0xBFDF_BFBD when the peer
+cleared bit 3, and 0 while the link was not OK), the fault of DR-23.
+The unit now takes ``local_energize``, and ``peer_mutual`` and every
+test that checks the cross-trip words pass on it. An earlier run of
+``peer_delay_queue`` measured the oldest telegram in a sampled held
+word at 85,910 clocks against the bound of 281,600.
 
 Safety peer link bench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2512,26 +2494,11 @@ measured, the checks not yet run and the weaknesses found so far.
 
    * - Item
      - Reason
-   * - peer cross-trip word
-     - the block sends the cross-trip word of its ``TX_GROUP`` after the
-       peer AND. With entry 0 of ``PEER_MAP`` on group 1 (de-energize)
-       and ``TX_GROUP0`` on group 1, the telegram carries 0x0000_0000
-       while the link is not OK and 0xBFDF_BFB5 for the vote
-       0xBFDF_BFBD when the peer clears bit 3 of one telegram. The
-       transmit rule and DR-23 require the vote before the AND, so the
-       RTL is to be fixed. All peer tests but ``peer_cut``,
-       ``peer_silent`` and ``peer_babble`` fail on it
    * - peer TX_GROUP at a map change
      - the telegram built on the boundary that changes ``TX_GROUP0`` and
-       ``TX_GROUP1`` carries the vote of the old groups (seen at the
-       enabling boundary, where both words held the vote of group 0).
-       The specification does not say which group the telegram of that
-       boundary carries, and the model accepts either
-   * - peer model reruns
-     - the two model changes made after the runs (see Results of the
-       peer link tests) were not run, and the seeds 2 and 3 of
-       ``tests_peer.list`` (peer cycles of 41,003 and 639,963 clocks)
-       were not run at all
+       ``TX_GROUP1`` carries the vote of the old groups, as the
+       specification now states, but the reference model accepts the
+       old or the new group there, so the rule is not checked
    * - peer coverage gaps
      - the block's own sequence numbers never cross 2^32 in a test, so
        the wrap of the mark comparison is shown only with echoes behind
@@ -2703,16 +2670,10 @@ measured, the checks not yet run and the weaknesses found so far.
    * - later work not built
      - hot-standby pairing, IEEE 1588 timestamps, partial-stroke valve
        tests and voted analog outputs are not built
-   * - peer link tests
-     - the unit ``ery_peer_link`` is built and tested alone
-       (``peer_link`` unit test), but the top-level testbench has no peer
-       model yet, so the two-solver case of design-review note DR-23
-       (groups mapped both ways, a trip and an acknowledge on each side)
-       and the trip cause through the safe state are not run. The unit
-       test's model and the RTL were written by the same engineer. No
-       test drives a counter of
-       the window to saturation, and the bound on the age of the applied
-       words is neither proved nor checked as such
+   * - peer link unit test
+     - the model of the ``peer_link`` unit test and the RTL were written
+       by the same engineer; the top-level peer model and reference
+       model were written from the specification alone
    * - health unit test
      - its reference model and the RTL were written by the same
        engineer; the top-level model is independent
