@@ -808,12 +808,17 @@ Results
 ~~~~~~~
 
 ``.ci/run`` was run on a clean clone of this tree with an empty home
-folder, pinned to two cores (``taskset -c 0,1 ./.ci/run``), while other
-work used the other six cores of the machine. The steps are given below
-next to the eight-core rehearsal of the tree before the build changes
-described under Run time, which passed every step on the idle machine
-with 354 min 21 s of user and 6 min 28 s of system processor time. That
-tree was not run on two cores to its end.
+folder, pinned to six cores (``taskset -c 2-7 ./.ci/run``, under which
+``nproc`` gives 6), with the machine otherwise nearly idle. It took
+49 min 49 s with 223 min 4 s of user and 7 min 50 s of system processor
+time. The planted-fault step failed there on two stale rows, M042 and
+M043, whose drawn lines in ``rtl/ery_soe.sv`` had moved down one line
+with the seventh event source. Their line numbers were corrected after
+the run and the two rows were run again alone (``dv/mutants/run.sh
+soe``): M042 is killed by ``soe``, and M043 survives as the row already
+proved equivalent, its proof passing again on this tree (``dv/mutants/prove.sh M043``). The tree before
+the peer link was run pinned to two cores while other work used the
+other six, and its planted-fault step was not timed to its end.
 
 .. list-table::
    :header-rows: 1
@@ -821,46 +826,44 @@ tree was not run on two cores to its end.
 
    * - Step
      - Command
-     - Two cores, this tree
-     - Eight cores, tree before
+     - Six cores, this tree
+     - Two cores, tree before
    * - lint
      - ``make lint``
-     - 8 s, 7 s of processor time
+     - 9 s
      - 8 s
    * - test
      - ``make test``
+     - 35 min 4 s, 197 min 53 s user and 4 min 43 s system
      - 95 min 48 s, 177 min 9 s user and 4 min 27 s system
-     - 29 min 18 s
    * - elab
      - ``make elab``
-     - 1 s, 1 s of processor time
+     - 1 s
      - 1 s
    * - coverage
      - ``make coverage-ci``
-     - 2 s, 2.5 s of processor time
+     - 2 s
      - 2 s
    * - formal
      - ``make formal``
-     - 6 min 30 s, 6 min 26 s user and 7 s system
-     - 5 min 15 s
+     - 5 min 30 s, 5 min 42 s user
+     - 6 min 30 s, 6 min 26 s user
    * - planted faults
      - ``make mutants-ci``
-     - not reached when timed
-     - 19 min 1 s
+     - 8 min 59 s, 19 min 14 s user and 2 min 59 s system; 51 killed,
+       2 waived, 1 proved equivalent, 2 stale
+     - not timed to its end
 
-The top-level runs of the two-core test step took 8,301 s over 67 runs
-(``make test``), the longest ``campaign`` (seed 5) at 453 s against
-489 s on the idle machine. All 96 runs passed, and the coverage of the
-CI set is as before (``make coverage-ci``). On the tree before, the
-test step ran the same 96 runs (29 unit benches and 67 top-level runs)
-and every run passed, and the planted-fault step gave 46 killed, 0
-survived, 2 waived, 2 proved equivalent.
+The six-core test step ran 114 runs (30 unit benches and 84 top-level
+runs, each test at the first seed of its list) and every run passed.
 
-The CI set covers 6,031 of 6,107 lines (98.8%) and 1,447 of 1,468
-branches (98.6%) of ``rtl/`` (``make coverage-ci``), and hits 63 of the
+The CI set covers 6,297 of 6,373 lines (98.8%) and 1,535 of 1,556
+branches (98.7%) of ``rtl/`` (``make coverage-ci``), ``ery_peer_link``
+and ``ery_peer_tx`` at 100%, and hits 63 of the
 69 cover points of the test plan, ``ResyncChunkCrc_C`` among them
 (``resync_chunk_crc``). The other six are the points of
-``dv/coverage/regress_points.txt``. ``make regress`` and ``make
+``dv/coverage/regress_points.txt``. The test plan has no cover point
+of the peer link yet. ``make regress`` and ``make
 coverage`` were not run on this tree. On the release 1.0 tree the whole
 suite of 138 passing runs (29 unit benches and 109 top-level runs)
 covered 6,004 of 6,081 lines (98.7%) and 1,433 of 1,456 branches
@@ -1531,8 +1534,8 @@ of 639,963, against the local cycle of 64,000.
      - 1, 2
      - 137 s, 149 s
    * - ``peer_delay_queue``
-     - 1, 2
-     - 155 s, 187 s
+     - 1, 2, 3
+     - 155 s, 187 s, 842 s
    * - ``peer_babble``
      - 1
      - 137 s, one ``EV_PEER`` record for each state change while
@@ -1562,9 +1565,10 @@ word from ``vote_out_t.energize``, found the cross-trip word sent after
 the peer AND (0xBFDF_BFB5 for the vote 0xBFDF_BFBD when the peer
 cleared bit 3, and 0 while the link was not OK), the fault of DR-23.
 The unit now takes ``local_energize``, and ``peer_mutual`` and every
-test that checks the cross-trip words pass on it. An earlier run of
-``peer_delay_queue`` measured the oldest telegram in a sampled held
-word at 85,910 clocks against the bound of 281,600.
+test that checks the cross-trip words pass on it. In ``peer_delay_queue`` the oldest telegram
+in a sampled held word was at most 85,910, 188,656 and 1,350,481 clocks
+old at seeds 1, 2 and 3, against bounds of 281,600, 419,968 and
+2,815,744 clocks.
 
 Safety peer link bench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2506,7 +2510,10 @@ measured, the checks not yet run and the weaknesses found so far.
        telegram (``PEER_TX_REPLACED``) is not driven at top level, where
        the peer takes the block's telegrams at least half the time. The
        peer tests were not run under Icarus Verilog, where the new files
-       build
+       build. That no beat is taken or offered on the peer ports during
+       reset is checked on every clock by the unit test and the top-level
+       peer model, not by an assertion in the RTL, because the assertion
+       macros are disabled while ``rst_ni`` is low
    * - self-test stuck-at coverage
      - target 90%, missed for the health manager. With the table
        regenerated for the design that commits test decisions and
@@ -2605,22 +2612,19 @@ measured, the checks not yet run and the weaknesses found so far.
        gls``)
    * - CI time
      - ``.ci/run`` should take under 30 minutes on eight cores and under
-       100 minutes on two, about 180 minutes of processor time. Pinned to
-       two cores on this tree (``taskset -c 0,1 ./.ci/run`` on a clean
-       clone, other work on the other six cores) the test step alone
-       took 95 min 48 s, with 177 min 9 s of user and 4 min 27 s of
-       system processor time, so the two-core target is missed, and the
-       eight-core time was not measured on this tree. The tree before the build changes took 53 min 50 s on the
-       idle eight-core machine with 354 min 21 s of user and 6 min 28 s of
-       system processor time. The top-level runs now take most of the
-       time (about 130 s each over 67 runs, mostly in the design's own
-       logic, see Run time). Of the unit benches, ``regfile`` takes the
-       longest to build (252 s of conversion and 1,071 s of compile in
-       the two-core run, beside other builds), then ``soe``. Not tried
-       yet: the top-level bench at ``-O2``, which would inline the
-       bit-count and wide-zero helpers at a longer build, one evaluation
-       of the ``ery_xcheck`` logic each clock in place of two, and a
-       smaller test program for the ``regfile`` and ``soe`` benches
+       100 minutes on two, about 180 minutes of processor time. Missed
+       after two attempts (the split into a CI set and a regression, then
+       the build changes under Run time). On this tree, pinned to six
+       cores (``taskset -c 2-7 ./.ci/run`` on a clean clone with an empty
+       home folder), it took 49 min 49 s with 223 min 4 s of user and
+       7 min 50 s of system processor time, so two cores would need over
+       110 minutes. Pinned to two cores, the tree before the peer link
+       took 95 min 48 s for the test step alone. The top-level runs take
+       most of the time (about 130 s each over 84 runs, mostly in the
+       design's own logic, see Run time). Not tried: the top-level bench
+       at ``-O2``, one evaluation of the ``ery_xcheck`` logic each clock
+       in place of two, and a smaller test program for the ``regfile``
+       and ``soe`` benches
    * - Icarus Verilog
      - every unit bench and the four top-level tests of
        ``make test-icarus`` pass there on this tree, the top-level tests

@@ -11,8 +11,9 @@ resync, online diagnostics run in each cycle's idle time, and events
 and proof-test results are recorded for software and for an encrypted
 JTAG diagnostic port.
 
-This is release 1.0. Every feature below is built, wired into `ery_top`
-and tested at the top level. The targets still missed are marked in the
+This tree is release 1.0 with the safety peer link, the first item of
+the later work, added. Every feature below is built, wired into
+`ery_top` and tested at the top level. The targets still missed are marked in the
 results table below, and `doc/verification.rst` lists them with every
 known weakness.
 
@@ -25,6 +26,7 @@ known weakness.
  APB4 <-> regfile (banks, commands, status, unit windows)   safe_state -> out_enable
  diag_sched -> selftest, march, cfg_crc, loopback, pulse -> proof_track
  events of every unit -> soe (4,096-record ring)
+ peer_rx -> peer_link -> peer trip words -> voter A/B; voter A local words -> peer_link -> peer_tx
  JTAG -> diag_port (TAP, Trivium keystream, TRNG IV, OTP key) -> regfile
 ```
 
@@ -57,6 +59,13 @@ known weakness.
 - An IEEE 1149.1 diagnostic port whose register accesses are enciphered
   with Trivium (IV from the TRNG at every reset, key from the OTP), with
   safety writes refused unless tripped or in maintenance mode.
+- A safety peer link to a second logic solver on two more AXI4-Stream
+  ports: six-word telegrams under CRC-32P4 seeded with a connection ID,
+  sequence, length and type checks, a round-trip watchdog that bounds
+  the age of applied words, link states with an optional level trip
+  cause, peer words held as the AND of every telegram between vote
+  passes and ANDed into mapped output groups by both voter copies, and
+  the local pre-peer words of two groups sent back each cycle.
 - A safe-state enforcer with a window watchdog, latched trip causes and a
   two-step APB acknowledge, and an APB4 register file with shadow
   configuration banks committed at the cycle boundary on a CRC match.
@@ -104,22 +113,24 @@ lists.
 |---|---|---|---|
 | output frame start after the last frame or window close | 1,024 clocks | 442 clocks, worst over the run (seed 3) | `make test`, test `perf` |
 | the same with a full 128-job table | 1,024 clocks | 442 clocks, worst over the run (seed 3), with the job table swept at one entry per clock | `make test-one T=perf_jobs SEED=3` |
+| the same with the peer link at full rate | 1,024 clocks | 442 clocks, worst over 27 cycles, with the peer sending telegrams back to back | `make test`, test `peer_perf` |
 | cause to both enables inactive | 64 clocks | 1 clock after the write takes effect, also with the output link held | `make test`, tests `trip_software`, `trip_hold` |
 | faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses over 2,003 cycles of eight seeds, all passed, with 179 faults (31 CRC, 26 sequence, 32 late, 26 state hash, 32 persistent demand, 32 persistent input disagreements), 181 resyncs started and 176 committed, no restart; 62 min 42 s with three seeds at a time, over the hour (known issue) | `make test-long` |
 | voted outputs against the fault-free vote | none changed | none changed in the same runs (0 voted and 0 independent output mismatches) | `make test-long` |
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
+| safety peer link faults at the top level | each transport fault detected, DR-23 to DR-27 shown | all 24 runs of the 17 peer tests pass (corruption, misrouting both ways, repetition, deletion, insertion, reordering, a delaying queue, short and long telegrams, babbling across a trip, mutual mapping with trip and acknowledge on each side, a one-peer-cycle demand, a silent peer, a cut, sequence wrap, commits, reset); under the delaying queue the oldest applied telegram was at most 85,910, 188,656 and 1,350,481 clocks old (seeds 1, 2, 3) against bounds of 281,600, 419,968 and 2,815,744 | `make test`, `make run/top/<test>:<seed>` for the list `dv/top/tests_peer.list` |
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A), 92.17% (copy B) with the table regenerated for the peer trip word; health manager 85.91% (copy A), 87.01% (copy B) with the table regenerated for the save and restore design, where 1,109 faults of copy A feed only the save bank, most of them out of reach of any table, **missed** (known issue) | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
-| line and branch coverage of `rtl/` | 90% each | CI set on this tree: 98.8% of lines (6,031 of 6,107), 98.6% of branches (1,447 of 1,468) over its 96 passing runs; the whole suite was last measured on the release 1.0 tree, 98.7% and 98.4% over 138 runs | `make coverage-ci`, `make coverage` |
+| line and branch coverage of `rtl/` | 90% each | CI set on this tree: 98.8% of lines (6,297 of 6,373), 98.7% of branches (1,535 of 1,556) over its 114 passing runs, the peer link units at 100%; the whole suite was last measured on the release 1.0 tree, 98.7% and 98.4% over 138 runs | `make coverage-ci`, `make coverage` |
 | test-plan cover points | every point hit | CI set on this tree: 63 of 69, `ResyncChunkCrc_C` included; the other six are resync result codes reached only by seeds that the regression runs, listed in `dv/coverage/regress_points.txt`; `make regress` and `make coverage` were not run on this tree | `make coverage-ci` |
 | synthesis estimate | 15.625 ns | 238,543 cells, 0.38 ns slack, with the peer link | `make synth` |
 | layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | 24 of 24 units pass on the release 1.0 tree, each proved equal to its RTL; worst setup slack 0.680 ns, worst hold slack 0.134 ns (both `ery_agreed_store`); `ery_xcheck` and `ery_soe` at the reduced sizes above; since then `ery_selftest` and `ery_voter` were laid out again and pass, and `ery_peer_link` was laid out for the first time and passes (setup slack 2.575 ns slow, 4.937 ns fast), while `ery_cfg_crc`, `ery_diag_sched`, `ery_health`, `ery_march`, `ery_out_ctrl`, `ery_proof_track`, `ery_regfile` and `ery_resync` changed and were not laid out again | `make pnr`, `make pnr-table`, `make pnr/selftest`, `make pnr/voter`, `make pnr/peer_link` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on a netlist from before the health, scheduler, self-test table and output control changes | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
-| formal proofs | every proof passes | 10 of 10 (two of them cover runs) | `make formal` |
-| planted faults | every row killed, at most two waived | 46 killed, 0 survived, 2 waived, 2 proved equivalent | `make mutants-ci` |
+| formal proofs | every proof passes | 12 of 12 (three of them cover runs), the peer link proof unbounded | `make formal` |
+| planted faults | every row killed, at most two waived | 51 killed, 0 survived, 2 waived, 1 proved equivalent in the CI run of this tree, where the two `ery_soe` rows M042 and M043 were stale after the seventh event source moved their lines; run again alone on their corrected lines, M042 is killed by `soe` and M043 survives as the row proved equivalent before the peer link (its proof passing again on this tree (`dv/mutants/prove.sh M043`)) | `make mutants-ci`, `dv/mutants/run.sh soe` |
 | Icarus Verilog | every bench and four top tests | all 29 unit benches and `resync_full`, `smoke`, `trip_software` and `two_faults` pass on this tree, the top-level tests run to their end in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
-| CI time | under 30 minutes on eight cores, under 100 minutes on two | pinned to two cores on this tree, with other work on the other six: lint 8 s, then the test step 95 min 48 s with 177 min 9 s user and 4 min 27 s system processor time, all 96 runs passed, so the whole run is over 100 minutes, **missed**; formal 6 min 30 s with 6 min 26 s user processor time, and the planted faults were not timed to their end; the eight-core time was not measured on this tree, where the tree before the build changes took 53 min 50 s with 354 min 21 s user and 6 min 28 s system processor time (known issue) | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
-| tests | all pass | the CI set passes on this tree: 29 unit benches and 67 top-level runs, each test at the first seed of its list; the other seeds and the long campaign (`make regress`) were not run on this tree but for the campaign's eight seeds, which pass; `dv/known_issues.txt` lists the checks that do not pass | `make test`, `make test-long` |
+| CI time | under 30 minutes on eight cores, under 100 minutes on two | pinned to six cores on this tree: 49 min 49 s, 223 min 4 s user and 7 min 50 s system processor time, so two cores would need over 110 minutes; pinned to two cores the tree before the peer link took 95 min 48 s for the test step alone; **missed** after two attempts (known issue) | `taskset -c 2-7 ./.ci/run` and `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
+| tests | all pass | the CI set passes on this tree: 30 unit benches and 84 top-level runs, each test at the first seed of its list; every seed of `dv/top/tests_peer.list` passes; the other seeds of the other lists and the long campaign (`make regress`) were not run on this tree, where the campaign's eight seeds last passed on the tree before the peer link; `dv/known_issues.txt` lists the checks that do not pass | `make test`, `make run/top/<test>:<seed>`, `make test-long` |
 
 The known issues, with the targets missed and the checks not yet run,
 are listed in `doc/verification.rst`.
