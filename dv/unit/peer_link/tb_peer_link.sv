@@ -103,24 +103,7 @@ module tb_peer_link;
       .state_change_o  (state_change)
   );
 
-  int errors = 0;
-  int checks = 0;
-  longint unsigned clocks = 0;
-
-  task automatic fail(string msg);
-    errors++;
-    $error("[%0d] %s", clocks, msg);
-  endtask
-
-  task automatic check32(string what, logic [31:0] got, logic [31:0] want);
-    checks++;
-    if (got !== want) fail($sformatf("%s: got 0x%08h, want 0x%08h", what, got, want));
-  endtask
-
-  task automatic expect_true(string what, bit condition);
-    checks++;
-    if (!condition) fail(what);
-  endtask
+  `include "tb_checks.svh"
 
   initial begin
     #(10.0 * WatchdogClocks);
@@ -1437,11 +1420,7 @@ module tb_peer_link;
       checks++;
       if (faults_sent[f] == 0) fail($sformatf("fault %0d never sent", f));
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
+    print_verdict();
     $finish;
   end
 

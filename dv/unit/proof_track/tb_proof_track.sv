@@ -72,19 +72,7 @@ module tb_proof_track;
       .mt_rdata_o   (mt_rdata)
   );
 
-  int errors = 0;
-  int checks = 0;
-  longint unsigned clocks = 0;
-
-  task automatic fail(string msg);
-    errors++;
-    $error("[%0d] %s", clocks, msg);
-  endtask
-
-  task automatic check32(string what, logic [31:0] got, logic [31:0] want);
-    checks++;
-    if (got !== want) fail($sformatf("%s: got 0x%08h, want 0x%08h", what, got, want));
-  endtask
+  `include "tb_checks.svh"
 
   initial begin
     #(10.0 * WatchdogClocks);
@@ -630,11 +618,7 @@ module tb_proof_track;
 
     $display("%0d checks, %0d errors, %0d overdue interrupts, longest window wait %0d clocks",
              checks, errors, irq_seen, longest_wait);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
+    print_verdict();
     $finish;
   end
 

@@ -72,19 +72,7 @@ module tb_soe;
       .mt_rdata_o        (mt_rdata)
   );
 
-  int errors = 0;
-  int checks = 0;
-  longint unsigned clocks = 0;
-
-  task automatic fail(string msg);
-    errors++;
-    $error("[%0d] %s", clocks, msg);
-  endtask
-
-  task automatic check32(string what, logic [31:0] got, logic [31:0] want);
-    checks++;
-    if (got !== want) fail($sformatf("%s: got 0x%08h, want 0x%08h", what, got, want));
-  endtask
+  `include "tb_checks.svh"
 
   initial begin
     #(10.0 * WatchdogClocks);
@@ -808,11 +796,7 @@ module tb_soe;
 
     $display("%0d checks, %0d errors, longest window wait %0d clocks", checks, errors,
              longest_wait);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
+    print_verdict();
     $finish;
   end
 
