@@ -2055,28 +2055,64 @@ The 24 units of release 1.0 all pass (``make pnr``, one unit at a time on 3 or 4
 The nine units whose RTL changed for release 1.0 (``safe_state``,
 ``voter``, ``selftest``, ``out_ctrl``, ``health``, ``diag_port``,
 ``proof_track``, ``resync``, ``soe``) were laid out again on the released
-tree. The other fifteen rows are from the tree before it, whose RTL of
-those units differs only in an assertion of the reset synchronizer and
-in functions added to the package. The worst setup slack is 0.680 ns
-(``agreed_store``, slow corner) and the worst hold slack 0.134 ns
-(``agreed_store``, fast corner). The rows of ``diag_sched``,
-``regfile``, ``march``, ``cfg_crc``, ``proof_track`` and ``resync``
-predate the pipelined job table sweep, the bounded array reads and the
-resync donor fix, the row of ``health`` its save and restore of the live
-registers, and the row of ``out_ctrl`` its held start after reset and
-its split into three files. These units have not been laid out again
-since. ``selftest`` was laid
-out again with the regenerated pattern table, which it holds as a
-constant ROM (``make pnr/selftest``). ``voter`` was laid out again with
-the peer AND and its ``local_energize`` word (``make pnr/voter``), and
-``peer_link`` was laid out for the first time (``make pnr/peer_link``).
-Both pass at both corners and are proved equal to their RTL, laid out
-on two threads. Their rows were printed by ``make pnr-table
-PNR_UNITS="voter peer_link"``. ``make pnr`` over all 25 units was not
-run on this tree, so ``make pnr-table`` over all of them stops at the
-missing reports of the other 23, whose rows are from the trees named
-above. The
-``selftest`` row predates the table regenerated for the peer trip word.
+tree. The other fifteen rows of that run are from the tree before it,
+whose RTL of those units differs only in an assertion of the reset
+synchronizer and in functions added to the package.
+
+Seven units were laid out again on this tree, after the pipelined job
+table sweep, the bounded array reads, the resync donor fix, the held
+start of the output control after reset and its split into three files:
+``cfg_crc``, ``march``,
+``proof_track``, ``diag_sched``, ``resync``, ``regfile`` and
+``out_ctrl``, the last with its readback and event units. Each was run
+alone on three threads (``make pnr/<unit> PNR_THREADS=3``), which took
+52 s (``cfg_crc``) to 244 s (``regfile``) from synthesis to the end of
+the proof. All seven pass at both corners and are proved
+equal to their RTL. Their rows were printed by ``make pnr-table
+PNR_UNITS="cfg_crc march proof_track diag_sched resync regfile
+out_ctrl"``. The register file grew from 27,554 to 31,614 cells, and its
+setup slack of 0.760 ns at the slow corner is the least of the seven.
+The least hold slack of the seven is 0.135 ns (``resync``, fast corner).
+The ``proof_track`` row is the same as before its overdue words were
+indexed by a two-bit word number.
+
+``voter`` was laid out again with the peer AND and its
+``local_energize`` word (``make pnr/voter``), and ``peer_link`` was laid
+out for the first time (``make pnr/peer_link``). Both pass at both
+corners and are proved equal to their RTL, laid out on two threads.
+Their rows were printed by ``make pnr-table PNR_UNITS="voter
+peer_link"``. ``selftest`` was laid out again with the regenerated
+pattern table, which it holds as a constant ROM (``make pnr/selftest``).
+
+Six units changed after their rows and have not been laid out again on
+this tree:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Change after its row
+   * - ``health``
+     - save and restore of the live registers
+   * - ``selftest``
+     - pattern table regenerated for the peer trip word
+   * - ``peer_link``
+     - telegram words taken from ``local_energize`` of ``vote_out_t``
+   * - ``dup_cmp``
+     - ``local_energize`` added to ``vote_out_t``, which it compares
+   * - ``safe_state``
+     - tenth trip cause (``TC_PEER``)
+   * - ``soe``
+     - seventh event source (``ES_PEER``) and tenth trip cause
+
+The worst setup slack of the table is 0.680 ns (``agreed_store``, slow
+corner) and the worst hold slack 0.134 ns (``agreed_store``, fast
+corner), both in rows of the release 1.0 layout. ``make pnr`` over all 25 units
+was not run on this tree, so ``make pnr-table`` over all of them prints
+the seven rows above and fails at the missing reports of the other 18,
+whose rows are from the trees named above.
+
 Cells count every instance but fill cells, including taps and the
 buffers added by the flow, and the area is that of these cells and the
 macros. Slack is the worst of each corner in ns after routing.
@@ -2133,14 +2169,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``cfg_crc``
-     - 904
+     - 902
      - 0
-     - 12,244
+     - 12,231
      - 0.57
-     - 2.697
-     - 0.633
-     - 5.172
-     - 0.208
+     - 2.553
+     - 0.631
+     - 5.081
+     - 0.213
      - 0
      - 0
      - yes
@@ -2241,14 +2277,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``march``
-     - 4,420
+     - 4,415
      - 0
-     - 52,730
+     - 52,745
      - 0.62
-     - 7.808
-     - 0.481
-     - 9.482
-     - 0.193
+     - 6.738
+     - 0.572
+     - 9.012
+     - 0.202
      - 0
      - 0
      - yes
@@ -2301,26 +2337,26 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``resync``
-     - 13,268
+     - 13,327
      - 2
-     - 398,821
+     - 398,730
      - 0.34
-     - 1.065
-     - 0.245
-     - 5.011
-     - 0.183
+     - 1.101
+     - 0.274
+     - 4.876
+     - 0.135
      - 0
      - 0
      - yes
    * - ``out_ctrl``
-     - 13,920
+     - 13,808
      - 0
-     - 210,895
+     - 210,978
      - 0.55
-     - 2.505
-     - 0.287
-     - 5.538
-     - 0.182
+     - 2.415
+     - 0.286
+     - 5.406
+     - 0.181
      - 0
      - 0
      - yes
@@ -2337,26 +2373,26 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``diag_sched``
-     - 18,393
+     - 16,788
      - 0
-     - 293,537
+     - 291,315
      - 0.57
-     - 3.652
-     - 0.280
-     - 5.043
-     - 0.175
+     - 3.544
+     - 0.282
+     - 5.053
+     - 0.184
      - 0
      - 0
      - yes
    * - ``regfile``
-     - 27,554
+     - 31,614
      - 12
-     - 1,017,520
-     - 0.24
-     - 0.716
-     - 0.365
-     - 4.413
-     - 0.185
+     - 1,077,400
+     - 0.25
+     - 0.760
+     - 0.404
+     - 4.485
+     - 0.184
      - 0
      - 0
      - yes

@@ -123,7 +123,7 @@ lists.
 | line and branch coverage of `rtl/` | 90% each | CI set on this tree: 98.8% of lines (6,297 of 6,373), 98.7% of branches (1,535 of 1,556) over its 114 passing runs, the peer link units at 100%; the whole suite was last measured on the release 1.0 tree, 98.7% and 98.4% over 138 runs | `make coverage-ci`, `make coverage` |
 | test-plan cover points | every point hit | CI set on this tree: 63 of 69, `ResyncChunkCrc_C` included; the other six are resync result codes reached only by seeds that the regression runs, listed in `dv/coverage/regress_points.txt`; `make regress` and `make coverage` were not run on this tree | `make coverage-ci` |
 | synthesis estimate | 15.625 ns | 238,543 cells, 0.38 ns slack, with the peer link | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | 24 of 24 units pass on the release 1.0 tree, each proved equal to its RTL; worst setup slack 0.680 ns, worst hold slack 0.134 ns (both `ery_agreed_store`); `ery_xcheck` and `ery_soe` at the reduced sizes above; since then `ery_selftest` and `ery_voter` were laid out again and pass, and `ery_peer_link` was laid out for the first time and passes (setup slack 2.575 ns slow, 4.937 ns fast), while `ery_cfg_crc`, `ery_diag_sched`, `ery_health`, `ery_march`, `ery_out_ctrl`, `ery_proof_track`, `ery_regfile` and `ery_resync` changed and were not laid out again | `make pnr`, `make pnr-table`, `make pnr/selftest`, `make pnr/voter`, `make pnr/peer_link` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | 24 of 24 units pass on the release 1.0 tree, each proved equal to its RTL; worst setup slack 0.680 ns, worst hold slack 0.134 ns (both `ery_agreed_store`); `ery_xcheck` and `ery_soe` at the reduced sizes above. On this tree `ery_cfg_crc`, `ery_march`, `ery_proof_track`, `ery_diag_sched`, `ery_resync`, `ery_regfile` and `ery_out_ctrl` were laid out again and all seven pass, each proved equal to its RTL, with setup slack from 0.760 ns (`ery_regfile`, slow) and hold slack from 0.135 ns (`ery_resync`, fast). Since release 1.0 `ery_selftest` and `ery_voter` were also laid out again and pass, and `ery_peer_link` was laid out for the first time and passes (setup slack 2.575 ns slow, 4.937 ns fast). `ery_health` and `ery_selftest` changed after their rows and were not laid out again on this tree, nor were `ery_peer_link`, `ery_dup_cmp`, `ery_safe_state` and `ery_soe`, whose inputs the peer link changed | `make pnr`, `make pnr-table`, `make pnr/<unit>` for each of the seven, `make pnr/selftest`, `make pnr/voter`, `make pnr/peer_link` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on a netlist from before the health, scheduler, self-test table and output control changes | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | 12 of 12 (three of them cover runs), the peer link proof unbounded | `make formal` |
