@@ -507,14 +507,24 @@ package ery_pkg;
   // peer link fields of the core bank
   function automatic peer_cfg_t peer_cfg(core_cfg_t core);
     peer_cfg_t cfg;
+    logic [31:0] map_word;
+    peer_map_entry_t [PeerCrossWords-1:0] map;
+    logic [PeerCrossWords-1:0][GroupWidth-1:0] tx_group;
+
+    // Icarus 13 rejects a variable index into a member of a packed struct, so the fields
+    // are taken apart in plain vectors and assigned whole
+    map_word = core.peer_map;
+    for (int k = 0; k < PeerCrossWords; k++) begin
+      map[k]      = peer_map_entry_t'(map_word[8*k+:$bits(peer_map_entry_t)]);
+      tx_group[k] = map_word[16+8*k+:GroupWidth];
+    end
+
     cfg.enable        = core.peer_ctrl[0];
     cfg.trip_on_loss  = core.peer_ctrl[1];
     cfg.auto_restart  = core.peer_ctrl[2];
     cfg.startup_count = core.peer_ctrl[15:8];
-    for (int k = 0; k < PeerCrossWords; k++) begin
-      cfg.map[k]      = peer_map_entry_t'(core.peer_map[8*k+:$bits(peer_map_entry_t)]);
-      cfg.tx_group[k] = core.peer_map[16+8*k+:GroupWidth];
-    end
+    cfg.map           = map;
+    cfg.tx_group      = tx_group;
     cfg.wdog  = core.peer_wdog[PeerWdogWidth-1:0];
     cfg.tx_id = core.peer_tx_id;
     cfg.rx_id = core.peer_rx_id;
