@@ -1,10 +1,11 @@
 Protocol models
 ===============
 
-Two Murphi models check the ordering and ownership rules of the block
+Three Murphi models check the ordering and ownership rules of the block
 before and beside the RTL. ``dv/protocol/resync.m`` follows the resync
-transfer message by message, and ``dv/protocol/pipeline.m`` follows the
-evaluation pipeline clock by clock. Both are built at the smallest
+transfer message by message, ``dv/protocol/pipeline.m`` follows the
+evaluation pipeline clock by clock, and ``dv/protocol/pair.m`` follows
+the roles, epochs and handover of two paired hubs telegram by telegram. Both are built at the smallest
 sizes at which requests collide. A message or input that a state does
 not expect is an error, and every field that has no meaning in the
 current state is undefined, so that idle data does not multiply the
@@ -526,3 +527,259 @@ Acknowledge against a trip. Stimulus: write the acknowledge confirm in
 the clock in which a decision isolates the last voting channel.
 Expected: the confirm is refused, the system stays tripped and the
 acknowledge status shows the refusal for a present cause.
+
+Pairing model
+-------------
+
+The model contains two hubs (side A and side B), the pair link in each
+direction, the output modules and software. It was written before the
+RTL of ``ery_pair_ctrl``, so its rules are the specification of the
+roles, the epoch and the handover, and its cases are tests to come.
+
+.. list-table:: Sizes
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Item
+     - Model
+     - Design
+   * - hubs
+     - 2
+     - 2
+   * - epoch
+     - 0 to 2 (0 is none known after reset)
+     - register width, never wraps in service
+   * - telegrams queued in each direction
+     - 2
+     - set by the transport
+   * - pair watchdog
+     - 3 ticks of the waiting hub
+     - register-set
+   * - tick skew between the hubs
+     - 1 tick
+     - locked ticks, one cycle at most
+   * - matched cycles to become ready
+     - 1
+     - N, register-set
+   * - consecutive valid telegrams for link OK
+     - 2 (the relearned one and one in sequence)
+     - register-set, at least 2
+   * - faults per run (link faults, long delays and hub losses together)
+     - 1
+     - any
+   * - software trips per run
+     - 1
+     - any
+
+A tick is the start of a hub's cycle. At its tick a PRIMARY sends its
+decision telegram, which is the claim of its role and epoch, and a
+STANDBY sends its status telegram. A trip of a PRIMARY also sends a
+short trip telegram at once. A hub that has released sends the release
+telegram at its ticks instead. The link keeps order, may hold any
+telegram across one tick of its receiver, and with one fault of the
+budget may lose a telegram, repeat one, swap two, or hold one longer.
+The sequence check is abstracted: a telegram behind a loss, a repeated
+copy and both telegrams of a swap fail it unless the receiver relearns.
+A telegram held across a second tick expires the round-trip watchdog
+and is dropped. Each hub may also be lost at any point, as a fault, and
+return from reset. Software may trip either hub, acknowledge a trip
+whose cause is gone, command a handover on the PRIMARY, and a standby
+cycle may fail to match at any time. The modules follow the running hub
+that claims PRIMARY with the highest epoch, and a trip of that hub
+de-energizes the outputs at once. The readback a hub checks at its tick
+is the output state of its previous tick.
+
+Rules
+~~~~~
+
+1. After reset a hub is STANDBY and tripped and knows no epoch. It
+   claims PRIMARY only when no valid telegram has restarted its pair
+   watchdog for the watchdog time. A hub that hears the peer takes the
+   higher of the two epochs. This replaces the plan's reset rule (side
+   A PRIMARY with epoch 1 at once), under which a side A that returns
+   while side B is PRIMARY claims epoch 1 beside it, untracked, and is
+   followed by the modules as soon as side B is lost. The model was
+   not run with the plan's rule.
+2. Side A claims odd epochs and side B even ones. A takeover, a
+   handover and a hub alone after reset take the lowest epoch of the
+   hub's own side above the highest epoch it knows. Found with every
+   claim at one above the known epoch: both hubs alone after a reset
+   claimed epoch 1. Two hubs therefore never claim one epoch, and the
+   rule that the same epoch from side A wins is not needed.
+3. A STANDBY restarts its pair watchdog on a valid decision telegram
+   at or above its epoch, on a valid release of its epoch, and on a
+   valid status telegram whose epoch belongs to its own side (0 counts
+   as side B's) and is not below its own. The hub whose side claimed
+   the epoch the peer still holds therefore waits for the peer, and at
+   a cold start side B waits for side A. Found without the condition
+   on the epoch's size: a returning side A learned the epoch from side
+   B's status and waited for side B, while side B, restarted by side
+   A's earlier status at epoch 0, waited too, and no PRIMARY appeared
+   within the bound.
+4. A telegram taken while the link relearns its sequence number only
+   sets that number. Roles, readiness and the watchdog act only on
+   telegrams that find or bring the link OK, and OK needs the relearned
+   telegram and one in sequence after it. Found with roles acting on
+   the relearned telegram: repeated copies of a lost hub's telegram,
+   each taken on a relearn, kept the waiting hub's watchdog from
+   expiring.
+5. The pair watchdog is longer than the largest gap between two
+   decision telegrams as the standby's ticks see them, that is the
+   tick skew plus one cycle, plus the link latency. Found with two
+   ticks: the standby took over while the primary still ran, one tick
+   apart, and the primary's trip telegram was lost.
+6. Readiness is judged at each valid decision telegram and holds
+   between them. An invalid telegram, a cycle that does not match, a
+   differing tripped flag and the standby's own trip clear it. A
+   round-trip watchdog expiry fails the pair link but does not clear
+   readiness, because the loss of the primary always ends in that
+   expiry.
+7. A PRIMARY steps down to STANDBY on a valid decision telegram with a
+   higher epoch and ignores one with a lower epoch. A STANDBY ignores a
+   decision telegram below its epoch.
+8. A handover command is taken on an untripped PRIMARY with no handover
+   in progress. The next decision telegram announces it. A ready,
+   untripped standby acknowledges it in each status telegram. At its
+   next tick the primary releases if the acknowledgement arrived and it
+   is not tripped, and otherwise cancels. A trip of the primary cancels
+   the handover at once.
+9. The released hub is STANDBY and repeats the release at each tick
+   with its current tripped flag. It stays STANDBY on a valid decision
+   telegram above its epoch, and claims PRIMARY again at its own epoch
+   on a refusal or when its pair watchdog expires.
+10. A standby takes a release of its epoch only while it acknowledges,
+    and only up to its second tick after the announcing telegram. A
+    ready standby claims the next epoch and latches a trip if the
+    release shows one. A standby that is not ready refuses, and says
+    so in its status telegram. Found without the window: a release held
+    in the transport reached the standby after the released hub had
+    claimed again and tripped, and the standby claimed untripped above
+    it. The released hub's watchdog must exceed this window plus the
+    age bound of the link, so the handover depends on the round-trip
+    watchdog of the pair link.
+11. A STANDBY at every tick, and a new PRIMARY at its first tick after
+    the claim, latch a pair trip when the readback shows the outputs
+    de-energized while they are not tripped. Found with the check made
+    only while STANDBY: the old primary tripped after the new one's
+    last readback sample as a standby, and the new primary re-energized
+    the outputs.
+12. A standby that takes over without being ready latches a pair trip.
+    A ready one takes over without a trip.
+
+Checks
+~~~~~~
+
+The model checks these properties in every reachable state:
+
+* no two hubs ever claim PRIMARY for one epoch, by a history of the
+  claimant of each epoch over the whole run, resets included,
+* the epoch of a running hub never falls,
+* a handover goes only to a standby that is ready when it takes the
+  release,
+* a release sent by a tripped primary makes a tripped PRIMARY,
+* the outputs are never re-energized after a software trip of the
+  followed hub until that trip is acknowledged, whoever the modules
+  follow in between,
+* a takeover by a standby that was ready at the primary's last decision
+  telegram latches no trip,
+* from any point at which no hub is lost or returns, a PRIMARY runs
+  within 6 ticks of each running hub, while no delay, loss or hub loss
+  beyond the budget occurs. Murphi checks safety only, so each hub
+  counts its ticks without a running PRIMARY and the count is bounded
+  by an invariant.
+
+The epoch bound ends the check of this time once a hub would need an
+epoch above it.
+
+The model leaves out the CRC and connection IDs (an invalid telegram is
+a sequence fault), the telegram data (health state, analog trip states,
+configuration CRCs, cycle numbers and tick errors are folded into the
+cycle that does not match), the configuration commit and its pending
+bank, the peer link and its mirrored state, two hubs set to the same
+side, the acknowledge's two steps, more than one fault or software trip
+per run, and epochs above 2. A software trip in a split is written to
+one hub only, so the model accepts the outputs re-energizing when the
+higher hub of a split is lost and the modules fall back to the lower
+one. Software writes trips to both hubs during a split for that reason.
+The pair trip of a standby that takes over without being ready is not
+a trip demand. When that hub is lost and a released hub claims again,
+the outputs can be re-energized, and the model accepts it, because the
+hub that claims again held the plant's state until its release.
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+Each case of the review of the pairing was run against a model with
+the rule it fixed taken out.
+
+* Trip around the handover tick. The plan's first handover (the
+  standby claims at the announced tick without a release, and a trip
+  does not cancel) was run without link faults and with one software
+  trip. The checker found no failure in 11.6 million states before the
+  five-minute limit, so the case stands as covered by rules 8 to 11
+  and by its test, not as a counterexample.
+* Lost announcing or release telegram. With the released hub never
+  claiming again, a lost release left both hubs STANDBY and the
+  checker reported no PRIMARY within the bound.
+* Loss of the primary with a ready standby. With readiness cleared at
+  a standby tick without a decision telegram, the checker reported a
+  takeover that latched a trip.
+* The peer link across a takeover is not in the model. Its relearn on
+  a higher epoch relies on rules 1 and 2: the epoch of every running
+  hub rises at each takeover, and only a restart of both hubs starts
+  it again, after which the remote solver's link fails once and
+  restarts.
+* The standby's configuration commit is not in the model.
+
+Tests
+~~~~~
+
+These top-level tests on the paired bench follow from the cases above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and expected result
+   * - ``pair_return_of_primary``
+     - Lose side A while side B is ready, and reset side A during the
+       takeover and after it. Side A claims nothing before its watchdog
+       time, then follows side B at side B's epoch, and no output
+       changes.
+   * - ``pair_cold_start_split``
+     - Reset both hubs with the pair link cut, then restore it. Side A
+       claims epoch 1, side B epoch 2, the modules follow side B, and
+       side A steps down when the link returns.
+   * - ``pair_cold_start``
+     - Reset both hubs with the link working. Exactly one claim, by
+       side A at epoch 1, and side B ready after N matched cycles.
+   * - ``pair_relearn_stale``
+     - Lose side A and have the link model repeat its last telegram
+       every cycle. Side B takes over after the watchdog time.
+   * - ``pair_watchdog_phase``
+     - Ticks of the two hubs as far apart as the lock limit allows,
+       the primary's trip telegram dropped. No takeover while the
+       primary runs, and side B trips at the next decision telegram.
+   * - ``pair_handover_release_late``
+     - Hold the release in the link model past the standby's window.
+       The standby refuses, the released hub claims again at its epoch,
+       a trip on it then holds the outputs de-energized, and the
+       standby never claims.
+   * - ``pair_takeover_readback``
+     - Trip the primary by software and lose it before its trip
+       telegram leaves, on each clock of the cycle before the standby's
+       tick. The new primary trips from the readback and the outputs
+       stay de-energized.
+   * - ``pair_handover_trip_tick``
+     - Trip the primary on each clock around the handover tick. The
+       handover is cancelled or the new primary is tripped, and the
+       outputs stay de-energized.
+   * - ``pair_handover_lost``
+     - Lose the announcing, the acknowledging and the release telegram
+       in turn. The handover is cancelled or completes, and a PRIMARY
+       runs within the watchdog time.
+   * - ``pair_loss_ready``
+     - Lose the primary at each phase of a cycle with a ready standby,
+       and in another run cut only the pair link. No trip and no
+       output change.

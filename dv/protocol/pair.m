@@ -1,12 +1,12 @@
 const
-  MAX_EPOCH: 3;
+  MAX_EPOCH: 2;
   WDOG: 3;
   DEPTH: 2;
   SKEW: 1;
   LAPSE: 2;
-  BOUND: 4;
-  FAULTS: 3;
-  TRIPS: 2;
+  BOUND: 6;
+  FAULTS: 1;
+  TRIPS: 1;
 
   SIDE_A: 0;
   SIDE_B: 1;
