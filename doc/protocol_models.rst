@@ -662,7 +662,12 @@ Rules
     de-energized while they are not tripped. Found with the check made
     only while STANDBY: the old primary tripped after the new one's
     last readback sample as a standby, and the new primary re-energized
-    the outputs.
+    the outputs. A new PRIMARY's first output frame therefore waits for
+    a readback sampled after its claim. Found with the sample of the
+    tick before the claim: a handover was refused, the standby took
+    over without being ready, was acknowledged, tripped by software and
+    lost, and the released hub claimed again and re-energized the
+    outputs from its old sample.
 12. A standby that takes over without being ready latches a pair trip.
     A ready one takes over without a trip.
 
@@ -766,6 +771,12 @@ These top-level tests on the paired bench follow from the cases above.
        The standby refuses, the released hub claims again at its epoch,
        a trip on it then holds the outputs de-energized, and the
        standby never claims.
+   * - ``pair_handover_refused_loss``
+     - Make the standby's cycle fail to match after it acknowledged, so
+       that it refuses the release and takes over tripped, acknowledge
+       and trip it by software, and lose it. The released hub claims
+       again tripped from the readback and the outputs stay
+       de-energized.
    * - ``pair_takeover_readback``
      - Trip the primary by software and lose it before its trip
        telegram leaves, on each clock of the cycle before the standby's

@@ -172,7 +172,9 @@ begin
   clean[side] := false;
   hub[side].cause := false;
   undefine hub[side].silence;
+  -- the first output frame waits for a readback taken after the claim
   hub[side].first := true;
+  hub[side].seen_off := outputs_off;
   if claimer[epoch] = NOBODY then
     claimer[epoch] := side;
   else
