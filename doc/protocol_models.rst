@@ -51,12 +51,21 @@ minutes.
      - 19,691,698
      - 88 s
      - no error
+   * - ``pair.m``
+     - 26,238,045
+     - 96,888,843
+     - 280 s
+     - no error
 
 The times in the table were measured with the commands of ``make
 model`` while other builds kept the load average of the 8-core machine
 near 40, so each verifier got little more than one core. A later run of
 ``make model`` itself took 20 s for ``resync.m`` and 54 s for
 ``pipeline.m``. Translation and compilation take a further 5 s each.
+The ``pair.m`` figures come from a later run of ``make model`` on the
+same loaded machine, in which ``resync.m`` took 13 s and ``pipeline.m``
+50 s with the state counts above. ``pair.m`` is close to the
+five-minute limit, and a run on a loaded machine can exceed it.
 
 Resync model
 ------------
@@ -688,8 +697,7 @@ The model checks these properties in every reachable state:
 * a takeover by a standby that was ready at the primary's last decision
   telegram latches no trip,
 * from any point at which no hub is lost or returns, a PRIMARY runs
-  within 6 ticks of each running hub, while no delay, loss or hub loss
-  beyond the budget occurs. Murphi checks safety only, so each hub
+  within 6 ticks of each running hub. Murphi checks safety only, so each hub
   counts its ticks without a running PRIMARY and the count is bounded
   by an invariant.
 
