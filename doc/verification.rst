@@ -1381,10 +1381,9 @@ check waits until the reference model has evaluated the telegram's
 cycle, and then compares the tripped flag and the mode at the boundary,
 the link state that the boundary clock leaves the link in, and
 the cross-trip words with the vote of ``TX_GROUP0`` and ``TX_GROUP1``
-before the peer AND, zero while tripped. On a boundary that changes
-``TX_GROUP0`` or ``TX_GROUP1`` the vote of the old or the new group is
-taken, because the vote pass before it still ran under the old map and
-the specification does not say which the telegram carries. The words
+before the peer AND, zero while tripped. A telegram built on a boundary
+that changes ``TX_GROUP0`` or ``TX_GROUP1`` must carry the vote of the
+old groups, those of the pass that ended there. The words
 are left unchecked
 when a cause latched or the trip was released within 80 clocks of the
 boundary, or when the trip state changed between the evaluation start

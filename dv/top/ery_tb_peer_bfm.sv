@@ -86,6 +86,8 @@ module ery_tb_peer_bfm
   int unsigned block_crc_failures;
   int unsigned block_cut;
   int unsigned cross_unchecked;
+  int unsigned remap_checked;
+  int unsigned remap_moved;
   int unsigned bfm_errors;
   int unsigned seen_epoch;
 
@@ -276,8 +278,6 @@ module ery_tb_peer_bfm
     bit trip_known;
     bit trip_then;
     int unsigned group;
-    int unsigned group_before;
-    logic [31:0] expected_before;
     for (int i = 0; i < PeerTelegramWords; i++) words[i] = block_word[slot][i];
     built = block_built[slot];
     block_checked++;
@@ -321,17 +321,20 @@ module ery_tb_peer_bfm
                           tb_top.u_peer_ref.state_at(built)));
     end
 
-    // cross-trip words: the vote before the peer AND, zero while tripped
+    // Cross-trip words: the vote before the peer AND, zero while tripped. A boundary that
+    // changes the map still sends the groups of the vote pass that ended there.
     for (int k = 0; k < PeerCrossWords; k++) begin
-      group = tb_top.u_peer_ref.tx_group_at(built, k);
+      group = tb_top.u_peer_ref.tx_group_sent(built, k);
       if (!trip_known || (tb_top.u_model.cycle_trip[cycle%64] && !trip_then)) begin
         cross_unchecked++;
         continue;
       end
       expected = trip_then ? '0 : tb_top.u_model.cycle_image[cycle%64][32*group+:32];
-      group_before = tb_top.u_peer_ref.tx_group_before(built, k);
-      expected_before = trip_then ? '0 : tb_top.u_model.cycle_image[cycle%64][32*group_before+:32];
-      if (words[3+k] != expected && words[3+k] != expected_before) begin
+      if (tb_top.u_peer_ref.map_changed == built) begin
+        remap_checked++;
+        if (tb_top.u_peer_ref.tx_group_at(built, k) != group) remap_moved++;
+      end
+      if (words[3+k] != expected) begin
         bfm_error($sformatf("block telegram %0d cross-trip %0d (group %0d) %08h, expected %08h",
                             words[1], k, group, words[3+k], expected));
       end
@@ -422,6 +425,13 @@ module ery_tb_peer_bfm
           queue_head++;
         end
       end
+    end
+  end
+
+  final begin
+    if (block_checked != 0) begin
+      $display("peer: %0d block telegrams checked, %0d cross-trip words on a map change (%0d of them with the group moved), %0d left unchecked",
+               block_checked, remap_checked, remap_moved, cross_unchecked);
     end
   end
 

@@ -279,10 +279,10 @@ module ery_tb_peer_model
     return value[16+8*word+:GroupWidth];
   endfunction
 
-  // the group before a map change on the boundary clock, whose vote the unit may still hold
-  function automatic int unsigned tx_group_before(longint unsigned built, int unsigned word);
+  // group whose vote a telegram built on the clock carries, the old one on a map change
+  function automatic int unsigned tx_group_sent(longint unsigned built, int unsigned word);
     logic [31:0] value;
-    value = (map_changed == built) ? map_before : ((map_changed <= built) ? map : map_before);
+    value = (map_changed < built) ? map : map_before;
     return value[16+8*word+:GroupWidth];
   endfunction
 
