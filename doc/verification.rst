@@ -1364,6 +1364,8 @@ One fault is injected into the next telegram on request:
      - the telegram held and sent after the next one
    * - ``PF_SHORT``, ``PF_LONG``
      - five beats, or seven with ``tlast`` on the seventh
+   * - ``PF_TYPE``
+     - a header type other than 0x31, under a good CRC
 
 The test can also set a delay that holds every telegram just under the
 watchdog limit, or a random delay up to a bound, freeze or offset the
@@ -1404,6 +1406,16 @@ its request, and the model reports an error for a request within 1,088
 clocks before a boundary. It latches ``TC_PEER`` in the reference model
 whenever the cause becomes present, adds it to the present causes that
 refuse an acknowledge, and sets the expected interrupt.
+
+A boundary that falls while a telegram of the block is still on the
+stream offers nothing, so the model places it in the same way. The
+telegram built there waits, and one built at a later such boundary
+replaces it and adds one to the expected ``PEER_TX_REPLACED``. When the
+telegram in flight ends, the waiting one must be offered on the next
+clock, and it is checked against the clock it was built on, not the
+clock before its first beat. Only the transmit side follows such a
+boundary, so the model reports an error for an automatic restart due
+there.
 
 The vote pass start is not visible at the ports. The model takes it to
 lie after the evaluation start and before the boundary (or within
@@ -1502,6 +1514,17 @@ readings:
      - a block reset in the middle of a peer telegram: the ports at
        their reset values, the link DISABLED and the window at 0, then
        enabled and OK again
+   * - ``peer_replace``
+     - the peer holds ``tready`` low from before one boundary until after
+       the second one behind it, with ``PEER_WDOG`` three times the usual
+       because the stalled telegram is the marked one. The telegram of
+       the first boundary stalls, the second waits and the third replaces
+       it: ``PEER_TX_REPLACED`` as the model expects, the telegram sent
+       after the stall numbered one above the stalled one and carrying the
+       echo of the replacing boundary, which differs from that of the
+       replaced one. Then the changes of state no other test makes: a new
+       ``PEER_TX_ID`` from OK, a wrong type, a disable from FAILED, and a
+       new ID and a disable in STARTUP, held there by a count of 255
    * - ``peer_perf``
      - output latency with the channel links at full rate and the peer
        sending telegrams back to back, both map entries enabled

@@ -180,6 +180,7 @@ module ery_tb_peer_bfm
     fault_next = PF_NONE;
     words = '0;
     words[0] = telegram_header(tripped, mode, echo_valid ? PEER_OK : PEER_STARTUP);
+    if (fault == PF_TYPE) words[0][31:24] = ~PeerTelegramType;
     words[1] = seq_next;
     words[2] = echo + echo_offset;
     for (int k = 0; k < PeerCrossWords; k++) begin
@@ -256,7 +257,7 @@ module ery_tb_peer_bfm
     end
     slot = block_tail % BlockDepth;
     for (int i = 0; i < PeerTelegramWords; i++) block_word[slot][i] = rx_words[i];
-    block_built[slot] = rx_offer - 1;
+    block_built[slot] = tb_top.u_peer_ref.built_for(rx_offer);
     block_tail++;
   endfunction
 

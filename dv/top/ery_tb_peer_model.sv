@@ -73,8 +73,21 @@ module ery_tb_peer_model
   logic [31:0] tx_seq;
   int unsigned tx_size;
   bit tx_offered;
+  longint unsigned tx_span_start;
+  longint unsigned tx_span_end;
   longint unsigned last_boundary;
   int unsigned boundary_offset;
+
+  // a telegram built while another is sent, waiting behind it
+  bit waiting;
+  longint unsigned waiting_built;
+  longint unsigned replaced_built;
+  longint unsigned pending_build;
+  longint unsigned start_offer;
+  longint unsigned start_built;
+  int unsigned tx_replaced;
+  int unsigned hidden_builds;
+  int unsigned startup_entries;
 
   // counters
   int unsigned valid_count;
@@ -185,7 +198,15 @@ module ery_tb_peer_model
     tx_seq = '0;
     tx_size = 0;
     tx_offered = 1'b0;
+    tx_span_start = 0;
+    tx_span_end = 0;
     last_boundary = 0;
+    waiting = 1'b0;
+    waiting_built = 0;
+    pending_build = 0;
+    start_offer = 0;
+    start_built = 0;
+    tx_replaced = 0;
     valid_count = 0;
     foreach (err_count[i]) err_count[i] = 0;
     tx_count = 0;
@@ -262,6 +283,11 @@ module ery_tb_peer_model
   function automatic bit echo_ok(longint unsigned built, logic [31:0] value);
     for (longint unsigned t = built - 2; t <= built + 2; t++) if (echo_at(t) == value) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // boundary clock that built the telegram first offered on the clock
+  function automatic longint unsigned built_for(longint unsigned offer);
+    return (start_offer == offer) ? start_built : offer - 1;
   endfunction
 
   function automatic bit tx_id_ok(longint unsigned built, logic [PeerTelegramWords-1:0][31:0] words);
@@ -376,6 +402,7 @@ module ery_tb_peer_model
     log_state(when);
     case (next)
       PEER_STARTUP: begin
+        startup_entries++;
         consecutive = 0;
         echo_restart_seen = 1'b0;
         relearn = 1'b1;
@@ -390,6 +417,7 @@ module ery_tb_peer_model
       PEER_DISABLED: begin
         epoch_clock = when;
         consecutive = 0;
+        waiting = 1'b0;
       end
       default: ;
     endcase
@@ -490,6 +518,21 @@ module ery_tb_peer_model
       if (trip_present() && !present) latch_peer(when);
     end
     if (ctrl[2] && state == PEER_FAILED && failed_at < when) change(PEER_STARTUP, PR_NONE, when);
+  endfunction
+
+  // A boundary hidden behind a telegram in flight builds a telegram that waits, and replaces
+  // one already waiting. Only the transmit side follows it, so a commit or an automatic
+  // restart on such a boundary is beyond the model.
+  function automatic void hidden_build(longint unsigned when);
+    if (state == PEER_DISABLED) return;
+    if (ctrl[2] && state == PEER_FAILED) peer_error("automatic restart on a boundary behind a telegram");
+    hidden_builds++;
+    if (waiting) begin
+      tx_replaced++;
+      replaced_built = waiting_built;
+    end
+    waiting = 1'b1;
+    waiting_built = when;
   endfunction
 
   // a PEER_CMD restart written on a clock
@@ -616,6 +659,13 @@ module ery_tb_peer_model
     end
     bound_known = last_boundary >= eval_start;
     if (bound_known) boundary_offset = int'(last_boundary - eval_start);
+
+    // a boundary that offered no telegram because one was still in flight
+    if (!bound_known && enabled()) begin
+      built = eval_start + boundary_offset;
+      if (built + 1 > clk_count) pending_build = built;
+      else if (tx_span_start <= built && built < tx_span_end) hidden_build(built);
+    end
     low = eval_start;
     high = bound_known ? last_boundary - 1 : eval_start + OutputLatencyMax;
     unseen = high + 2 > clk_count;
@@ -735,13 +785,25 @@ module ery_tb_peer_model
       rx_size = 0;
       tx_size = 0;
       tx_offered = 1'b0;
+      waiting = 1'b0;
+      pending_build = 0;
     end else begin
       // A telegram offered with nothing waiting was built on the clock before. It starts, and
       // takes its number, on the clock it is first offered.
       offer = tx_tvalid_i && !tx_offered && tx_size == 0;
-      step(clk_count - 1, offer);
+      if (pending_build != 0 && pending_build + 1 <= clk_count) begin
+        if (tx_offered && pending_build + 1 == clk_count) hidden_build(pending_build);
+        pending_build = 0;
+      end
+      if (waiting && !offer && tx_span_end + 1 == clk_count) peer_error("waiting telegram did not start");
+      step(clk_count - 1, offer && !waiting);
       if (offer) begin
+        start_offer = clk_count;
+        start_built = waiting ? waiting_built : clk_count - 1;
+        waiting = 1'b0;
         tx_offered = 1'b1;
+        tx_span_start = clk_count;
+        tx_span_end = '1;
         if (!marked && state != PEER_DISABLED) begin
           marked = 1'b1;
           mark_seq = tx_seq;
@@ -754,6 +816,7 @@ module ery_tb_peer_model
           tx_count++;
           tx_size = 0;
           tx_offered = 1'b0;
+          tx_span_end = clk_count;
         end
       end
 

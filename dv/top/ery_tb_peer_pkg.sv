@@ -78,7 +78,8 @@ package ery_tb_peer_pkg;
     PF_INSERT,
     PF_REORDER,
     PF_SHORT,
-    PF_LONG
+    PF_LONG,
+    PF_TYPE
   } peer_fault_e;
 
 endpackage

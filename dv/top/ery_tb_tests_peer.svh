@@ -12,13 +12,13 @@
 
   // The peer's cycle follows the seed: ten times shorter than the local cycle, about two thirds
   // of it, or ten times longer. The odd clocks keep it from locking to the local cycle.
-  function automatic void peer_timing();
+  function automatic void peer_timing(int unsigned wdog_scale = 1);
     case (seed % 3)
       1: peer_period = 6_400 + 21;
       2: peer_period = 41_000 + 3;
       default: peer_period = 640_000 - 37;
     endcase
-    peer_wdog = (2 * (cfg_period + peer_period)) / ClkPerUs;
+    peer_wdog = (2 * wdog_scale * (cfg_period + peer_period)) / ClkPerUs;
   endfunction
 
   // map entry k onto a group, with the action while the link is not OK
@@ -69,8 +69,9 @@
   endfunction
 
   // link up and the outputs enabled, with entry 0 of the map on the returned group
-  task automatic peer_bring_up(logic [31:0] ctrl = PeerEnable, bit deenergize = 1'b1);
-    peer_timing();
+  task automatic peer_bring_up(logic [31:0] ctrl = PeerEnable, bit deenergize = 1'b1,
+                               int unsigned wdog_scale = 1);
+    peer_timing(wdog_scale);
     bring_up();
     peer_group = energized_group();
     u_peer.start(peer_period);
@@ -135,7 +136,7 @@
     reg_check({why, ": PEER_ERR_CHECK"}, RegPeerErrCheck, {count16(PR_TYPE), count16(PR_CRC)});
     reg_check({why, ": PEER_ERR_SEQ"}, RegPeerErrSeq, {count16(PR_WATCHDOG), count16(PR_SEQUENCE)});
     reg_check({why, ": PEER_TX_COUNT"}, RegPeerTxCount, u_peer_ref.tx_count);
-    reg_check({why, ": PEER_TX_REPLACED"}, RegPeerTxReplaced, 32'h0);
+    reg_check({why, ": PEER_TX_REPLACED"}, RegPeerTxReplaced, u_peer_ref.tx_replaced);
   endtask
 
   task automatic peer_check_irq(string why);
@@ -475,6 +476,104 @@
     peer_check_window("enabled after reset");
   endtask
 
+  // The peer holds tready low from before one boundary to after the second one behind it. The
+  // telegram of the first boundary starts and stalls, the second waits behind it, and the third
+  // replaces the waiting one. The watchdog is three times the usual, since the stalled
+  // telegram is the marked one.
+  task automatic test_peer_replace();
+    int unsigned received;
+    int unsigned replaced;
+    int unsigned builds;
+    logic [31:0] first_seq;
+    logic [31:0] echo_older;
+    logic [31:0] echo_newer;
+    longint unsigned stall_start;
+    longint unsigned stall_end;
+    longint unsigned deadline;
+    int unsigned entries;
+    logic [31:0] map;
+    peer_bring_up(PeerEnable, 1'b1, 3);
+    peer_check_window("before the stall");
+
+    peer_quiet();
+    received = u_peer.block_telegrams;
+    first_seq = u_peer_ref.tx_seq;
+    replaced = u_peer_ref.tx_replaced;
+    builds = u_peer_ref.hidden_builds;
+    u_peer.ready_pct = 0;
+    stall_start = clk_count;
+    while (!peer_tx_tvalid && clk_count < stall_start + 2 * cfg_period) @(posedge clk);
+    if (!peer_tx_tvalid) tb_fail("no telegram offered after the stall began");
+    deadline = clk_count + 4 * cfg_period;
+    while (u_peer_ref.hidden_builds < builds + 2 && clk_count < deadline) @(posedge clk);
+    wait_clocks(1000);
+    if (u_peer.block_telegrams != received) tb_fail("a telegram transferred while tready was low");
+    if (u_peer_ref.hidden_builds != builds + 2) begin
+      tb_fail($sformatf("%0d boundaries behind the stalled telegram, expected 2",
+                        u_peer_ref.hidden_builds - builds));
+    end
+    if (u_peer_ref.tx_replaced != replaced + 1) begin
+      tb_fail($sformatf("model replaced %0d telegrams, expected 1", u_peer_ref.tx_replaced - replaced));
+    end
+    if (!u_peer_ref.waiting) tb_fail("no telegram waiting behind the stalled one");
+    echo_newer = u_peer_ref.echo_at(u_peer_ref.waiting_built);
+    echo_older = u_peer_ref.echo_at(u_peer_ref.replaced_built);
+    if (echo_newer == echo_older) tb_fail("replaced and replacing telegram carry the same echo");
+    u_peer.ready_pct = 100;
+    stall_end = clk_count;
+
+    wait_clocks(40);
+    if (u_peer.block_telegrams != received + 2) begin
+      tb_fail($sformatf("%0d telegrams after the stall, expected the stalled and the waiting one",
+                        u_peer.block_telegrams - received));
+    end
+    if (u_peer.last_block[1] != first_seq + 1) begin
+      tb_fail($sformatf("telegram after the stall numbered %0d, expected %0d", u_peer.last_block[1],
+                        first_seq + 1));
+    end
+    if (u_peer.last_block[2] != echo_newer) begin
+      tb_fail($sformatf("telegram after the stall echoes %0d, the replacing telegram %0d and the replaced one %0d",
+                        u_peer.last_block[2], echo_newer, echo_older));
+    end
+    if (u_peer_ref.state != PEER_OK) tb_fail("stall failed the link");
+    $display("peer replace: stall of %0d clocks, %0d telegram replaced, sequence %0d then %0d, echo %0d sent over %0d",
+             stall_end - stall_start, u_peer_ref.tx_replaced - replaced, first_seq, u_peer.last_block[1],
+             echo_newer, echo_older);
+    run_cycles(1);
+    peer_check_window("after the stall");
+
+    // the transitions that the other tests do not make: a new sending ID from OK, a disable
+    // from FAILED, and a new ID and a disable in STARTUP, held there by a count of 255
+    map = map_entry(0, peer_group, 1'b1) | tx_groups(peer_group, 3);
+    entries = u_peer_ref.startup_entries;
+    peer_configure(PeerEnable, map, PeerTxId ^ 32'h0000_0001);
+    run_cycles(1);
+    peer_wait_state(PEER_OK, startup_cycles(), "new sending ID");
+    if (u_peer_ref.startup_entries != entries + 1) tb_fail("new sending ID did not enter STARTUP");
+    run_cycles(1);
+    peer_check_window("new sending ID");
+
+    u_peer.fault_next = PF_TYPE;
+    peer_expect_failure(PR_TYPE, "wrong type");
+    peer_configure(32'h0000_0300, map);
+    run_cycles(2);
+    if (u_peer_ref.state != PEER_DISABLED) tb_fail("FAILED link not disabled");
+
+    peer_configure(32'h0000_FF01, map);
+    run_cycles(2);
+    if (u_peer_ref.state != PEER_STARTUP) tb_fail("link not held in STARTUP");
+    entries = u_peer_ref.startup_entries;
+    peer_configure(32'h0000_FF01, map, PeerTxId ^ 32'h0000_0002);
+    run_cycles(2);
+    if (u_peer_ref.state != PEER_STARTUP || u_peer_ref.startup_entries != entries + 1) begin
+      tb_fail("new sending ID in STARTUP did not enter STARTUP again");
+    end
+    peer_configure(32'h0000_0300, map);
+    run_cycles(2);
+    if (u_peer_ref.state != PEER_DISABLED) tb_fail("link in STARTUP not disabled");
+    peer_check_window("disabled from STARTUP");
+  endtask
+
   // output latency with the link at full rate, telegrams back to back
   task automatic test_peer_perf();
     for (int c = 0; c < NumChan; c++) begin
@@ -511,4 +610,5 @@
   `ERY_TB_TEST("peer_seq_wrap", begin cycle_limit = 400; test_peer_seq_wrap(); end)
   `ERY_TB_TEST("peer_commit", begin cycle_limit = 400; test_peer_commit(); end)
   `ERY_TB_TEST("peer_reset", begin cycle_limit = 400; test_peer_reset(); end)
+  `ERY_TB_TEST("peer_replace", begin cycle_limit = 400; test_peer_replace(); end)
   `ERY_TB_TEST("peer_perf", begin cycle_limit = 400; test_peer_perf(); end)
