@@ -438,6 +438,21 @@ are listed in the report but do not decide it.
      - each of the 16 states, a data register scan under IDCODE, GETIV,
        DIAG, BYPASS and an unassigned code
      - ``tck_i``, ``tms_i``, ``tdi_i``
+   * - peer link states
+     - DISABLED, STARTUP, OK and FAILED held, and every change of the
+       transition table: DISABLED to STARTUP, STARTUP to OK, FAILED and
+       DISABLED, OK to FAILED, STARTUP and DISABLED, FAILED to STARTUP
+       and DISABLED, and an entry to STARTUP from STARTUP
+     - ``u_peer_link``
+   * - peer link events
+     - each of the five reasons of an invalid telegram, a watchdog
+       expiry, also one in FAILED, a watchdog restart on an echo, a
+       sequence number relearned that is not one above the latest, a
+       restart command taken, an automatic restart, ``trip_o``, a
+       waiting telegram replaced, a held word with a zero that its
+       newest word lacks at an OK vote start, and a telegram taken on
+       the clock after a vote start
+     - ``u_peer_link``, ``u_peer_link.u_tx``
 
 Run time
 ~~~~~~~~

@@ -120,6 +120,67 @@ module ery_tb_cover;
   `ERY_COVER(JobLoopback_C, job_start && job_type == JOB_LOOPBACK, clk, rst_n)
   `ERY_COVER(JobOverrun_C, job_report.valid && job_report.result == JR_OVERRUN, clk, rst_n)
 
+  // safety peer link
+  peer_state_e peer_state;
+  peer_state_e peer_next;
+  logic peer_entry;
+  logic peer_invalid;
+  peer_reason_e peer_reason;
+  logic peer_vote_start;
+  logic peer_vote_start_q;
+  logic [PeerCrossWords-1:0][31:0] peer_held;
+  logic [PeerCrossWords-1:0][31:0] peer_newest;
+
+  assign peer_state      = tb_top.u_dut.u_peer_link.state_q;
+  assign peer_next       = tb_top.u_dut.u_peer_link.state_d;
+  assign peer_entry      = tb_top.u_dut.u_peer_link.startup_entry;
+  assign peer_invalid    = tb_top.u_dut.u_peer_link.take_invalid;
+  assign peer_reason     = tb_top.u_dut.u_peer_link.check_reason;
+  assign peer_vote_start = tb_top.u_dut.u_peer_link.vote_start_i;
+  assign peer_held       = tb_top.u_dut.u_peer_link.held_q;
+  assign peer_newest     = tb_top.u_dut.u_peer_link.newest_q;
+
+  always_ff @(posedge clk) peer_vote_start_q <= peer_vote_start;
+
+  `ERY_COVER(PeerDisabled_C, peer_state == PEER_DISABLED, clk, rst_n)
+  `ERY_COVER(PeerStartup_C, peer_state == PEER_STARTUP, clk, rst_n)
+  `ERY_COVER(PeerOk_C, peer_state == PEER_OK, clk, rst_n)
+  `ERY_COVER(PeerFailed_C, peer_state == PEER_FAILED, clk, rst_n)
+
+  `ERY_COVER(PeerDisabledToStartup_C, peer_state == PEER_DISABLED && peer_next == PEER_STARTUP, clk, rst_n)
+  `ERY_COVER(PeerStartupToOk_C, peer_state == PEER_STARTUP && peer_next == PEER_OK, clk, rst_n)
+  `ERY_COVER(PeerStartupToFailed_C, peer_state == PEER_STARTUP && peer_next == PEER_FAILED, clk, rst_n)
+  `ERY_COVER(PeerOkToFailed_C, peer_state == PEER_OK && peer_next == PEER_FAILED, clk, rst_n)
+  `ERY_COVER(PeerFailedToStartup_C, peer_state == PEER_FAILED && peer_next == PEER_STARTUP, clk, rst_n)
+  `ERY_COVER(PeerOkToStartup_C, peer_state == PEER_OK && peer_next == PEER_STARTUP, clk, rst_n)
+  `ERY_COVER(PeerStartupAgain_C, peer_state == PEER_STARTUP && peer_entry, clk, rst_n)
+  `ERY_COVER(PeerStartupToDisabled_C, peer_state == PEER_STARTUP && peer_next == PEER_DISABLED, clk, rst_n)
+  `ERY_COVER(PeerOkToDisabled_C, peer_state == PEER_OK && peer_next == PEER_DISABLED, clk, rst_n)
+  `ERY_COVER(PeerFailedToDisabled_C, peer_state == PEER_FAILED && peer_next == PEER_DISABLED, clk, rst_n)
+
+  `ERY_COVER(PeerShort_C, peer_invalid && peer_reason == PR_SHORT, clk, rst_n)
+  `ERY_COVER(PeerLong_C, peer_invalid && peer_reason == PR_LONG, clk, rst_n)
+  `ERY_COVER(PeerCrc_C, peer_invalid && peer_reason == PR_CRC, clk, rst_n)
+  `ERY_COVER(PeerType_C, peer_invalid && peer_reason == PR_TYPE, clk, rst_n)
+  `ERY_COVER(PeerSequence_C, peer_invalid && peer_reason == PR_SEQUENCE, clk, rst_n)
+  `ERY_COVER(PeerExpiry_C, tb_top.u_dut.u_peer_link.expiry, clk, rst_n)
+  `ERY_COVER(PeerExpiryFailed_C, tb_top.u_dut.u_peer_link.expiry && peer_state == PEER_FAILED, clk, rst_n)
+
+  `ERY_COVER(PeerEchoRestart_C, tb_top.u_dut.u_peer_link.echo_restart, clk, rst_n)
+  `ERY_COVER(PeerRelearn_C, tb_top.u_dut.u_peer_link.take_valid && tb_top.u_dut.u_peer_link.relearn_q &&
+             tb_top.u_dut.u_peer_link.rx_seq != tb_top.u_dut.u_peer_link.seq_q + 32'd1, clk, rst_n)
+  `ERY_COVER(PeerRestartCommand_C, tb_top.u_dut.u_peer_link.restart_taken, clk, rst_n)
+  `ERY_COVER(PeerAutoRestart_C, tb_top.u_dut.u_peer_link.auto_restart, clk, rst_n)
+  `ERY_COVER(PeerTripOnLoss_C, tb_top.u_dut.u_peer_link.trip_o, clk, rst_n)
+  `ERY_COVER(PeerTxReplaced_C, tb_top.u_dut.u_peer_link.u_tx.replace, clk, rst_n)
+
+  // a zero of an older telegram still in the held word when the pass samples it
+  `ERY_COVER(PeerHeldCatch_C, peer_vote_start && peer_state == PEER_OK &&
+             ((peer_newest[0] & ~peer_held[0]) | (peer_newest[1] & ~peer_held[1])) != '0, clk, rst_n)
+
+  // the last beat of a telegram on the vote start clock
+  `ERY_COVER(PeerVoteStartEdge_C, peer_vote_start_q && tb_top.u_dut.u_peer_link.take_held, clk, rst_n)
+
   // TAP states and instructions, followed from the port pins
   typedef enum logic [3:0] {
     TAP_RESET,
