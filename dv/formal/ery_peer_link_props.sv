@@ -161,6 +161,7 @@ module ery_peer_link_props
     if (!started_q) begin
       assume (!rst_ni);
     end
+`ifndef PEER_SEQ_PROOF
     if (rst_ni) begin
       PeerZeroReached : assert (&zero_reached);
       ActionWhileNotOk : assert (action_taken);
@@ -173,6 +174,7 @@ module ery_peer_link_props
       ActionApplied : cover (sampled_q && !ok_q && !disabled_q && enable_q[0] && action_q[0] &&
                              group_q[0] == vote_group_i);
     end
+`endif
   end
 `else
   PeerZeroReached_A :
@@ -215,4 +217,171 @@ bind ery_peer_link ery_peer_link_props u_peer_link_props (
     .effect_q        (effect_q),
     .target_q        (target_q),
     .applied_q       (applied_q)
+);
+
+// Numbers of the telegrams sent and the mark of the round-trip watchdog, followed from the
+// sending stream: a telegram starts when its first beat is first offered, and its number counts
+// the starts since the latest enable, modulo 2^32.
+module ery_peer_seq_props
+  import ery_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 m_tvalid_o,
+    input logic                 m_tready_i,
+    input logic [WordWidth-1:0] m_tdata_o,
+    input logic                 m_tlast_o,
+    input logic                 enable,
+    input peer_state_e          state_q,
+    input logic                 startup_entry,
+    input logic                 disable_event,
+    input logic                 expiry,
+    input logic                 take_valid,
+    input logic [31:0]          rx_echo,
+    input logic                 echo_restart,
+    input logic                 mark_valid_q,
+    input logic [31:0]          mark_seq_q,
+    input logic [31:0]          tx_seq_q
+);
+
+  // starts and beats on the stream
+  logic        enabled_q;
+  logic        enable_event;
+  logic        sending_q;
+  logic [2:0]  beat_q;
+  logic        start;
+  logic [31:0] next_q;
+  logic [31:0] number_q;
+  logic [31:0] number;
+
+  assign enable_event = enable && !enabled_q;
+  assign start        = m_tvalid_o && !sending_q;
+  assign number       = start ? next_q : number_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+      sending_q <= 1'b0;
+      beat_q    <= '0;
+      next_q    <= '0;
+      number_q  <= '0;
+    end else begin
+      enabled_q <= enable;
+      sending_q <= m_tvalid_o && !(m_tready_i && m_tlast_o);
+      if (m_tvalid_o && m_tready_i) beat_q <= m_tlast_o ? 3'd0 : beat_q + 3'd1;
+      if (start) number_q <= next_q;
+      next_q <= enable_event ? 32'd0 : next_q + 32'(start);
+    end
+  end
+
+  // the number of the telegram before, while no enable came between
+  logic        previous_valid_q;
+  logic [31:0] previous_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_valid_q <= 1'b0;
+      previous_q       <= '0;
+    end else if (enable_event) begin
+      previous_valid_q <= 1'b0;
+    end else if (m_tvalid_o && m_tready_i && beat_q == 3'd1) begin
+      previous_valid_q <= 1'b1;
+      previous_q       <= m_tdata_o;
+    end
+  end
+
+  // The first telegram that starts after a restart is the mark. One that starts on the restart
+  // clock itself is not, and the mark counts from its own start clock.
+  logic        restart;
+  logic        mark_valid_own_q;
+  logic [31:0] mark_own_q;
+  logic        mark_valid;
+  logic [31:0] mark;
+  logic        echo_reached;
+
+  assign mark_valid   = mark_valid_own_q || start;
+  assign mark         = mark_valid_own_q ? mark_own_q : next_q;
+  assign echo_reached = take_valid && mark_valid && rx_echo - mark < 32'h8000_0000;
+  assign restart      = startup_entry || expiry || echo_reached;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_own_q <= 1'b0;
+      mark_own_q       <= '0;
+    end else if (disable_event || (state_q == PEER_DISABLED && !startup_entry) || restart) begin
+      mark_valid_own_q <= 1'b0;
+    end else if (start && !mark_valid_own_q) begin
+      mark_valid_own_q <= 1'b1;
+      mark_own_q       <= next_q;
+    end
+  end
+
+  logic numbered;
+  logic wrapped;
+  logic mark_right;
+  logic counter_kept;
+
+  assign numbered = !(m_tvalid_o && beat_q == 3'd1) || m_tdata_o == number;
+  assign wrapped = !(m_tvalid_o && beat_q == 3'd1 && previous_valid_q && previous_q == 32'hFFFF_FFFF) ||
+      m_tdata_o == 32'd0;
+  assign mark_right = echo_restart == echo_reached;
+  assign counter_kept = tx_seq_q == next_q + 32'(start) && mark_valid_q == mark_valid &&
+      (!mark_valid_q || mark_seq_q == mark);
+
+`ifdef PEER_SEQ_PROOF
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      SequenceNumbered : assert (numbered);
+      SequenceWrapsToZero : assert (wrapped);
+      MarkComparedModulo : assert (mark_right);
+      CounterKept : assert (counter_kept);
+    end
+  end
+`else
+  SequenceNumbered_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) numbered)
+  else $error("%m: SequenceNumbered_A failed");
+
+  SequenceWrapsToZero_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wrapped)
+  else $error("%m: SequenceWrapsToZero_A failed");
+
+  MarkComparedModulo_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_right)
+  else $error("%m: MarkComparedModulo_A failed");
+
+  CounterKept_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) counter_kept)
+  else $error("%m: CounterKept_A failed");
+`endif
+
+endmodule
+
+bind ery_peer_link ery_peer_seq_props u_peer_seq_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .m_tvalid_o   (m_tvalid_o),
+    .m_tready_i   (m_tready_i),
+    .m_tdata_o    (m_tdata_o),
+    .m_tlast_o    (m_tlast_o),
+    .enable       (cfg_i.enable),
+    .state_q      (state_q),
+    .startup_entry(startup_entry),
+    .disable_event(disable_event),
+    .expiry       (expiry),
+    .take_valid   (take_valid),
+    .rx_echo      (rx_echo),
+    .echo_restart (echo_restart),
+    .mark_valid_q (mark_valid_q),
+    .mark_seq_q   (mark_seq_q),
+    .tx_seq_q     (tx_seq_q)
 );
