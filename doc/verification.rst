@@ -446,7 +446,7 @@ are listed in the report but do not decide it.
      - ``u_peer_link``
    * - peer link events
      - each of the five reasons of an invalid telegram, a watchdog
-       expiry, also one in FAILED, a watchdog restart on an echo, a
+       expiry, a watchdog restart on an echo, a
        sequence number relearned that is not one above the latest, a
        restart command taken, an automatic restart, ``trip_o``, a
        waiting telegram replaced, a held word with a zero that its

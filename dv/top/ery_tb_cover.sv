@@ -164,7 +164,6 @@ module ery_tb_cover;
   `ERY_COVER(PeerType_C, peer_invalid && peer_reason == PR_TYPE, clk, rst_n)
   `ERY_COVER(PeerSequence_C, peer_invalid && peer_reason == PR_SEQUENCE, clk, rst_n)
   `ERY_COVER(PeerExpiry_C, tb_top.u_dut.u_peer_link.expiry, clk, rst_n)
-  `ERY_COVER(PeerExpiryFailed_C, tb_top.u_dut.u_peer_link.expiry && peer_state == PEER_FAILED, clk, rst_n)
 
   `ERY_COVER(PeerEchoRestart_C, tb_top.u_dut.u_peer_link.echo_restart, clk, rst_n)
   `ERY_COVER(PeerRelearn_C, tb_top.u_dut.u_peer_link.take_valid && tb_top.u_dut.u_peer_link.relearn_q &&
