@@ -877,8 +877,10 @@ branches (98.7%) of ``rtl/`` (``make coverage-ci``), ``ery_peer_link``
 and ``ery_peer_tx`` at 100%, and hits 63 of the
 69 cover points of the test plan, ``ResyncChunkCrc_C`` among them
 (``resync_chunk_crc``). The other six are the points of
-``dv/coverage/regress_points.txt``. The test plan has no cover point
-of the peer link yet. ``make regress`` and ``make
+``dv/coverage/regress_points.txt``. The 28 cover points of the peer
+link were added to the test plan after this run, and the first seeds of
+the peer tests hit every one of them (see Results of the peer link
+tests). ``make regress`` and ``make
 coverage`` were not run on this tree. On the release 1.0 tree the whole
 suite of 138 passing runs (29 unit benches and 109 top-level runs)
 covered 6,004 of 6,081 lines (98.7%) and 1,433 of 1,456 branches
@@ -1520,7 +1522,9 @@ readings:
        (DR-25)
    * - ``peer_seq_wrap``
      - the peer's sequence numbers cross 2^32 with the link OK; echoes
-       behind the mark and 2^31 ahead of it never restart the watchdog
+       behind the mark and 2^31 ahead of it never restart the watchdog.
+       The block's own numbers cannot cross 2^32 in a test, and their
+       wrap is proved instead (``peer_seq`` in Formal)
    * - ``peer_commit``
      - a remap while telegrams flow keeps the link OK and moves the
        applied word, a disable stops the telegrams, an enable starts
@@ -1547,11 +1551,13 @@ readings:
 Results of the peer link tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every run of ``tests_peer.list`` was made on the tree that merges the
-peer link, its wiring and these tests (``make run/top/<test>:<seed>``
-with the bench built as ``make test`` builds it). The runs below pass.
-Seed 1 has a peer cycle of 6,421 clocks, seed 2 of 41,003 and seed 3
-of 639,963, against the local cycle of 64,000.
+Every run of ``tests_peer.list`` was made on the tree that checks the
+old groups on a map change and adds ``peer_replace`` and the peer link
+cover points (``make run/top/<test>:<seed>``, three runs at a time on
+the shared machine at a load average between 20 and 28, with the bench
+built as ``make test`` builds it). All 26 runs pass. Seed 1 has a peer
+cycle of 6,421 clocks, seed 2 of 41,003 and seed 3 of 639,963, against
+the local cycle of 64,000.
 
 .. list-table::
    :header-rows: 1
@@ -1562,50 +1568,79 @@ of 639,963, against the local cycle of 64,000.
      - Run time and figures
    * - ``peer_corrupt``
      - 1, 2, 3
-     - 168 s, 186 s, 759 s
+     - 155 s, 176 s, 683 s
    * - ``peer_misroute``, ``peer_repeat``, ``peer_delete``,
        ``peer_insert``, ``peer_length``, ``peer_seq_wrap``
      - 1
-     - 199 s, 149 s, 143 s, 140 s, 148 s, 153 s
+     - 164 s, 111 s, 138 s, 147 s, 161 s, 191 s
    * - ``peer_reorder``
      - 1, 2
-     - 137 s, 149 s
+     - 144 s, 143 s
    * - ``peer_delay_queue``
      - 1, 2, 3
-     - 155 s, 187 s, 842 s
+     - 153 s, 195 s, 850 s
    * - ``peer_babble``
      - 1
-     - 137 s, one ``EV_PEER`` record for each state change while
-       babbling across the trip
+     - 156 s, 13 ``EV_PEER`` records for 13 state changes, 11 of them
+       while babbling across the trip
    * - ``peer_mutual``
      - 1, 2
-     - 138 s, 147 s
+     - 152 s, 172 s
    * - ``peer_short_demand``
      - 1
-     - 121 s
+     - 134 s
    * - ``peer_silent``, ``peer_cut``
      - 1
-     - 110 s, 135 s
+     - 139 s, 165 s
    * - ``peer_commit``
      - 1, 2
-     - 152 s, 162 s
+     - 202 s, 204 s
    * - ``peer_reset``
      - 1
-     - 123 s
+     - 154 s
+   * - ``peer_replace``
+     - 1, 2
+     - 221 s, 184 s, one telegram replaced in a stall of 192,816
+       clocks at each seed, the telegram after the stall numbered one
+       above the stalled one (3 after 2, 5 after 4) and echoing 42
+       where the replaced one held 32 (seed 2: 9 and 8)
    * - ``peer_perf``
      - 1
-     - 150 s, ``output_latency_peer`` 442 clocks at worst over 27 cycles
-       (target 1,024)
+     - 154 s, ``output_latency_peer`` 442 clocks at worst (target
+       1,024)
+
+Every run prints how many of the block's telegrams were checked and
+how many cross-trip words came from a boundary that changed the map.
+Over the 26 runs 58 such words were checked, each against the old
+group and each on a map change that moved the group, and the block sent
+the old group every time. Most tests enable the link with a change of
+``TX_GROUP0`` and ``TX_GROUP1`` from the reset map, ``peer_commit``
+remaps a running link and ``peer_reset`` enables it twice. In ``peer_babble``, ``peer_cut`` and
+``peer_silent`` the words of the enabling boundary are left unchecked
+because the trip state changed near it. In ``peer_delay_queue`` the
+oldest telegram in a sampled held word was at most 85,910, 188,656 and
+1,350,481 clocks old at seeds 1, 2 and 3, against bounds of 281,600,
+419,968 and 2,815,744 clocks.
 
 The first runs of these tests, on a tree that took the transmitted
 word from ``vote_out_t.energize``, found the cross-trip word sent after
 the peer AND (0xBFDF_BFB5 for the vote 0xBFDF_BFBD when the peer
 cleared bit 3, and 0 while the link was not OK), the fault of DR-23.
 The unit now takes ``local_energize``, and ``peer_mutual`` and every
-test that checks the cross-trip words pass on it. In ``peer_delay_queue`` the oldest telegram
-in a sampled held word was at most 85,910, 188,656 and 1,350,481 clocks
-old at seeds 1, 2 and 3, against bounds of 281,600, 419,968 and
-2,815,744 clocks.
+test that checks the cross-trip words pass on it.
+
+Of the 28 peer link cover points of the test plan, every one is hit by
+the first seed of the tests (the CI set), read from the coverage files
+of these runs with ``dv/coverage/report.py``, the script of ``make
+coverage-ci``. ``peer_replace`` alone reaches the replaced telegram, the
+wrong type, OK to STARTUP, an entry to STARTUP from STARTUP, and
+STARTUP and FAILED to DISABLED. ``peer_perf`` alone reaches a telegram
+taken on the clock after a vote start, and ``peer_short_demand`` and
+``peer_mutual`` the zero caught in the held word. A watchdog expiry while FAILED is not
+reached by any top-level test and is left to the ``peer_link`` unit
+test. In these runs ``ery_peer_link`` has 223 of 227 lines and 73 of 76
+branches covered, and ``ery_peer_tx`` all of its 46 lines and 16
+branches.
 
 Safety peer link bench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1681,7 +1716,9 @@ random registers and unmapped indices.
        delays, gaps, backpressure, trips, map, group and ID commits,
        restart commands and resets
 
-``make run/unit/peer_link`` passes at seeds 1 to 5, at seed 1 with
+On the tree with ``peer_replace`` and the numbering proof, ``make
+run/unit/peer_link`` passes at seed 1 with 1,181,143 checks over 197,188
+clocks. It passed before at seeds 1 to 5, at seed 1 with
 1,201,767 checks over 201,412 clocks in about 1 s, and under Icarus
 Verilog (``SIM=icarus``, seed 1) with 1,212,864 checks in 77 s. The
 unit is not yet instanced in ``ery_top``, so ``make lint`` does not
@@ -1807,6 +1844,22 @@ the behaviour the property is about.
        trip word of a group is all ones when an enabled entry with the
        de-energize action targets it and 0 otherwise, and in a pass that
        started with the link DISABLED it is always 0
+   * -
+     - ``SequenceNumbered``
+     - the sequence word of every telegram sent is the number of
+       telegrams started on ``peer_tx`` (first beat offered) since the
+       latest enable, modulo 2^32, as the property module counts them
+   * -
+     - ``SequenceWrapsToZero``
+     - a telegram sent after one numbered 0xFFFF_FFFF, with no enable
+       between, carries 0
+   * -
+     - ``MarkComparedModulo``
+     - a valid telegram restarts the round-trip watchdog on its echo
+       exactly when a telegram is marked and the echo minus the mark,
+       modulo 2^32, is below 2^31. The property module keeps its own
+       mark, the number of the first telegram that starts after a
+       restart
 
 Assumptions and cuts
 ~~~~~~~~~~~~~~~~~~~~
@@ -1862,9 +1915,33 @@ Assumptions and cuts
   zeros held, the vote start sample). Which telegrams are valid is left
   to the ``peer_link`` unit test, as is the bound on the age of the
   applied words.
+* The three numbering properties run as a proof of their own
+  (``peer_seq``), built with ``PEER_SEQ_PROOF`` so that the two
+  properties above are left out of it, on the same free configuration.
+  They watch the entries to STARTUP and DISABLED, the expiry, the valid
+  telegram and its echo, the echo restart, the mark and ``PEER_TX_SEQ``
+  inside the unit. A helper assertion (``CounterKept``) ties the unit's
+  counter and mark to the module's own. No trace from reset reaches the
+  counter value 0xFFFF_FFFF within a depth a proof can run, so the wrap
+  is shown by the unbounded proof, whose inductive invariant holds for
+  every value of the counter.
 
 Results
 ~~~~~~~
+
+The ``peer_seq`` proof was added later and run alone
+(``dv/formal/run.sh peer_seq``) at a load average near 25 on the shared
+machine. ``make formal`` was not run for it, because the whole run
+takes over ten minutes there.
+
+Against two planted faults in a copy of the unit, a counter that
+saturates at 0xFFFF_FFFF and an echo restart that also needs the echo
+to be numerically at or above the mark, ``peer_seq`` does not pass:
+``abc pdr`` gave no answer within 300 s on either, since each fault
+shows only 2^31 or more telegrams after reset. k-induction (``smtbmc``,
+depth 6) fails its induction step on ``SequenceWrapsToZero`` with the
+saturating counter, but it fails it on the correct unit too, so that
+run proves nothing either way and is not part of the flow.
 
 The ``health`` proof was run again alone after the save and restore of
 the self-test were added (``dv/formal/run.sh health``, the script of
@@ -1930,6 +2007,10 @@ The other rows are from the last whole run.
      - cover, depth 16
      - both reached
      - 3 s
+   * - ``peer_seq``
+     - unbounded, ``abc pdr``
+     - pass
+     - 186 s
 
 The steps took 3 min 0 s in all, the simulator runs 6 s of it. The
 whole ``make formal`` call took 10 min 52 s on the shared machine at a
@@ -1972,7 +2053,11 @@ The bound properties pass on the ``lib_fifo``, ``safe_state``,
 the ``soe`` bench (seeds 0 to 3), which drives a falling reset edge
 before its first clock. The peer link properties, helpers included,
 pass on the ``peer_link`` bench (seed 1, ``make formal-sim``), and fail
-there with the all-ones OK pass planted above.
+there with the all-ones OK pass planted above. The numbering properties
+and ``CounterKept`` pass on the same bench (``make formal-sim
+FORMAL_SIM_BENCHES=peer_link:ery_peer_link``, 2 s), whose own numbers
+never come near 2^32, and ``SequenceNumbered`` fails there at once
+when the number it expects is made one too high.
 
 Planted faults
 --------------
@@ -2535,22 +2620,18 @@ measured, the checks not yet run and the weaknesses found so far.
 
    * - Item
      - Reason
-   * - peer TX_GROUP at a map change
-     - the telegram built on the boundary that changes ``TX_GROUP0`` and
-       ``TX_GROUP1`` carries the vote of the old groups, as the
-       specification now states, but the reference model accepts the
-       old or the new group there, so the rule is not checked
-   * - peer coverage gaps
-     - the block's own sequence numbers never cross 2^32 in a test, so
-       the wrap of the mark comparison is shown only with echoes behind
-       the mark and 2^31 ahead of it. The replacement of a waiting
-       telegram (``PEER_TX_REPLACED``) is not driven at top level, where
-       the peer takes the block's telegrams at least half the time. The
-       peer tests were not run under Icarus Verilog, where the new files
-       build. That no beat is taken or offered on the peer ports during
-       reset is checked on every clock by the unit test and the top-level
-       peer model, not by an assertion in the RTL, because the assertion
+   * - peer tests under Icarus Verilog
+     - the peer tests were not run under Icarus Verilog, where the peer
+       files build
+   * - peer ports in reset
+     - that no beat is taken or offered on the peer ports during reset is
+       checked on every clock by the unit test and the top-level peer
+       model, not by an assertion in the RTL, because the assertion
        macros are disabled while ``rst_ni`` is low
+   * - peer counter saturation
+     - the ``peer_link`` unit bench drives no window counter to
+       saturation, and the bound on the age of the applied words is
+       checked only at the top level (``peer_delay_queue``)
    * - self-test stuck-at coverage
      - target 90%, missed for the health manager. With the table
        regenerated for the design that commits test decisions and
