@@ -1615,9 +1615,10 @@ Over the 26 runs 58 such words were checked, each against the old
 group and each on a map change that moved the group, and the block sent
 the old group every time. Most tests enable the link with a change of
 ``TX_GROUP0`` and ``TX_GROUP1`` from the reset map, ``peer_commit``
-remaps a running link and ``peer_reset`` enables it twice. In ``peer_babble``, ``peer_cut`` and
-``peer_silent`` the words of the enabling boundary are left unchecked
-because the trip state changed near it. In ``peer_delay_queue`` the
+remaps a running link and ``peer_reset`` enables it twice. In
+``peer_babble``, ``peer_cut`` and ``peer_silent`` the words of the
+enabling boundary are left unchecked because the trip state changed
+near it. In ``peer_delay_queue`` the
 oldest telegram in a sampled held word was at most 85,910, 188,656 and
 1,350,481 clocks old at seeds 1, 2 and 3, against bounds of 281,600,
 419,968 and 2,815,744 clocks.
@@ -1636,9 +1637,9 @@ coverage-ci``. ``peer_replace`` alone reaches the replaced telegram, the
 wrong type, OK to STARTUP, an entry to STARTUP from STARTUP, and
 STARTUP and FAILED to DISABLED. ``peer_perf`` alone reaches a telegram
 taken on the clock after a vote start, and ``peer_short_demand`` and
-``peer_mutual`` the zero caught in the held word. A watchdog expiry while FAILED is not
-reached by any top-level test and is left to the ``peer_link`` unit
-test. In these runs ``ery_peer_link`` has 223 of 227 lines and 73 of 76
+``peer_mutual`` the zero caught in the held word. A watchdog expiry
+while FAILED is not reached by any top-level test and is left to the
+``peer_link`` unit test. In these runs ``ery_peer_link`` has 223 of 227 lines and 73 of 76
 branches covered, and ``ery_peer_tx`` all of its 46 lines and 16
 branches.
 
@@ -1916,8 +1917,9 @@ Assumptions and cuts
   to the ``peer_link`` unit test, as is the bound on the age of the
   applied words.
 * The three numbering properties run as a proof of their own
-  (``peer_seq``), built with ``PEER_SEQ_PROOF`` so that the two
-  properties above are left out of it, on the same free configuration.
+  (``peer_seq``), built with ``PEER_SEQ_PROOF`` so that the
+  properties and helpers of ``peer_link`` are left out of it, on the
+  same free configuration.
   They watch the entries to STARTUP and DISABLED, the expiry, the valid
   telegram and its echo, the echo restart, the mark and ``PEER_TX_SEQ``
   inside the unit. A helper assertion (``CounterKept``) ties the unit's
@@ -1941,7 +1943,7 @@ to be numerically at or above the mark, ``peer_seq`` does not pass:
 shows only 2^31 or more telegrams after reset. k-induction (``smtbmc``,
 depth 6) fails its induction step on ``SequenceWrapsToZero`` with the
 saturating counter, but it fails it on the correct unit too, so that
-run proves nothing either way and is not part of the flow.
+run decides nothing and is not part of the flow.
 
 The ``health`` proof was run again alone after the save and restore of
 the self-test were added (``dv/formal/run.sh health``, the script of
