@@ -1557,8 +1557,9 @@ cover points (``make run/top/<test>:<seed>``, three runs at a time on
 the shared machine at a load average between 20 and 28, with the bench
 built as ``make test`` builds it). All 26 runs pass, with the times
 below. One cover point that no run reached was then dropped, and on
-that tree the 18 runs of the first seeds, the CI set, were made again
-and pass in 63 s to 183 s at a lower load. Seed 1 has a peer
+that tree all 26 runs were made again and pass, in 63 s to 366 s at a
+lower load (the 18 first seeds, the CI set, in 63 s to 183 s). Seed 1
+has a peer
 cycle of 6,421 clocks, seed 2 of 41,003 and seed 3 of 639,963, against
 the local cycle of 64,000.
 
@@ -1935,8 +1936,10 @@ Results
 ~~~~~~~
 
 The ``peer_seq`` proof was added later and run alone
-(``dv/formal/run.sh peer_seq``) at a load average near 25 on the shared
-machine. ``make formal`` was not run for it, because the whole run
+(``dv/formal/run.sh peer_seq``): 186 s at a load average near 25 on the
+shared machine, and 94 s on the final tree at a lower load, where
+``peer_link`` and ``peer_link_reach`` were run again with it and pass
+as before (4 s and 2 s). ``make formal`` was not run for it, because the whole run
 takes over ten minutes there.
 
 Against two planted faults in a copy of the unit, a counter that

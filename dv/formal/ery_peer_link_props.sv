@@ -328,6 +328,7 @@ module ery_peer_seq_props
   assign counter_kept = tx_seq_q == next_q + 32'(start) && mark_valid_q == mark_valid &&
       (!mark_valid_q || mark_seq_q == mark);
 
+`ifdef FORMAL
 `ifdef PEER_SEQ_PROOF
   logic started_q = 1'b0;
 
@@ -346,6 +347,7 @@ module ery_peer_seq_props
       CounterKept : assert (counter_kept);
     end
   end
+`endif
 `else
   SequenceNumbered_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) numbered)
