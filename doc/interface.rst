@@ -4,7 +4,9 @@ Erythrite-ESD interface specification
 Erythrite-ESD receives one frame per safety cycle from each of four
 redundant channel processors, checks and compares the frames, decides
 which channels may vote, votes 1,024 de-energize-to-trip outputs and
-sends the voted output frame to the output modules. This document
+sends the voted output frame to the output modules. Two hubs can run
+as a hot-standby pair, in which one drives the plant and the other
+takes over without a change in any output. This document
 specifies everything that can be seen at the ports and registers of
 ``ery_top``. Sizes and encodings are named constants in ``ery_pkg``,
 and the names below are those constants.
@@ -127,6 +129,31 @@ Ports
      - 1
      -
      - peer link backpressure
+   * - ``pair_side_i``
+     - in
+     - 1
+     -
+     - side of the hub in a pair, 0 side A, 1 side B, static
+   * - ``pair_rx_tvalid_i``, ``pair_rx_tdata_i[31:0]``, ``pair_rx_tlast_i``
+     - in
+     - 34
+     -
+     - telegrams from the other hub of the pair
+   * - ``pair_rx_tready_o``
+     - out
+     - 1
+     - 0
+     - high whenever the domain is out of reset
+   * - ``pair_tx_tvalid_o``, ``pair_tx_tdata_o[31:0]``, ``pair_tx_tlast_o``
+     - out
+     - 34
+     - 0
+     - telegrams to the other hub of the pair
+   * - ``pair_tx_tready_i``
+     - in
+     - 1
+     -
+     - pair link backpressure
    * - ``out_enable_o``
      - out
      - 1
@@ -221,8 +248,19 @@ is the CRC-32C of every word before it.
      - 23:16
      - chunk index (STATE and forwarded STATE frames, else 0)
    * - 2
+     - 25:24
+     - role of the sending hub (``pair_role_e``) in a frame the hub
+       sends, else 0
+   * - 2
+     - 26
+     - side of the sending hub in a frame the hub sends while paired,
+       else 0
+   * - 2
      - 31
      - last chunk flag (STATE and forwarded STATE frames, else 0)
+
+Header word 2 bits 30:27 are 0. A channel sends bits 30:24 as 0, and the
+receivers do not check them.
 
 .. list-table:: Frame types
    :header-rows: 1
@@ -330,7 +368,8 @@ link. Word 1 holds k and word 2 holds 194.
      - Content
    * - 0
      - bits 2:0 system mode (``sys_mode_e``), bit 3 tripped, bit 4 no
-       voting channel, bit 8 agreed data valid, bits 31:16 zero
+       voting channel, bit 8 agreed data valid, bits 31:16 pair epoch
+       (0 while pairing is disabled)
    * - 1
      - channel states, bits 4c+2:4c for channel c (``chan_state_e``)
    * - 2 to 65
@@ -371,7 +410,7 @@ Output frame
      - Content
    * - 0
      - bit 0 trip flag, bit 1 pulse test valid, bits 12:8 pulse test
-       group
+       group, bits 31:16 pair epoch (0 while pairing is disabled)
    * - 1
      - pulse test mask, 1 marks an output of the group to be pulsed
    * - 2 to 33
@@ -462,7 +501,8 @@ signal or beat is on clock c when the logic samples it on that edge.
 The first tick is on the 8,192nd clock (``FirstTickDelay``) after the
 clock on which the domain leaves reset, and starts cycle 1. Every later tick comes
 ``PERIOD`` clocks after the previous one and increments the cycle
-number. Cycle numbers are 32 bits wide and wrap.
+number. A paired STANDBY corrects the interval and may take the
+primary's cycle number as given in `Ticks`_. Cycle numbers are 32 bits wide and wrap.
 
 Window k opens ``WIN_OPEN`` clocks after tick k and closes ``WIN_CLOSE``
 clocks after it. A beat belongs to window k when it transfers on a clock
@@ -505,9 +545,12 @@ isolated at a decision never contributes to the agreed data, the trip
 comparison or the vote of that cycle.
 
 The output frame of cycle k starts (first ``om_tx_tvalid_o``) no later
-than 1,024 clocks after evaluation starts. The configuration boundary
-of cycle k is the clock after the last vote word of the cycle has been
-formed. Idle time runs from the configuration boundary to the opening
+than 1,024 clocks after evaluation starts. A paired STANDBY holds its
+vote pass for the primary's decision telegram (see `Tracking`_), so
+this bound applies to a PRIMARY and to a hub with pairing disabled.
+
+The configuration boundary of cycle k is the clock after the last vote
+word of the cycle has been formed. Idle time runs from the configuration boundary to the opening
 of window k+1.
 
 Changes to ``PERIOD``, ``WIN_OPEN`` and ``WIN_CLOSE`` take effect from
@@ -831,7 +874,10 @@ set in ``GROUP_1OO2`` is de-energized when any voting channel demands
 it. An analog point in trip state de-energizes every output of its
 group when its group is enabled. With no voting channel every output is
 de-energized. The applied words of the safety peer link are ANDed into
-the voted outputs of their target groups (see `Safety peer link`_). While the system is tripped the output image is all zero.
+the voted outputs of their target groups (see `Safety peer link`_). A
+paired STANDBY that has the primary's decision telegram votes with the
+primary's analog group trip word and applied peer words (see
+`Tracking`_). While the system is tripped the output image is all zero.
 
 The agreed input bit is the value held by most channels of the voting
 set, with a tie giving 0.
@@ -922,7 +968,15 @@ The system trips when any cause is latched.
    * - 9
      - ``TC_PEER``
      - safety peer link enabled, set to trip on loss and not OK
-       (present while so)
+       (present while so), never on a paired STANDBY
+   * - 10
+     - ``TC_PAIR_PRIMARY``
+     - the primary shows a trip to a paired STANDBY (present while so,
+       see `Pair trips`_)
+   * - 11
+     - ``TC_PAIR``
+     - takeover or claim while not ready, a release that shows a trip,
+       or the standby's readback check (see `Pair trips`_)
 
 A trip drives ``out_enable_o`` low and ``out_enable_n_o`` high, and
 forces the output image to zero, within 64 clocks of the cause whatever
@@ -1015,9 +1069,10 @@ it, lower channel numbers first at one decision, and serves one at a
 time.
 
 Start. At a tick k at which the engine is idle, the head of the queue
-is still in RESYNC and at least two channels vote, the resync of cycle
-k starts. The donor is the lowest-numbered voting channel that belonged
-to the majority hash group at the latest decision, or the
+is still in RESYNC, at least two channels vote and the hub is not a
+paired STANDBY, the resync of cycle k starts. The donor is the
+lowest-numbered voting channel that belonged to the majority hash
+group at the latest decision, or the
 lowest-numbered voting channel when that decision found no majority
 group or no member of the group votes after it. The group is formed over
 the reference set R of that decision (see `Comparison and
@@ -1092,6 +1147,11 @@ from where ``AUTO_RESYNC`` or a new command queues it again.
    * - 10
      - buffer ECC
      - an uncorrectable word in the chunk buffer
+   * - 11
+     - role change
+     - the hub stops being PRIMARY during the transfer; the engine
+       returns to idle at once without a marker, and the queue is
+       cleared
 
 Where several reasons meet at one decision, the lowest code other
 than 0 is counted, so a software isolate of the donor counts as a donor
@@ -1137,6 +1197,8 @@ trusted. The link layer alone detects corruption, repetition, deletion,
 insertion, wrong order, delay and masquerade. Each side sends one
 telegram per safety cycle on ``peer_tx`` and receives the peer's
 telegrams on ``peer_rx``. The unit ``ery_peer_link`` owns both ports.
+Its telegram layer (CRC, sequence, echo, round-trip watchdog and link
+states) is shared with the pair link of `Hot-standby pairing`_.
 
 Telegram
 ~~~~~~~~
@@ -1152,10 +1214,10 @@ A telegram is six 32-bit words, with ``tlast`` on the sixth.
      - Content
    * - 0
      - header
-     - [31:24] telegram type 0x31, [15] sender tripped, [14:12] sender
-       mode (``sys_mode_e``), [9:8] state of the link the sender
-       receives (``peer_state_e``); every other bit is sent as 0 and
-       not checked
+     - [31:24] telegram type 0x31, [23:16] sender's pair epoch bits
+       7:0, [15] sender tripped, [14:12] sender mode (``sys_mode_e``),
+       [9:8] state of the link the sender receives (``peer_state_e``);
+       every other bit is sent as 0 and not checked
    * - 1
      - sequence
      - number of this telegram, counting every telegram the sender
@@ -1234,6 +1296,22 @@ outcome of a telegram is decided on the clock after its last beat. A
 telegram whose first beat came before the clock on which the link was
 enabled, disabled or entered STARTUP is dropped without a count, and so
 is every telegram while the link is disabled.
+
+Epoch. A pair of hubs sends its peer telegrams from whichever hub is
+PRIMARY, under one sending ID, and header bits 23:16 carry the low byte
+of that hub's pair epoch (0 from a hub with pairing disabled). After
+the type check, the receiver takes d, the epoch of the telegram minus
+that of the latest valid telegram, modulo 256. With d from 1 to 127
+the telegram's epoch is higher, the sequence is relearned from it
+without a sequence fault, and the link stays in its state. With d from
+128 to 255 the telegram is from an earlier primary. It is dropped
+without any effect, counted in ``PEER_EPOCH`` and is neither valid nor
+invalid. While the sequence is relearned any epoch is taken. A remote
+solver therefore sees one sender across a takeover or handover of the
+pair, whether or not the old primary sent its last telegram, and a
+telegram of the old primary that a switch delivers late does not fail
+the link. With epochs that never change, as from an unpaired hub, the
+receiver behaves as before.
 
 Round-trip watchdog
 ~~~~~~~~~~~~~~~~~~~
@@ -1413,7 +1491,9 @@ a boundary that changes them still carries the groups of the pass that
 ended there. The header carries the tripped flag, the mode and
 the link state that the clock leaves the link in (STARTUP on the
 boundary that enables it), and the echo is the sequence number of the
-newest valid telegram received.
+newest valid telegram received. On a paired hub the header also
+carries the pair epoch, and a STANDBY builds no telegram (see `Duties
+of a standby`_).
 
 A telegram starts on the clock its first beat is first offered, because
 an offered beat must stay on the stream until it is taken. A telegram
@@ -1473,6 +1553,11 @@ Requests that meet
    * - transmit trigger while the previous telegram waits
      - a started telegram is sent whole, one waiting behind it is
        replaced and counted
+   * - valid CRC and type, higher epoch and a sequence number that
+       does not follow
+     - valid, the sequence is relearned, the state stays
+   * - valid CRC and type, lower epoch
+     - dropped and counted in ``PEER_EPOCH``, nothing else changes
 
 Reset
 ~~~~~
@@ -1484,6 +1569,877 @@ configuration returns to its reset values, so the link is DISABLED and
 nothing is sent until a commit enables it. The receiver drops beats up
 to the first ``tlast``. The sequence of sent telegrams starts again at
 0 at each enable, and the counters return to 0.
+
+Hot-standby pairing
+-------------------
+
+Two hubs, side A and side B, on separate chips with separate clocks of
+the same nominal frequency, can run as a pair. One is PRIMARY. Its SYNC
+frames pace the channels and its output frames drive the plant. The
+other is STANDBY. It receives the same channel frames and readback
+frames over its own links, evaluates every cycle itself, takes the
+primary's decision over the pair link and sends its own frames, marked
+as the standby's, so that it can take over without a change in any
+output. The unit ``ery_pair_ctrl`` owns the role, the epoch, readiness,
+takeover and handover.
+
+Pairing is enabled by ``PAIR_CTRL`` bit 0 in the core bank, which is
+clear after reset. With it clear, the role is ALONE, the pair link is
+DISABLED, ``pair_tx_tvalid_o`` stays low, every field that this section
+adds to a frame or telegram is sent as 0, the trip causes
+``TC_PAIR_PRIMARY`` and ``TC_PAIR`` are never present, and the hub
+behaves exactly as it does without pairing.
+
+Roles and epoch
+~~~~~~~~~~~~~~~
+
+.. list-table:: ``pair_role_e``
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Code
+     - Role
+     - Meaning
+   * - 0
+     - ALONE
+     - pairing disabled
+   * - 1
+     - PRIMARY
+     - claims the plant, its frames are followed
+   * - 2
+     - STANDBY
+     - tracks the primary, its frames are not followed
+
+The side is ``pair_side_i`` (0 for side A, 1 for side B), taken on the
+clock on which the domain leaves reset and held until the next reset.
+
+The epoch is a 16-bit number that orders the claims. A PRIMARY holds
+the epoch it claims. A STANDBY holds the epoch of the newest valid
+telegram that claimed PRIMARY, and a releasing hub keeps the epoch
+it released. A claim outranks another when its epoch is higher, or when
+the epochs are equal and it comes from side A. The epoch is compared
+as an unsigned number and saturates at 65,535, where the side alone
+decides between claims. With pairing disabled it is 0.
+
+Every frame the hub sends on a channel link or the output module link
+carries the role in header word 2 bits 25:24 and the side in bit 26,
+which is 0 while pairing is disabled (see `Frames`_). SYNC and output
+frames also carry the epoch in payload word 0 bits 31:16. The role and
+epoch in a frame are those of the clock on which its header is built.
+
+.. list-table:: Role changes
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - From
+     - To
+     - When
+   * - any
+     - ALONE
+     - the configuration boundary that commits ``PAIR_CTRL`` bit 0
+       clear; the epoch becomes 0
+   * - ALONE
+     - PRIMARY
+     - the boundary that commits bit 0 set, on side A; the epoch
+       becomes 1
+   * - ALONE
+     - STANDBY
+     - the boundary that commits bit 0 set, on side B; the epoch
+       becomes 0
+   * - STANDBY
+     - PRIMARY
+     - a takeover (see `Takeover`_), with the held epoch plus 1
+   * - STANDBY
+     - PRIMARY
+     - a valid release for the acknowledged handover (see
+       `Handover`_), with the release's epoch plus 1
+   * - PRIMARY
+     - STANDBY
+     - the release at a handover tick; the epoch is kept
+   * - PRIMARY
+     - STANDBY
+     - a valid telegram whose claim outranks its own; it takes that
+       epoch
+
+A role taken at a boundary or a tick shows on the clock after it. A
+role taken on a telegram shows on the clock after the telegram's
+outcome is decided. Every role change clears readiness and the matched
+count. A STANDBY never claims PRIMARY on its own except by takeover or
+a valid release.
+
+Telegrams
+~~~~~~~~~
+
+The pair link is a black channel with the telegram layer of the safety
+peer link: CRC-32P4 started from a connection ID, a sequence number
+that counts every telegram the sender starts since its link was
+enabled, the echo of the newest valid telegram received, the round-trip
+watchdog and the link states. `Safety peer link`_ defines these, and
+this section gives only what differs. Every telegram type has a length
+of its own, and all types share one sequence of numbers in each
+direction.
+
+.. list-table:: Telegram types of the pair link
+   :header-rows: 1
+   :widths: 18 8 10 20 44
+
+   * - Type
+     - Code
+     - Words
+     - Sender
+     - Sent
+   * - ``TG_DECISION``
+     - 0x41
+     - 34
+     - PRIMARY
+     - at every vote pass start
+   * - ``TG_TRIP``
+     - 0x42
+     - 6
+     - PRIMARY
+     - on the clock after the system becomes tripped
+   * - ``TG_STATUS``
+     - 0x43
+     - 11
+     - STANDBY
+     - at every configuration boundary, except while releasing
+   * - ``TG_RELEASE``
+     - 0x44
+     - 6
+     - the releasing hub
+     - at the handover tick, then at every boundary and tick until the
+       release ends
+
+Words 0 to 2 of every pair telegram are the header, the sequence number
+and the echo, and the last word is the CRC-32P4 of every word before it.
+
+.. list-table:: Header word of a pair telegram
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Field
+   * - 31:24
+     - telegram type
+   * - 23:8
+     - sender's epoch
+   * - 7:6
+     - sender's role (``pair_role_e``)
+   * - 5
+     - sender's side
+   * - 4
+     - sender tripped on the clock the telegram is built
+   * - 3:2
+     - state of the pair link the sender receives (``peer_state_e``)
+   * - 1:0
+     - sent as 0, not checked
+
+.. list-table:: ``TG_DECISION`` payload
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Content
+   * - 3
+     - cycle k of the evaluation
+   * - 4
+     - clocks from the primary's tick k to the clock on which the first
+       beat of this telegram is first offered, the tick clock being 0
+   * - 5
+     - [0] handover announced, other bits 0
+   * - 6
+     - announced handover cycle h, 0 when none
+   * - 7, 8, 9
+     - CRC of the core bank, the analog point table and the job table
+       in force after the configuration boundary of cycle k
+   * - 10
+     - [15:0] channel states, channel c in bits 4c+2:4c as in
+       ``CHAN_STATE``; [19:16] voting channels; [22:20] mode; [24]
+       start-up decision; [25] ``TC_NO_VOTER`` present; [26]
+       ``TC_DEGRADED`` present; [27] hash split
+   * - 11
+     - probation counts, channel c in bits 5c+4:5c
+   * - 12
+     - persistence counts, channel c in bits 8c+7:8c
+   * - 13
+     - remaining 1oo1 cycles
+   * - 14 to 21
+     - analog trip states after the agreed pass of cycle k, point p in
+       bit p mod 32 of word 14 + p / 32
+   * - 22
+     - analog group trip word of this vote pass, bit g set when an
+       analog point in trip state de-energizes group g
+   * - 23, 24
+     - applied peer words 0 and 1 of this vote pass, all ones for an
+       entry without effect
+   * - 25
+     - payload CRC of the previous per-cycle output frame
+   * - 26
+     - pulse test of this cycle's output frame: [4:0] group, [31] valid
+   * - 27
+     - pulse test mask
+   * - 28
+     - peer link: [1:0] state (``peer_state_e``), [2] a sent telegram
+       is marked, [23:4] round-trip watchdog count in microseconds
+   * - 29
+     - peer link sequence number of the next telegram to start
+   * - 30
+     - peer link marked sequence number
+   * - 31, 32
+     - peer link held words 0 and 1, just after this vote pass sampled
+       and restarted them
+   * - 33
+     - CRC
+
+Words 10 to 13 hold the health state after the decision of cycle k, as
+the live consumers read it. The content of every word is that of the
+clock on which the vote pass starts. The payload CRC of an output frame
+is the CRC-32C of its 34 payload words, in the byte order of `Check
+codes`_. It leaves out the header, so the role, side and link sequence
+number do not enter it.
+
+.. list-table:: ``TG_TRIP`` payload
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Content
+   * - 3
+     - current cycle number
+   * - 4
+     - [11:0] latched causes (``TRIP_CAUSE``)
+   * - 5
+     - CRC
+
+.. list-table:: ``TG_STATUS`` payload
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Content
+   * - 3
+     - cycle of the standby's latest evaluation
+   * - 4
+     - [0] ready, [1] locked, [2] configuration equal, [3] handover
+       acknowledged, [15:8] matched count
+   * - 5
+     - acknowledged handover cycle h, 0 when none
+   * - 6, 7, 8
+     - CRC of the active core bank, analog point table and job table
+   * - 9
+     - tick error of the newest decision telegram, signed, in clocks
+   * - 10
+     - CRC
+
+.. list-table:: ``TG_RELEASE`` payload
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Content
+   * - 3
+     - handover cycle h
+   * - 4
+     - [0] the sender was tripped on some clock from tick h to the clock
+       on which this telegram is built
+   * - 5
+     - CRC
+
+Connection IDs. Both hubs hold the same ``PAIR_ID``. Side A sends under
+``PAIR_ID`` and expects ``PAIR_ID`` XOR 1, and side B sends under
+``PAIR_ID`` XOR 1 and expects ``PAIR_ID``. Two hubs set to the same
+side therefore fail every CRC and never reach OK, while both hubs can
+hold identical configuration banks.
+
+Receive. ``pair_rx_tready_o`` is high outside reset and every beat is
+taken, as on the peer link. The type in the first beat selects the
+length. A telegram is short when ``tlast`` comes before the length of
+its type and long when it does not come on the last word. A type other
+than the four above has no length, so its telegram is checked for its
+CRC at its ``tlast`` and then fails as a type fault. The reasons and
+their order are those of the peer link. A valid telegram is handed to
+the role, tracking and handover rules in every enabled link state,
+FAILED included, and its outcome is decided on the clock after its last
+beat.
+
+Transmit. One transmitter carries every type. A telegram already
+started is sent whole, and one waiting behind it is replaced by the
+next one built and counted in ``PAIR_TX_REPLACED``, so a trip telegram
+can replace a waiting decision telegram and the reverse. A telegram
+whose build falls on the clock of a role change is built with the new
+role. The sequence number counts only telegrams that start.
+
+Link states. The pair link has the states of ``peer_state_e`` with the
+transitions of the peer link, with these differences:
+
+* ``PAIR_CTRL`` bit 0 takes the place of the peer enable, a new
+  ``PAIR_ID`` that of a new sending or receiving ID,
+* STARTUP becomes OK after ``PAIR_CTRL`` bits 15:8 consecutive valid
+  telegrams and a restart of the round-trip watchdog on an echo,
+* FAILED always returns to STARTUP at the next configuration boundary,
+  and there is no restart command,
+* the round-trip watchdog limit is ``PAIR_WDOG``.
+
+A paired hub sends at least one telegram per cycle in either role, so
+the round trip closes within about one cycle.
+
+Pair watchdog. Besides the round-trip watchdog, a STANDBY keeps the
+pair watchdog. It counts microseconds since the latest of these events:
+the entry to STANDBY, and the outcome of a valid telegram from the
+other hub that claims PRIMARY or is a release. It expires when the
+count reaches ``PAIR_WDOG``. A status telegram from the other hub does
+not restart it, so two hubs that both stand by do not hold each other
+there.
+
+``PAIR_WDOG`` multiplied by 64 must be at least 3 x ``PERIOD`` + 4,096
+clocks (a rule of the core bank). Consecutive decision telegrams of a
+running primary start less than ``PERIOD`` + ``WIN_CLOSE`` -
+``WIN_OPEN`` + 1,100 clocks apart, so one lost or invalid telegram
+never lets the watchdog expire, provided the two clocks are within
+100 ppm of each other and the delay of the pair link varies by less
+than 1,000 clocks.
+
+Tracking
+~~~~~~~~
+
+A STANDBY runs the compare pass, the health decision and the agreed
+pass of every cycle itself, from its own image banks. After the agreed
+pass it holds its vote pass until the decision telegram of the same
+cycle has arrived. The standby keeps the newest valid ``TG_DECISION``,
+and a newer one replaces it.
+
+Let L be the clock ``PAIR_DECIDE_LIMIT`` clocks after the evaluation
+start of cycle k. The match point is the first clock m before L, after
+the agreed pass has ended, on which the kept telegram is one of cycle k
+whose outcome was decided on a clock before m. The vote pass starts on
+the clock after the match point. Without a match point it starts on L,
+or on the clock after the agreed pass ends if that is later, and the
+standby votes alone.
+
+At the match point the standby compares and then loads:
+
+.. list-table:: At the match point
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Action
+   * - words 10 to 13
+     - compared with the standby's own decision of cycle k, then loaded
+       into the live result registers of both health copies (copy B
+       complemented); from the next clock the loaded state is the
+       decision's result for every consumer, the vote pass, the SYNC
+       frames, the resync engine, the trip causes and the status
+       registers included
+   * - words 14 to 21
+     - compared with the standby's own analog trip states, then loaded,
+       so that the next agreed pass starts from them
+   * - word 25
+     - compared with the payload CRC of the standby's own previous
+       per-cycle output frame
+   * - words 22 to 24
+     - used by the vote pass in place of the standby's own group trip
+       word and applied peer words
+   * - words 26, 27
+     - put into the standby's output frame of cycle k in place of its
+       own pulse test
+   * - words 28 to 32
+     - loaded into the peer link (see `Duties of a standby`_)
+
+Cycle k matches when all three compared items are equal. A cycle voted
+alone does not match. The vote pass reads the demand words of the
+loaded voting set, except that a voting channel whose frame failed at
+the standby reads as zero, which demands de-energize. A standby whose
+own links delivered the same frames as the primary's therefore sends
+the same output payload as the primary, and one that missed a frame
+still keeps the primary's channel states and only de-energizes more.
+
+The standby's own decision takes no software command and no resync
+result (see `Duties of a standby`_). A cycle in which the primary's
+decision changed a channel on such a request therefore does not match,
+and readiness is regained after ``PAIR_CTRL`` bits 23:16 matched
+cycles.
+
+Health, analog and vote words are loaded only at a match point. A
+cycle voted alone keeps the standby's own results. The load path of the
+health copies is an input like any other. In self-test mode it is
+driven from the test port, and a match point never falls inside a
+self-test job, because jobs run in idle time.
+
+Ticks
+~~~~~
+
+The standby keeps its ticks on the primary's, and a PRIMARY never
+corrects its own. At the outcome of the
+first valid decision telegram after each of its ticks, it computes the
+tick error
+
+   e = s - p - ``PAIR_LATENCY``
+
+where s is the number of clocks from the standby's latest tick to the
+clock on which the telegram's first beat transferred at ``pair_rx``
+(the tick clock being 0) and p is word 4 of the telegram. If e is at
+least ``PERIOD`` / 2, ``PERIOD`` is subtracted once, and if e is below
+-``PERIOD`` / 2, ``PERIOD`` is added once. A positive e means that the
+standby's tick came early.
+
+The correction c is e limited to the range -``PAIR_SLEW`` to
++``PAIR_SLEW``. The interval from the standby's latest tick to its next
+tick becomes ``PERIOD`` + c, but the next tick never comes earlier than
+the second clock after the correction. A telegram later in the same
+cycle does not correct again. ``PAIR_SLEW`` must exceed the drift
+between the two clocks over one cycle, and ``PAIR_LOCK`` must exceed
+that drift plus the variation of the pair link delay.
+
+The standby is locked from a telegram whose error satisfies
+-``PAIR_LOCK`` <= e <= ``PAIR_LOCK`` until one whose error does not.
+It is not locked after reset or a role change.
+
+Cycle number. The telegram tells the primary's cycle number of the
+standby's current cycle: k when e needed no wrap, k+1 when ``PERIOD``
+was subtracted and k-1 when it was added. While the standby is not
+ready and that number differs from its own, its next tick starts the
+primary's number plus 1. A ready standby never changes its cycle
+number, and a decision telegram of another cycle simply leaves it to
+vote alone.
+
+Readiness
+~~~~~~~~~
+
+The matched count counts consecutive matched cycles and saturates at
+255. Readiness is judged at every match point, after the compare:
+
+.. list-table:: A standby is ready at a match point when
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Condition
+     - Meaning
+   * - link
+     - the pair link is OK
+   * - lock
+     - the standby is locked
+   * - configuration
+     - for each bank, the CRC the standby will hold after this
+       boundary (its pending CRC if the bank swaps here, else its
+       active CRC) equals words 7 to 9 of the telegram
+   * - trip
+     - the standby's tripped state equals the telegram's tripped bit
+   * - matched count
+     - the count, with this cycle added, is at least ``PAIR_CTRL``
+       bits 23:16
+
+Between match points readiness holds, so the loss of the primary after
+its last telegram leaves the standby ready. These events clear
+readiness and set the matched count to 0 at once:
+
+* a cycle that does not match at a match point,
+* a differing tripped state at a match point,
+* an invalid telegram on the pair link or a round-trip watchdog expiry,
+  a sequence gap included,
+* the pair link leaving OK,
+* a valid decision telegram taken after a cycle that the standby voted
+  alone, which shows that the primary was still sending,
+* a role change.
+
+A lost lock or configuration difference does not clear the count but
+makes the standby not ready at the next match point. The matched count
+keeps its value across a cycle voted alone until a later decision
+telegram arrives.
+
+Takeover
+~~~~~~~~
+
+A STANDBY takes over at one of its ticks when its pair watchdog had
+expired on the clock before and no valid telegram that claims PRIMARY or is a
+release has its outcome decided on the tick clock. It becomes PRIMARY
+on that clock with its held epoch plus 1, and the SYNC frame of that
+tick is its first PRIMARY frame. A single invalid telegram never causes
+a takeover.
+
+A ready standby takes over without a change in any output. One that is
+not ready also latches ``TC_PAIR``, because its state may differ from
+the primary's. A hub that is releasing (see `Handover`_) counts as
+ready. At the takeover the new primary's vote pass stops waiting for a
+decision telegram, its peer link continues from the loaded state, and
+at its first decision as PRIMARY every channel in RESYNC is isolated as
+by a software isolate, so that ``AUTO_RESYNC`` or a command starts its
+resync again from the new primary.
+
+Handover
+~~~~~~~~
+
+A handover moves the PRIMARY role to a ready standby in two phases, so
+that no trip and no lost telegram can leave the plant without a
+primary or undo a trip.
+
+Command. A write of ``PAIR_CMD`` with bit 0 set in a written byte 0
+requests it. The request is accepted on a clock where the hub is
+PRIMARY, not tripped, no handover is running, the pair link is OK and
+the newest valid status telegram shows the standby ready. Otherwise it
+is refused, counted, shown in ``PAIR_STATUS`` bit 11 and recorded.
+
+Announcement. The first decision telegram built after an accepted
+request, that of cycle k, announces the handover for cycle h = k + 2,
+and every later decision telegram up to tick h repeats it.
+
+Acknowledgement. A standby that is ready at the match point of a
+telegram announcing h acknowledges h in its status telegrams while it
+stays ready and the announcement goes on.
+
+Release. At the primary's tick h the handover goes ahead when the
+primary is not tripped, no cause is newly latched on the tick clock,
+the pair link is OK and the newest valid status telegram taken after
+the first announcement acknowledges h and shows the standby ready. The
+SYNC frame of tick h is still built as PRIMARY. From the clock after
+the tick the hub is STANDBY and releasing, keeps its epoch e, and
+builds a ``TG_RELEASE`` for h. It repeats the release at each later
+configuration boundary and tick until it takes a valid telegram that
+claims PRIMARY with an epoch of at least e + 1, after which it is an
+ordinary standby, or until its pair watchdog expires, after which it
+takes back the PRIMARY role as a takeover with epoch e + 1. Word 4 of
+every release shows whether the hub was tripped at any time since tick
+h.
+
+Claim. A standby that takes a valid release from the other side, whose
+epoch e equals its held epoch and whose cycle h equals its
+acknowledged cycle, becomes PRIMARY with epoch e + 1. It latches ``TC_PAIR`` when the release shows a trip,
+or when it is not ready on that clock. A release that it has not
+acknowledged is ignored. A claim during the wait for a decision
+telegram ends the wait, and the vote pass starts on the next clock with
+the claimant's own results.
+
+Cancel. The handover is cancelled, counted and recorded when a cause
+is newly latched on the primary at any clock from the accepted request
+up to and including tick h, when the conditions of the release do not hold at
+tick h, or when the hub stops being PRIMARY first. The following
+decision telegrams no longer announce it, and the standby drops its
+acknowledgement.
+
+Split claims. A PRIMARY that takes a valid telegram whose claim
+outranks its own becomes STANDBY, so a split after a loss of the pair
+link ends when the link returns. During a split both hubs act as
+PRIMARY on the same channel frames and the modules follow the
+outranking claim, so software sends its trip, acknowledge and commit
+writes to both hubs.
+
+Configuration while paired
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The commit check of `Configuration banks`_ is unchanged. What differs
+is when a matched bank is swapped.
+
+PRIMARY. A bank whose check matches before the clock on which a vote
+pass starts is swapped at the configuration boundary of that cycle, as
+without pairing. A bank that matches on or after that clock waits for
+the boundary of the next cycle. The decision telegram of every cycle
+therefore announces, by words 7 to 9, each swap at its boundary.
+
+STANDBY. A standby never swaps on its own. At the configuration
+boundary of a cycle that started its vote pass at a match point, each
+matched bank whose CRC equals the telegram's CRC for that bank is
+swapped. A matched bank that has not been swapped after
+``PAIR_CTRL`` bits 31:24 boundaries, counted from the boundary after
+its match and including boundaries of cycles voted alone, is rejected
+there. It unlocks, ``COMMIT_STATUS`` shows a CRC mismatch for it and
+``PAIR_COMMIT`` shows that no match came from the primary. A commit
+that the standby requests after the primary's swap, or whose first
+announcing telegram is lost, is therefore still swapped at the next
+boundary that has a decision telegram.
+
+A matched bank that waits at a role change follows the rule of the new
+role from the next boundary.
+
+Pair trips
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Cause
+     - Source
+   * - 10
+     - ``TC_PAIR_PRIMARY``
+     - STANDBY, and the newest valid telegram from the other hub that
+       claims PRIMARY or is a release shows it tripped (present while
+       so)
+   * - 11
+     - ``TC_PAIR``
+     - a takeover or claim while not ready, a release that shows a
+       trip, or the readback check below
+
+``TC_PAIR_PRIMARY`` lets the standby follow a trip of the primary at
+once. It stops being present at a role change, so a hub that takes
+over from a tripped primary stays tripped with the cause latched and
+can then be acknowledged. While the primary is tripped the standby's
+own acknowledge is refused for a present cause.
+
+Readback check. The readback of a per-cycle output frame without the
+trip flag that the hub sent whole while STANDBY is checked, whenever it
+arrives, also after a role change. The check applies to the outputs of
+every group whose word in that frame equals its word in the per-cycle
+frame before it, except the pulsed group. When one of these outputs is
+1 in the frame and 0 in the readback, ``TC_PAIR`` is latched, because
+a primary that was lost just after it tripped may already have
+de-energized outputs that the standby's vote would energize again. Only
+readback frames that pass the checks of `Output frames`_ are checked.
+An output that fails de-energized in the field therefore also trips a
+standby.
+
+Duties of a standby
+~~~~~~~~~~~~~~~~~~~
+
+While STANDBY the hub differs from a PRIMARY in these points:
+
+* the resync engine starts no transfer, and one running when the hub
+  leaves PRIMARY ends without a marker, counted as result code 11,
+* the scheduler reports output pulse and loopback jobs as not run and
+  counts them in ``PAIR_SKIPPED``, because the channels and modules
+  answer the followed hub alone,
+* writes of ``CHAN_CMD``, ``PULSE_CMD`` and ``PEER_CMD`` complete with
+  ``pslverr_o`` and no effect, and pending channel commands and an
+  armed ``PULSE_CMD`` are cleared at the entry to STANDBY,
+* the peer link receives and counts but does not transmit, and
+  ``TC_PEER`` is not present.
+
+Peer link mirror. At every match point the peer link loads the link
+state, the next sending sequence number, the mark and its flag, the
+round-trip watchdog count and the held words from words 28 to 32. The
+watchdog goes on counting from the loaded count, and the standby's own
+receiver ANDs every valid telegram it takes in STARTUP or OK into the
+loaded held words, as the primary does. The standby's receiver keeps
+its own sequence, echo and consecutive count. Until the first load
+after an entry to STANDBY, the peer link keeps its own state.
+
+At a takeover or claim the peer link continues from this state. Its
+first telegram takes the loaded sequence number and carries the new
+epoch, so the remote solver relearns the sequence without leaving OK
+(see `Safety peer link`_) whether or not the old primary sent its last
+telegram.
+
+After a takeover
+~~~~~~~~~~~~~~~~
+
+After a takeover by a ready standby the channel states, counts, timer,
+analog trip states and voted outputs are those the primary would have
+had. These differ between the hubs:
+
+* the input discrepancy counters and the analog deviation counters,
+  which each hub forms from its own frames; a difference lasts until
+  the point agrees across the voting channels, which returns both
+  counters to 0, or both counters reach 15, so an alarm and its
+  attribution can come up to ``XCHECK_FILTER`` - 1 or the point's
+  filter count - 1 cycles earlier or later than on the old primary,
+* the agreed data of cycles that did not match,
+* link sequence numbers on the channel and output module links,
+* the window watchdog phase, the event ring, the proof-test tracker,
+  with pulse and loopback jobs aged while standing by, and the due
+  times of the scheduler.
+
+Channel processors and output modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units outside the block must follow these rules in a paired
+installation. The testbench's channel and output module models follow
+them.
+
+* A channel processor sends each frame to both hubs, with the same
+  content.
+* For each cycle, it takes the SYNC frame of the hub whose claim
+  outranks, among the SYNC frames of that cycle that claim PRIMARY. If
+  none has arrived by a deadline of its own that still lets it send its
+  cycle frame in time, it takes the SYNC frame of a STANDBY. It answers
+  resync and loopback frames of the followed hub only, and abandons a
+  snapshot in progress when the hub it follows changes.
+* An output module takes the output frames and the enable pair of both
+  hubs and acts on those of the hub it follows, the hub whose claim
+  outranks among those of its latest frames. A frame from a hub that
+  does not claim PRIMARY is never acted on.
+* An enable pair that is neither energize nor de-energize, or no frame
+  from the followed hub for the module's hold time, is a loss of that
+  hub. The module then holds its outputs, follows the next PRIMARY
+  claim that arrives within the hold time, and otherwise de-energizes.
+* An output module answers every frame it accepts whole from either
+  hub with a readback frame on that hub's link, carrying the measured
+  output states. It runs a pulse test only from a frame of the followed
+  hub and reports its result only in the readback of that frame.
+
+Takeover time. The hold time must exceed the longest time from the end
+of the last frame of the followed primary to the end of the first frame
+of the next PRIMARY, with no backpressure on the output link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Term
+     - Clocks
+   * - last PRIMARY frame to the handover tick, for a release that
+       nobody takes
+     - ``PERIOD``
+   * - last frame to the latest valid telegram, for a lost primary (D
+       is the largest delay of the pair link transport)
+     - D
+   * - pair watchdog, with the microsecond granularity
+     - 64 x ``PAIR_WDOG`` + 64
+   * - next tick after the expiry
+     - ``PERIOD`` + ``PAIR_SLEW``
+   * - evaluation start after the tick
+     - ``WIN_CLOSE`` + 1
+   * - output frame start after the evaluation start
+     - 1,024
+   * - output frame, 38 beats
+     - 37
+   * - takeover time
+     - 64 x ``PAIR_WDOG`` + 2 x ``PERIOD`` + ``PAIR_SLEW`` +
+       ``WIN_CLOSE`` + D + 1,126
+
+A lost primary needs every term but the first, and a release that
+nobody takes every term but the second, so the sum bounds both. With
+the reset values of the core bank and D = 64 (one microsecond), the
+takeover time is 382,054 clocks, so the hold time must exceed 5.97 ms.
+
+Pair records
+~~~~~~~~~~~~
+
+``EV_PAIR`` records are written on each change below, and every one
+sets ``IRQ_STATUS`` bit 15. Readiness is recorded only when it changes,
+and the pair link only when its state changes, so a babbling pair link
+cannot flood the event ring.
+
+.. list-table:: ``EV_PAIR``
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Aux
+     - Kind
+     - Reason in data bits 11:8
+   * - 1
+     - role change
+     - 1 pairing enabled, 2 pairing disabled, 3 takeover while ready,
+       4 takeover while not ready, 5 released, 6 claimed on a release,
+       7 outranked, 8 took back after a release
+   * - 2
+     - readiness change
+     - 1 became ready, 2 cycle not matched, 3 invalid telegram or
+       watchdog expiry, 4 tripped state differs, 5 telegram after a
+       cycle voted alone, 6 not locked, 7 configuration differs, 8 pair
+       link not OK, 9 role change
+   * - 3
+     - handover refused
+     - 1 not PRIMARY, 2 standby not ready or link not OK, 3 handover
+       running, 4 tripped
+   * - 4
+     - handover cancelled
+     - 1 trip, 2 release conditions not met at tick h, 3 role lost
+   * - 5
+     - pair trip
+     - 1 takeover while not ready, 2 release shows a trip, 3 readback
+       check, 4 claim while not ready
+   * - 6
+     - pair link state change
+     - data as ``EV_PEER``
+
+For kinds 1 to 5 the data holds [1:0] the role after, [3:2] the role
+before, [4] ready after, [5] side, [7:6] pair link state, [11:8] the
+reason and [31:16] the epoch after. A change with several reasons on
+one clock gives the lowest. Counters saturate and return to 0 only at
+reset.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - handover tick h and a cause newly latched on that clock
+     - the handover is cancelled, no release is sent, the hub stays
+       PRIMARY and tripped
+   * - trip of the releasing hub after tick h, before the claim
+     - the next release shows it, and the claimant latches ``TC_PAIR``
+   * - handover command and a newly latched cause on one clock
+     - the command is refused for the trip
+   * - handover announced and a commit
+     - independent; a bank swaps at the boundary its decision telegram
+       announces, on either side of tick h
+   * - handover announced and the standby's pair watchdog expiring
+     - takeover at the standby's next tick, with the takeover rules
+   * - handover announced and a reset of either hub
+     - see `Pair reset`_
+   * - valid claiming telegram decided on the tick clock of a takeover
+     - the telegram wins, no takeover
+   * - decision telegram whose first beat is on the standby's tick
+     - s is 0, the telegram corrects the cycle that starts there
+   * - decision telegram decided on the clock before L or later
+     - the standby votes alone, and the telegram clears the matched
+       count
+   * - decision telegram of cycle k+1 before the vote pass of cycle k
+     - it replaces the kept telegram, cycle k is voted alone
+   * - takeover or claim during the wait for a decision telegram
+     - the wait ends, the vote pass starts on the next clock with the
+       hub's own results
+   * - both hubs claim PRIMARY
+     - the outranked hub becomes STANDBY on the clock after the
+       outranking telegram; the modules and channels follow the
+       outranking claim meanwhile
+   * - both hubs claim PRIMARY with equal epochs
+     - side B becomes STANDBY
+   * - both hubs STANDBY with the link working
+     - both pair watchdogs expire and both take over; the tie leaves
+       side A PRIMARY
+   * - commit that enables or disables pairing, or changes ``PAIR_ID``,
+       while a telegram arrives
+     - the telegram is dropped without a count
+   * - standby's matched bank and a boundary voted alone
+     - no swap there, the boundary counts towards the rejection
+   * - ``TG_TRIP`` built while a decision telegram waits
+     - the decision telegram is replaced, the standby follows the trip
+       and votes alone
+
+Pair reset
+~~~~~~~~~~
+
+During reset ``pair_rx_tready_o`` and ``pair_tx_tvalid_o`` are low, and
+a telegram in flight in either direction is abandoned without its
+tail. After reset pairing is disabled, so a reset hub is ALONE, sends
+no telegram and is followed by no module until a commit enables
+pairing again. ``pair_side_i`` must be stable from the assertion of
+``rst_ni`` until the domain has left reset.
+
+.. list-table:: Reset of one hub
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reset of
+     - Effect on the other hub and the plant
+   * - PRIMARY
+     - during reset its enable pair de-energizes and its first frame is
+       a trip frame, so the modules following it de-energize, as with
+       an unpaired hub. The standby's pair link fails, and its
+       readiness is cleared when a telegram was cut. It takes over
+       after the pair watchdog. Not ready, it latches ``TC_PAIR``, and
+       ready, it finds the de-energized outputs in the readback of its
+       frames and latches ``TC_PAIR`` too. Both hubs end tripped.
+   * - STANDBY
+     - nothing changes at the primary except that its pair link fails
+       and handover requests are refused. A handover released on a
+       status telegram sent before the reset is taken by nobody, and
+       the primary takes back the role after its pair watchdog, within
+       the takeover time.
+   * - both
+     - both are ALONE and tripped. When pairing is enabled, side A is
+       PRIMARY with epoch 1 and side B STANDBY.
+
+A hub whose pairing is enabled again while the other is PRIMARY starts
+as side A with epoch 1 or as side B. Side A yields at the first valid
+telegram of a side B primary, whose epoch is at least 2. A standby
+that follows a side A primary that was reset and enabled again takes
+the new epoch 1.
 
 Diagnostics
 -----------
@@ -1679,6 +2635,9 @@ frame to the transmitter. The channel echoes the payload in an
 echo with the same length and words arrives before the next
 configuration boundary, and fails otherwise.
 
+A paired STANDBY reports pulse and loopback jobs as not run (see
+`Duties of a standby`_).
+
 Proof-test tracker
 ------------------
 
@@ -1721,10 +2680,11 @@ Every unit that reports events offers them to the recorder, which
 takes one event from every source on every clock into a FIFO of 128
 entries and writes them into the ring of 4,096 records in arrival
 order, sources in the order of the table below at one clock. The worst
-burst of one cycle is 80 events (32 output changes, 32 readback
+burst of one cycle is 88 events (32 output changes, 32 readback
 mismatches, four channel faults, four channel state changes, a mode
 change, a trip, a resync result, two diagnostic reports, a peer link
-state change and a second marker), so the FIFO holds it whole. An event is lost only when the FIFO
+state change, a second marker and eight pairing records), so the FIFO
+holds it whole. An event is lost only when the FIFO
 is full or the ring is frozen, and is then counted in ``SOE_DROPPED``.
 
 .. list-table:: Record
@@ -1761,7 +2721,7 @@ Before the first record of each second the recorder writes an
    * - ``EV_TRIP`` 2
      - safe state
      - 0
-     - [9:0] newly latched causes
+     - [11:0] newly latched causes
    * - ``EV_TRIP_CLEAR`` 3
      - safe state
      - 0
@@ -1810,6 +2770,10 @@ Before the first record of each second the recorder writes an
      - [2:0] reason of the change (0 none), [5:4] previous state,
        [7:6] new state, [31:16] invalid telegrams since the previous
        ``EV_PEER`` record (saturating)
+   * - ``EV_PAIR`` 15
+     - pairing control
+     - record kind
+     - see `Pair records`_
 
 Output changes. Output control offers ``EV_OUT_CHANGE`` for a group on
 the clock on which the vote pass stores a word of the group that differs
@@ -2092,12 +3056,12 @@ mode; A APB only, never writable from the diagnostic port.
      - ``TRIP_CAUSE``
      - RO
      -
-     - [9:0] latched causes
+     - [11:0] latched causes
    * - 0x020
      - ``TRIP_PRESENT``
      - RO
      -
-     - [9:0] causes present now
+     - [11:0] causes present now
    * - 0x024
      - ``ACK_ARM``
      - WO
@@ -2127,7 +3091,8 @@ mode; A APB only, never writable from the diagnostic port.
      - ``CHAN_CMD``
      - WO
      - S
-     - [3:0] channel mask, [5:4] command: 1 isolate, 2 resync, 3 restart
+     - [3:0] channel mask, [5:4] command: 1 isolate, 2 resync, 3
+       restart; refused with an error on a paired STANDBY
    * - 0x03C
      - ``CMD_STATUS``
      - RO
@@ -2142,7 +3107,8 @@ mode; A APB only, never writable from the diagnostic port.
        change, [4] commit done, [5] commit rejected, [6] readback alarm,
        [7] acknowledge refused, [8] resync ended, [9] job overrun,
        [10] job failed, [11] proof-test item overdue, [12] event ring
-       frozen, [13] event lost, [14] peer link state change
+       frozen, [13] event lost, [14] peer link state change, [15]
+       pairing record
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -2153,7 +3119,8 @@ mode; A APB only, never writable from the diagnostic port.
      - RW
      - S
      - [4:0] group, [31] armed; the armed bit clears when the command is
-       taken into an output frame
+       taken into an output frame; refused with an error on a paired
+       STANDBY
    * - 0x04C
      - ``PULSE_MASK``
      - RW
@@ -2251,7 +3218,9 @@ within N + 64 clocks of the request, plus one clock for every APB or
 diagnostic-port access to that bank in the meantime and every clock a
 march step holds the bank's RAM. While locked, writes to the bank and to
 its expected CRC fail with ``pslverr_o``, and a second ``COMMIT_CTRL``
-request for it also fails.
+request for it also fails. A paired hub swaps a matched bank as given
+in `Configuration while paired`_, and a paired STANDBY can also reject
+a matched bank there.
 
 .. list-table::
    :header-rows: 1
@@ -2294,12 +3263,12 @@ request for it also fails.
      - RO
      -
      - CRC computed at the latest check, core, analog, jobs
-   * - 0x200 to 0x244
+   * - 0x200 to 0x260
      - core shadow
      - RW
      - S
      - core bank fields below
-   * - 0x300 to 0x344
+   * - 0x300 to 0x360
      - core active
      - RO
      -
@@ -2401,12 +3370,54 @@ Core bank
      - ``PEER_RX_ID``
      - 0
      - connection ID of the telegrams expected
+   * - 0x48
+     - ``PAIR_CTRL``
+     - 0x1010_0300
+     - [0] pairing enable, [15:8] consecutive valid telegrams from
+       STARTUP to OK, 1 to 255, [23:16] matched cycles for readiness,
+       1 to 255, [31:24] boundaries a standby's matched bank waits for
+       the primary, 1 to 255
+   * - 0x4C
+     - ``PAIR_WDOG``
+     - 3,200
+     - pair watchdog and round-trip limit of the pair link in
+       microseconds, 1 to 1,048,575
+   * - 0x50
+     - ``PAIR_ID``
+     - 0
+     - connection ID of the pair (side A sends under it, side B under
+       it XOR 1)
+   * - 0x54
+     - ``PAIR_LATENCY``
+     - 0
+     - pair link delay in clocks taken off the tick error, 0 to 65,535
+   * - 0x58
+     - ``PAIR_SLEW``
+     - 64
+     - largest tick correction per cycle in clocks, 1 to 65,535
+   * - 0x5C
+     - ``PAIR_LOCK``
+     - 256
+     - largest tick error of a locked standby in clocks, 1 to 65,535
+   * - 0x60
+     - ``PAIR_DECIDE_LIMIT``
+     - 1,024
+     - clocks after the evaluation start at which a standby votes
+       alone, 1 to 16,383
 
 The core bank's rules are: ``PERIOD`` in range, ``WIN_OPEN`` below
 ``WIN_CLOSE``, ``WIN_CLOSE`` below ``PERIOD``, a window of at least
 1,024 clocks, ``PERSIST_LIMIT`` and ``XCHECK_FILTER`` in range,
 ``WDOG_MIN`` below ``WDOG_MAX``, a nonzero ``ACK_WINDOW``,
-``PEER_WDOG`` in range and a nonzero ``PEER_CTRL`` bits 15:8. The
+``PEER_WDOG`` in range, a nonzero ``PEER_CTRL`` bits 15:8, nonzero
+``PAIR_CTRL`` bits 15:8, 23:16 and 31:24, and ``PAIR_WDOG``,
+``PAIR_SLEW``, ``PAIR_LOCK``, ``PAIR_LATENCY`` and
+``PAIR_DECIDE_LIMIT`` in range. With ``PAIR_CTRL`` bit 0 set, two more
+rules apply: ``WIN_CLOSE`` + ``PAIR_SLEW`` below ``PERIOD``, so that a
+shortened cycle still closes its window before the next tick, and
+64 x ``PAIR_WDOG`` at least 3 x ``PERIOD`` + 4,096. The pairing fields
+take effect at the boundary, and a new ``PAIR_ID`` sends an enabled
+pair link to STARTUP. The
 shadow core bank holds the reset values after reset, and a commit copies
 it into the active bank.
 
@@ -2463,8 +3474,9 @@ weight. `Diagnostics`_ gives the meaning of each field.
 Unit register windows
 ~~~~~~~~~~~~~~~~~~~~~
 
-The resync engine, the scheduler, the recorder, the tracker, the port
-and the peer link keep their registers in windows of 0x100 bytes. Offsets in the
+The resync engine, the scheduler, the recorder, the tracker, the port,
+the peer link and the pairing control keep their registers in windows
+of 0x100 bytes. Offsets in the
 tables are from the window base.
 
 .. list-table:: Windows
@@ -2485,6 +3497,8 @@ tables are from the window base.
      - diagnostic access port
    * - 0x900
      - safety peer link
+   * - 0xA00
+     - pairing control
 
 .. list-table:: Resync window
    :header-rows: 1
@@ -2794,6 +3808,167 @@ tables are from the window base.
      - RO
      -
      - built telegrams replaced before they started
+   * - 0x40
+     - ``PEER_EPOCH``
+     - RO
+     -
+     - [7:0] epoch byte of the newest valid telegram, [15:8]
+       relearns on a higher epoch, [31:16] telegrams dropped for a
+       lower epoch
+
+.. list-table:: Pairing window
+   :header-rows: 1
+   :widths: 10 18 8 6 58
+
+   * - Offset
+     - Name
+     - Access
+     - Attr
+     - Fields
+   * - 0x00
+     - ``PAIR_STATUS``
+     - RO
+     -
+     - [1:0] role (``pair_role_e``), [2] side, [3] ready, [4] locked,
+       [5] configuration equal at the latest match point, [7:6] pair
+       link state, [8] handover running, [9] releasing, [10] handover
+       acknowledged, [11] latest handover request refused, [12] the
+       other hub shown tripped, [13] pair watchdog expired, [14]
+       standby ready in the newest status telegram, [23:16] matched
+       count, [24] a sent telegram is marked
+   * - 0x04
+     - ``PAIR_CMD``
+     - WO
+     - S
+     - [0] hand over to the standby
+   * - 0x08
+     - ``PAIR_EPOCH``
+     - RO
+     -
+     - [15:0] own epoch, [31:16] epoch of the newest valid telegram
+   * - 0x0C
+     - ``PAIR_HANDOVER``
+     - RO
+     -
+     - cycle h of the current or latest handover
+   * - 0x10
+     - ``PAIR_HANDOVERS``
+     - RO
+     -
+     - [7:0] releases, [15:8] requests refused, [23:16] handovers
+       cancelled, [31:24] claims on a release
+   * - 0x14
+     - ``PAIR_TAKEOVERS``
+     - RO
+     -
+     - [15:0] takeovers while ready, [31:16] while not ready
+   * - 0x18
+     - ``PAIR_TICK_ERROR``
+     - RO
+     -
+     - tick error e of the newest decision telegram, signed
+   * - 0x1C
+     - ``PAIR_TICK_CORR``
+     - RO
+     -
+     - correction c of the current or latest cycle, signed
+   * - 0x20
+     - ``PAIR_CYCLE``
+     - RO
+     -
+     - cycle of the newest valid decision telegram
+   * - 0x24
+     - ``PAIR_MATCHED``
+     - RO
+     -
+     - matched cycles
+   * - 0x28
+     - ``PAIR_UNMATCHED``
+     - RO
+     -
+     - [15:0] cycles not matched at a match point, [31:16] cycles
+       voted alone
+   * - 0x2C
+     - ``PAIR_PARTNER``
+     - RO
+     -
+     - word 4 of the newest valid status telegram
+   * - 0x30
+     - ``PAIR_COMMIT``
+     - RO
+     -
+     - [2:0] banks waiting for the primary, [6:4] latest rejection of
+       bank b for no match from the primary, [15:8] boundaries waited
+       by the longest waiting bank
+   * - 0x34
+     - ``PAIR_SKIPPED``
+     - RO
+     -
+     - [15:0] pulse jobs, [31:16] loopback jobs reported as not run
+       while STANDBY
+   * - 0x38
+     - ``PAIR_WDOG_COUNT``
+     - RO
+     -
+     - [19:0] microseconds counted by the pair watchdog
+   * - 0x3C
+     - ``PAIR_RT_COUNT``
+     - RO
+     -
+     - [19:0] microseconds since the latest round-trip watchdog
+       restart
+   * - 0x40
+     - ``PAIR_RX_SEQ``
+     - RO
+     -
+     - sequence number of the newest valid telegram (the echo sent)
+   * - 0x44
+     - ``PAIR_TX_SEQ``
+     - RO
+     -
+     - sequence number of the next telegram to start
+   * - 0x48
+     - ``PAIR_MARK``
+     - RO
+     -
+     - sequence number of the marked telegram
+   * - 0x4C
+     - ``PAIR_VALID``
+     - RO
+     -
+     - valid telegrams
+   * - 0x50
+     - ``PAIR_ERR_LEN``
+     - RO
+     -
+     - [15:0] short, [31:16] long telegrams
+   * - 0x54
+     - ``PAIR_ERR_CHECK``
+     - RO
+     -
+     - [15:0] CRC, [31:16] type failures
+   * - 0x58
+     - ``PAIR_ERR_SEQ``
+     - RO
+     -
+     - [15:0] sequence failures, [31:16] watchdog expiries
+   * - 0x5C
+     - ``PAIR_TX_COUNT``
+     - RO
+     -
+     - telegrams sent whole
+   * - 0x60
+     - ``PAIR_TX_REPLACED``
+     - RO
+     -
+     - built telegrams replaced before they started
+   * - 0x64
+     - ``PAIR_LINK``
+     - RO
+     -
+     - [2:0] reason of the latest invalid telegram or expiry, [23:16]
+       consecutive valid telegrams since the entry to STARTUP
+       (saturating)
 
 Requests that meet
 ------------------
@@ -2848,6 +4023,9 @@ Requests that meet
      - the new access is dropped
    * - requests on the safety peer link
      - as in `Safety peer link`_, its own table of requests that meet
+   * - requests of the pairing
+     - as in `Hot-standby pairing`_, its own table of requests that
+       meet
 
 Resets
 ------
@@ -2855,8 +4033,8 @@ Resets
 While ``rst_ni`` is low, and until the domain leaves reset, every
 output of the ``clk_i`` domain holds its reset value in the port table,
 so no port accepts a transfer: ``ch_rx_tready_o``, ``om_rx_tready_o``,
-``peer_rx_tready_o`` and ``pready_o`` are low, and no ``tvalid`` is
-high. The ready outputs
+``peer_rx_tready_o``, ``pair_rx_tready_o`` and ``pready_o`` are low,
+and no ``tvalid`` is high. The ready outputs
 rise on the first clock after the domain leaves reset. A frame in flight
 on any link is abandoned without its tail. After reset the receivers
 discard up to the first ``tlast``, the link sequence numbers restart,
@@ -2913,4 +4091,5 @@ four rising edges of ``tck_i`` after both reset pins are high draws no
 further IV, because no session can have started yet.
 
 The outcome of a diagnostic access in flight at a reset is given in
-`Diagnostic access port`_.
+`Diagnostic access port`_. What a reset of one hub of a pair does to
+the other is given in `Pair reset`_.
