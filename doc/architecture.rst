@@ -27,11 +27,15 @@ unit runs on ``clk_i`` except the TAP, which runs on ``tck_i``.
                          +--------> chan_tx --> ch_tx[0..3]
 
    regfile (APB4) : configuration banks, commands, status, analog and job tables,
-                    unit windows (resync, diag_sched, soe, proof_track, diag_port)
+                    unit windows (resync, diag_sched, soe, proof_track, diag_port,
+                    peer_link, pair_ctrl)
    resync         : side streams of chan_rx -> chunk buffer -> chan_tx command ports
    diag_sched     : selftest, march, cfg_crc, loopback and pulse jobs in idle time
                     -> proof_track; events of every unit -> soe
    diag_port      : TAP on tck_i, Trivium keystream, register access over the port
+   peer_link      : peer_rx/peer_tx through telegram_rx, telegram_tx, link_state
+   pair_ctrl      : pair_rx/pair_tx through the same three units; role, epoch,
+                    takeover, handover; loads health A/B, analog_sel, vote words
 
 Units
 -----
@@ -129,9 +133,32 @@ Units
      - event FIFO, timestamps, 4,096-record ring, trip freeze
    * - ``ery_peer_link``
      - 1
-     - safety peer link: telegram receiver with CRC-32P4, sequence and
-       length checks, round-trip watchdog, link states, held and
-       applied words, telegram transmitter, counters, register window
+     - safety peer link: map, held and applied words, telegram build,
+       loss cause, counters, register window and records, over one
+       instance of each telegram layer unit below; the mirror of the
+       primary's state on a paired standby
+   * - ``ery_telegram_rx``
+     - 2
+     - telegram receiver of the peer and pair links: framing at
+       ``tlast``, length per type from a table, CRC-32P4 under the
+       expected ID, type and sequence checks with relearn, the epoch
+       check of the peer link
+   * - ``ery_telegram_tx``
+     - 2
+     - telegram transmitter: one waiting telegram replaced by a newer
+       one, sequence numbers of started telegrams, echo, CRC-32P4 from
+       the sending ID a word per clock, length per type
+   * - ``ery_link_state``
+     - 2
+     - round-trip watchdog with its mark, link states, consecutive valid
+       count, counts by reason, state change report
+   * - ``ery_pair_ctrl``
+     - 1
+     - hot-standby pairing: role, epoch, pair watchdog, takeover and
+       handover (``ery_pair_role``), decision telegram store, match
+       point, loads, readiness, tick error and correction
+       (``ery_pair_track``), telegram build, commit gating, pair trip
+       causes, register window, ``EV_PAIR`` records
    * - ``ery_diag_port``
      - 1
      - secured diagnostic port: ``ery_tap`` on TCK, ``ery_trivium``,
@@ -248,6 +275,19 @@ active core bank, and a change in it shows on the clock after
    * - ``state_change_o``
      - out
      - pulse on a link state change, ``IRQ_STATUS`` bit 14
+   * - ``role_i``, ``epoch_i``
+     - in
+     - pairing role and epoch, the epoch's low byte into the header
+   * - ``mirror_load_i``, ``mirror_i``, ``mirror_o``
+     - in, in, out
+     - ``peer_mirror_t`` (state, next sequence number, mark and its
+       flag, watchdog count, held words) loaded on a standby and given
+       for the decision telegram
+   * - ``applied_override_valid_i``, ``applied_override_i``,
+       ``applied_o``
+     - in, in, out
+     - the primary's applied words for this vote pass, the unit's own
+       applied words
 
 The four transmitters request agreed words through a round-robin read
 port of the agreed store. Each keeps a small FIFO filled ahead of its
@@ -263,6 +303,191 @@ clock that allows one. It counts the answers to know the entry of
 each. Every answer of the sweep gives one plan entry to the proof-test
 tracker, whose 16-entry plan queue takes one entry per clock except
 while a result is written back.
+
+Telegram layer. ``ery_peer_link`` and ``ery_pair_ctrl`` each instance
+one ``ery_telegram_rx``, one ``ery_telegram_tx`` and one
+``ery_link_state``, with a parameter table that gives the telegram
+types of the link and the length of each. The receiver hands the words
+of a telegram on as they arrive, with their index, and gives the
+verdict (valid, or invalid with its reason) on the clock after the last
+beat. The owner keeps the words in a buffer of its own and takes them
+only on a valid verdict. The transmitter starts a telegram on
+``build_i`` with its type, puts in the sequence number and the echo,
+and asks the owner for every other word by index on the clock it sends
+it, so the owner answers from registers captured at the build. The
+link state unit takes the verdicts, the echoes and the starts of sent
+telegrams and gives the state, the relearn flag, the mark and the
+watchdog count. On the peer link it also takes ``mirror_load_i`` and
+the mirrored state, which replace its own on that clock.
+
+Pairing. ``ery_pair_ctrl`` sits beside the sequencer and reaches the
+units below. It takes the decision results from the registers that the
+top latches at the decision, so a self-test never shows it a pattern.
+
+.. list-table:: ``ery_pair_ctrl`` ports
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Function
+   * - ``s_tvalid_i``, ``s_tready_o``, ``s_tdata_i``, ``s_tlast_i``
+     - in
+     - ``pair_rx`` stream
+   * - ``m_tvalid_o``, ``m_tready_i``, ``m_tdata_o``, ``m_tlast_o``
+     - out
+     - ``pair_tx`` stream
+   * - ``side_i``
+     - in
+     - ``pair_side_i`` through the synchronizer
+   * - ``cfg_i``, ``cfg_boundary_i``, ``us_tick_i``
+     - in
+     - ``pair_cfg_t`` of the active core bank, configuration boundary,
+       microsecond tick
+   * - ``tick_i``, ``cycle_i``, ``since_tick_i``, ``eval_start_i``,
+       ``eval_cycle_i``
+     - in
+     - from the sequencer: tick, cycle number, clocks since the tick,
+       evaluation start and its cycle
+   * - ``vote_ready_i``, ``vote_start_i``
+     - in
+     - agreed pass done with the vote pass waiting, vote pass start
+   * - ``vote_wait_o``, ``vote_go_o``
+     - out
+     - hold the vote pass after the agreed pass, start it on the next
+       clock
+   * - ``tick_adjust_valid_o``, ``tick_adjust_o``
+     - out
+     - correction c of the current cycle, signed
+   * - ``cycle_load_valid_o``, ``cycle_load_o``
+     - out
+     - cycle number that the next tick starts
+   * - ``health_i``
+     - in
+     - latched ``health_result_t`` of the latest decision
+   * - ``health_load_o``, ``health_load_result_o``
+     - out
+     - load strobe and state for both health copies, through
+       ``health_in_t``
+   * - ``analog_trip_i``, ``analog_group_trip_i``
+     - in
+     - trip states after the agreed pass, group trip word of the pass
+   * - ``analog_load_o``, ``analog_trip_o``
+     - out
+     - load of the primary's trip states
+   * - ``primary_valid_o``, ``primary_group_trip_o``,
+       ``primary_applied_o``, ``primary_pulse_o``
+     - out
+     - the primary's group trip word, applied peer words and pulse test
+       for this vote pass, valid from the match point to the boundary
+   * - ``peer_mirror_i``, ``peer_applied_i``
+     - in
+     - the peer link's ``peer_mirror_t`` and applied words for the
+       decision telegram
+   * - ``peer_mirror_load_o``, ``peer_mirror_o``
+     - out
+     - load of the primary's peer link state at the match point
+   * - ``payload_crc_i``, ``pulse_i``
+     - in
+     - payload CRC of the latest per-cycle output frame, the pulse
+       test of this cycle's frame
+   * - ``readback_fault_i``
+     - in
+     - the readback check of a standby's frame failed
+   * - ``tripped_i``, ``trip_new_i``, ``trip_latched_i``
+     - in
+     - from the safe state unit
+   * - ``crc_active_i``, ``crc_pending_i``, ``matched_i``
+     - in
+     - per bank: active CRC, CRC of the matched shadow, matched and
+       waiting
+   * - ``swap_allow_o``, ``swap_reject_o``
+     - out
+     - per bank: swap at this boundary, reject at this boundary
+   * - ``role_o``, ``epoch_o``, ``side_o``
+     - out
+     - header fields of every frame and telegram
+   * - ``standby_o``, ``leave_primary_o``, ``isolate_resync_o``
+     - out
+     - STANDBY level, pulse on leaving PRIMARY, isolate the channels
+       in RESYNC at the next decision
+   * - ``trip_primary_o``, ``trip_pair_o``
+     - out
+     - ``TC_PAIR_PRIMARY`` present, ``TC_PAIR`` event
+   * - ``win_req_i``, ``win_rsp_o``
+     - in, out
+     - pairing register window, ``PAIR_CMD`` included
+   * - ``event_valid_o``, ``event_o``, ``irq_o``
+     - out
+     - ``EV_PAIR`` offer, ``IRQ_STATUS`` bit 15
+
+.. list-table:: Changes to other units for pairing
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Change
+   * - ``ery_cycle_seq``
+     - takes ``tick_adjust`` for the current cycle and ``cycle_load``
+       for the next tick, holds the vote pass while ``vote_wait_i`` is
+       high until ``vote_go_i``, and gives ``since_tick_o`` and
+       ``vote_ready_o``
+   * - ``ery_health`` (both)
+     - ``health_in_t`` gains ``load`` and ``load_result``; the load
+       writes the live result registers (copy B complemented) on the
+       clock of the strobe; the test port drives the two fields by the
+       same OR as every other input, and ``next_o`` shows the load, so
+       the comparator checks the load path
+   * - ``ery_sweep``
+     - the read set of the vote pass is the voting set less the
+       channels whose frame failed in this cycle
+   * - ``ery_analog_sel``
+     - gives its trip states and group trip word, and loads trip states
+       on ``trip_load_i``
+   * - voter input (``ery_top``)
+     - ``vote_in_t.group_trip`` takes ``primary_group_trip_o`` while
+       ``primary_valid_o`` is high
+   * - ``ery_peer_link``
+     - takes ``role_i``, ``epoch_i``, the mirror load and the applied
+       word override; gives ``peer_mirror_t`` and its applied words;
+       builds no telegram and masks ``trip_o`` while STANDBY
+   * - ``ery_out_ctrl``
+     - puts role and side into header word 2 and the epoch into
+       payload word 0, takes ``primary_pulse_o`` in place of its own
+       pulse test, gives the payload CRC; ``ery_out_readback`` keeps
+       with the last frame sent whole its standby flag, its unchanged
+       group mask and its pulsed group, and reports the readback check
+   * - ``ery_chan_tx`` (4)
+     - role and side in header word 2 of every frame, epoch in SYNC
+       payload word 0
+   * - ``ery_resync``
+     - starts nothing while ``standby_o`` is high, and on
+       ``leave_primary_o`` returns to idle without a marker, with
+       result code 11, and clears its queue
+   * - ``ery_diag_sched``
+     - reports pulse and loopback jobs as not run while STANDBY, with a
+       pulse for each to ``PAIR_SKIPPED``
+   * - ``ery_safe_state``
+     - two more causes, ``TC_PAIR_PRIMARY`` (level) and ``TC_PAIR``
+       (event), ``NumTripCauses`` 12
+   * - ``ery_regfile``
+     - core bank words 0x48 to 0x60 and ``pair_cfg_t``, the pairing
+       window (``WIN_PAIR``), swaps gated by ``swap_allow_o`` and
+       rejects by ``swap_reject_o`` while paired, ``CHAN_CMD``,
+       ``PULSE_CMD`` and ``PEER_CMD`` refused and pending channel
+       commands cleared while STANDBY, ``IRQ_STATUS`` bit 15
+   * - ``ery_soe``
+     - source ``ES_PAIR`` after ``ES_PEER``, record type ``EV_PAIR``
+   * - ``ery_selftest``
+     - the health rows include the load strobe and the loaded state,
+       so the load path of both copies is exercised and compared
+
+With ``PAIR_CTRL`` bit 0 clear, ``ery_pair_ctrl`` drives
+``vote_wait_o``, ``tick_adjust_valid_o``, ``cycle_load_valid_o``,
+``health_load_o``, ``analog_load_o``, ``primary_valid_o``,
+``standby_o`` and both trip outputs low, all header fields 0 and
+``swap_allow_o`` equal to ``matched_i``, so every other unit works as
+without pairing.
 
 RAMs
 ----

@@ -2672,8 +2672,10 @@ measured, the checks not yet run and the weaknesses found so far.
      - a ``PULSE_CMD`` command taken into a frame that is then cut is
        lost; a scheduled pulse job is reported as not run
    * - later work not built
-     - hot-standby pairing, IEEE 1588 timestamps, partial-stroke valve
-       tests and voted analog outputs are not built
+     - hot-standby pairing is specified in the interface specification
+       (section Hot-standby pairing) but not built; IEEE 1588
+       timestamps, partial-stroke valve tests and voted analog outputs
+       are not built
    * - peer link unit test
      - the model of the ``peer_link`` unit test and the RTL were written
        by the same engineer; the top-level peer model and reference
