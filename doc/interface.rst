@@ -1908,6 +1908,32 @@ pass it holds its vote pass until the decision telegram of the same
 cycle has arrived. The standby keeps the newest valid ``TG_DECISION``,
 and a newer one replaces it.
 
+.. list-table:: One cycle of a pair
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Step
+     - PRIMARY
+     - STANDBY
+   * - tick k
+     - SYNC k; a handover due at k releases here
+     - SYNC k at the corrected interval; a takeover happens here
+   * - evaluation
+     - compare pass, decision, agreed pass
+     - the same, from its own frames and filter counters
+   * - vote pass start
+     - builds ``TG_DECISION`` of cycle k, votes with its own results
+     - at the match point compares and loads, then votes with the
+       primary's words, or votes alone at L
+   * - decision telegram taken
+     -
+     - tick error and correction, cycle number, pair watchdog restart
+   * - configuration boundary
+     - swaps the banks announced by ``TG_DECISION`` k, builds the peer
+       telegram
+     - swaps the banks that match ``TG_DECISION`` k, builds
+       ``TG_STATUS``
+
 Let L be the clock ``PAIR_DECIDE_LIMIT`` clocks after the evaluation
 start of cycle k. The match point is the first clock m before L, after
 the agreed pass has ended, on which the kept telegram is one of cycle k
@@ -1961,7 +1987,9 @@ and readiness is regained after ``PAIR_CTRL`` bits 23:16 matched
 cycles.
 
 Health, analog and vote words are loaded only at a match point. A
-cycle voted alone keeps the standby's own results. The load path of the
+cycle voted alone keeps the standby's own results. Filter counters that
+differ between the hubs (see `After a takeover`_) can make the
+decisions differ until they converge. The load path of the
 health copies is an input like any other. In self-test mode it is
 driven from the test port, and a match point never falls inside a
 self-test job, because jobs run in idle time.
@@ -1993,7 +2021,9 @@ that drift plus the variation of the pair link delay.
 
 The standby is locked from a telegram whose error satisfies
 -``PAIR_LOCK`` <= e <= ``PAIR_LOCK`` until one whose error does not.
-It is not locked after reset or a role change.
+It is not locked after reset or a role change. A large ``PAIR_SLEW``
+locks a new standby in fewer cycles, since a standby that is not ready
+drives nothing.
 
 Cycle number. The telegram tells the primary's cycle number of the
 standby's current cycle: k when e needed no wrap, k+1 when ``PERIOD``
@@ -2202,15 +2232,20 @@ While STANDBY the hub differs from a PRIMARY in these points:
   ``pslverr_o`` and no effect, and pending channel commands and an
   armed ``PULSE_CMD`` are cleared at the entry to STANDBY,
 * the peer link receives and counts but does not transmit, and
-  ``TC_PEER`` is not present.
+  ``TC_PEER`` is not present; a peer telegram already started at the
+  entry to STANDBY is sent whole, and a waiting one is discarded,
+* the pulse results in the readback of its frames are not taken.
 
 Peer link mirror. At every match point the peer link loads the link
 state, the next sending sequence number, the mark and its flag, the
 round-trip watchdog count and the held words from words 28 to 32. The
 watchdog goes on counting from the loaded count, and the standby's own
 receiver ANDs every valid telegram it takes in STARTUP or OK into the
-loaded held words, as the primary does. The standby's receiver keeps
-its own sequence, echo and consecutive count. Until the first load
+loaded held words, as the primary does. A vote pass that starts at a
+match point neither samples nor restarts the held words, because the
+load has just replaced them, and one voted alone does both as without
+pairing. The standby's receiver keeps its own sequence, echo and
+consecutive count. Until the first load
 after an entry to STANDBY, the peer link keeps its own state.
 
 At a takeover or claim the peer link continues from this state. Its
@@ -2304,8 +2339,8 @@ takeover time is 382,054 clocks, so the hold time must exceed 5.97 ms.
 Pair records
 ~~~~~~~~~~~~
 
-``EV_PAIR`` records are written on each change below, and every one
-sets ``IRQ_STATUS`` bit 15. Readiness is recorded only when it changes,
+An ``EV_PAIR`` record is offered on the clock after each change below,
+and every one sets ``IRQ_STATUS`` bit 15. Readiness is recorded only when it changes,
 and the pair link only when its state changes, so a babbling pair link
 cannot flood the event ring.
 
@@ -2422,9 +2457,12 @@ pairing again. ``pair_side_i`` must be stable from the assertion of
        a trip frame, so the modules following it de-energize, as with
        an unpaired hub. The standby's pair link fails, and its
        readiness is cleared when a telegram was cut. It takes over
-       after the pair watchdog. Not ready, it latches ``TC_PAIR``, and
-       ready, it finds the de-energized outputs in the readback of its
-       frames and latches ``TC_PAIR`` too. Both hubs end tripped.
+       after the pair watchdog. If it is not ready it latches
+       ``TC_PAIR``. If it is ready, the readback of its frames shows
+       the de-energized outputs and it latches ``TC_PAIR`` as well. Both hubs end tripped. A
+       side A hub whose pairing is enabled again before that watchdog
+       expires is followed by the standby, which then trips on
+       ``TC_PAIR_PRIMARY`` instead.
    * - STANDBY
      - nothing changes at the primary except that its pair link fails
        and handover requests are refused. A handover released on a
