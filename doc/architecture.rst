@@ -308,13 +308,16 @@ Telegram layer. ``ery_peer_link`` and ``ery_pair_ctrl`` each instance
 one ``ery_telegram_rx``, one ``ery_telegram_tx`` and one
 ``ery_link_state``, with a parameter table that gives the telegram
 types of the link and the length of each. The receiver hands the words
-of a telegram on as they arrive, with their index, and gives the
+of a telegram on as they arrive, with their index, pulses
+``first_beat_o`` on the clock its first beat transfers, and gives the
 verdict (valid, or invalid with its reason) on the clock after the last
 beat. The owner keeps the words in a buffer of its own and takes them
-only on a valid verdict. The transmitter starts a telegram on
-``build_i`` with its type, puts in the sequence number and the echo,
-and asks the owner for every other word by index on the clock it sends
-it, so the owner answers from registers captured at the build. The
+only on a valid verdict. The transmitter takes a telegram on
+``build_i`` with its type, pulses ``start_o`` on the clock its first
+beat is first offered, puts in the sequence number and the echo, and
+asks the owner for every other word by index on the clock it sends it,
+so the owner answers from registers captured at the build (word 4 of
+the decision telegram at ``start_o``). The
 link state unit takes the verdicts, the echoes and the starts of sent
 telegrams and gives the state, the relearn flag, the mark and the
 watchdog count. On the peer link it also takes ``mirror_load_i`` and

@@ -2065,15 +2065,16 @@ readiness and set the matched count to 0 at once:
 
 * a cycle that does not match at a match point,
 * a differing tripped state at a match point,
-* an invalid telegram on the pair link or a round-trip watchdog expiry,
-  a sequence gap included,
-* the pair link leaving OK,
+* an invalid telegram on the pair link, a sequence gap included,
 * a valid decision telegram taken after a cycle that the standby voted
   alone, which shows that the primary was still sending,
 * a role change.
 
-A lost lock or configuration difference does not clear the count but
-makes the standby not ready at the next match point. The matched count
+A round-trip watchdog expiry, a lost lock or a configuration difference
+does not clear the count but makes the standby not ready at the next
+match point. A pair link that merely goes silent therefore leaves the
+standby ready, and a telegram cut off in mid-stream is seen as invalid
+only when later beats arrive. The matched count
 keeps its value across a cycle voted alone until a later decision
 telegram arrives.
 
@@ -2340,9 +2341,9 @@ Pair records
 ~~~~~~~~~~~~
 
 An ``EV_PAIR`` record is offered on the clock after each change below,
-and every one sets ``IRQ_STATUS`` bit 15. Readiness is recorded only when it changes,
-and the pair link only when its state changes, so a babbling pair link
-cannot flood the event ring.
+and every one sets ``IRQ_STATUS`` bit 15. Readiness is recorded only
+when it changes, and the pair link only when its state changes, so a
+babbling pair link cannot flood the event ring.
 
 .. list-table:: ``EV_PAIR``
    :header-rows: 1
@@ -2358,10 +2359,10 @@ cannot flood the event ring.
        7 outranked, 8 took back after a release
    * - 2
      - readiness change
-     - 1 became ready, 2 cycle not matched, 3 invalid telegram or
-       watchdog expiry, 4 tripped state differs, 5 telegram after a
-       cycle voted alone, 6 not locked, 7 configuration differs, 8 pair
-       link not OK, 9 role change
+     - 1 became ready, 2 cycle not matched, 3 invalid telegram, 4
+       tripped state differs, 5 telegram after a cycle voted alone, 6
+       not locked, 7 configuration differs, 8 pair link not OK, 9 role
+       change
    * - 3
      - handover refused
      - 1 not PRIMARY, 2 standby not ready or link not OK, 3 handover
@@ -2455,13 +2456,13 @@ pairing again. ``pair_side_i`` must be stable from the assertion of
    * - PRIMARY
      - during reset its enable pair de-energizes and its first frame is
        a trip frame, so the modules following it de-energize, as with
-       an unpaired hub. The standby's pair link fails, and its
-       readiness is cleared when a telegram was cut. It takes over
-       after the pair watchdog. If it is not ready it latches
-       ``TC_PAIR``. If it is ready, the readback of its frames shows
-       the de-energized outputs and it latches ``TC_PAIR`` as well. Both hubs end tripped. A
-       side A hub whose pairing is enabled again before that watchdog
-       expires is followed by the standby, which then trips on
+       an unpaired hub. The standby's pair link goes silent, and the
+       standby takes over after the pair watchdog. If it is not ready
+       it latches ``TC_PAIR``. If it is ready, the readback of its
+       frames shows the de-energized outputs and it latches
+       ``TC_PAIR`` as well. Both hubs end tripped. A side A hub whose
+       pairing is enabled again before that watchdog expires is
+       followed by the standby, which then trips on
        ``TC_PAIR_PRIMARY`` instead.
    * - STANDBY
      - nothing changes at the primary except that its pair link fails
