@@ -367,7 +367,8 @@ top latches at the decision, so a self-test never shows it a pattern.
      - cycle number that the next tick starts
    * - ``health_i``
      - in
-     - latched ``health_result_t`` of the latest decision
+     - ``health_result_t`` of the hub's own latest decision, from the
+       register the top holds during a self-test
    * - ``health_load_o``, ``health_load_result_o``
      - out
      - load strobe and state for both health copies, through
@@ -450,6 +451,10 @@ top latches at the decision, so a self-test never shows it a pattern.
    * - voter input (``ery_top``)
      - ``vote_in_t.group_trip`` takes ``primary_group_trip_o`` while
        ``primary_valid_o`` is high
+   * - decision result for the live consumers (``ery_top``)
+     - on a STANDBY it is loaded when the vote pass starts, from the
+       load at a match point or from the hub's own result when it
+       votes alone, and not at the decision
    * - ``ery_peer_link``
      - takes ``role_i``, ``epoch_i``, the mirror load and the applied
        word override; gives ``peer_mirror_t`` and its applied words;

@@ -1940,7 +1940,9 @@ the agreed pass has ended, on which the kept telegram is one of cycle k
 whose outcome was decided on a clock before m. The vote pass starts on
 the clock after the match point. Without a match point it starts on L,
 or on the clock after the agreed pass ends if that is later, and the
-standby votes alone.
+standby votes alone. The frame ends of a STANDBY therefore move by up
+to ``PAIR_DECIDE_LIMIT`` + ``PAIR_SLEW`` clocks against those of the
+primary, which ``WDOG_MIN`` and ``WDOG_MAX`` must allow.
 
 At the match point the standby compares and then loads:
 
@@ -1986,6 +1988,14 @@ decision changed a channel on such a request therefore does not match,
 and readiness is regained after ``PAIR_CTRL`` bits 23:16 matched
 cycles.
 
+On a STANDBY the live consumers of a decision (the trip causes, the
+SYNC builder, the resync engine and the status registers) take its
+result only when the vote pass starts: the loaded state at a match
+point, or the standby's own result when it votes alone. A decision that
+the load replaces therefore never reaches a trip cause or a SYNC frame.
+The health records of the standby's own decision are written as without
+pairing, and the load writes none.
+
 Health, analog and vote words are loaded only at a match point. A
 cycle voted alone keeps the standby's own results. Filter counters that
 differ between the hubs (see `After a takeover`_) can make the
@@ -2027,7 +2037,8 @@ drives nothing.
 
 Cycle number. The telegram tells the primary's cycle number of the
 standby's current cycle: k when e needed no wrap, k+1 when ``PERIOD``
-was subtracted and k-1 when it was added. While the standby is not
+was added (the standby's tick k+1 came before the telegram) and k-1
+when it was subtracted. While the standby is not
 ready and that number differs from its own, its next tick starts the
 primary's number plus 1. A ready standby never changes its cycle
 number, and a decision telegram of another cycle simply leaves it to
@@ -3452,9 +3463,10 @@ The core bank's rules are: ``PERIOD`` in range, ``WIN_OPEN`` below
 ``PAIR_CTRL`` bits 15:8, 23:16 and 31:24, and ``PAIR_WDOG``,
 ``PAIR_SLEW``, ``PAIR_LOCK``, ``PAIR_LATENCY`` and
 ``PAIR_DECIDE_LIMIT`` in range. With ``PAIR_CTRL`` bit 0 set, two more
-rules apply: ``WIN_CLOSE`` + ``PAIR_SLEW`` below ``PERIOD``, so that a
-shortened cycle still closes its window before the next tick, and
-64 x ``PAIR_WDOG`` at least 3 x ``PERIOD`` + 4,096. The pairing fields
+rules apply: ``WIN_CLOSE`` + ``PAIR_SLEW`` + ``PAIR_DECIDE_LIMIT`` +
+1,024 below ``PERIOD``, so that on either hub the window and the vote
+pass start of a cycle come before the next tick even in a shortened
+cycle, and 64 x ``PAIR_WDOG`` at least 3 x ``PERIOD`` + 4,096. The pairing fields
 take effect at the boundary, and a new ``PAIR_ID`` sends an enabled
 pair link to STARTUP. The
 shadow core bank holds the reset values after reset, and a commit copies
