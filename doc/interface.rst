@@ -1980,7 +1980,8 @@ loaded voting set, except that a voting channel whose frame failed at
 the standby reads as zero, which demands de-energize. A standby whose
 own links delivered the same frames as the primary's therefore sends
 the same output payload as the primary, and one that missed a frame
-still keeps the primary's channel states and only de-energizes more.
+still keeps the primary's channel states and can only de-energize
+more.
 
 The standby's own decision takes no software command and no resync
 result (see `Duties of a standby`_). A cycle in which the primary's
@@ -1999,10 +2000,10 @@ pairing, and the load writes none.
 Health, analog and vote words are loaded only at a match point. A
 cycle voted alone keeps the standby's own results. Filter counters that
 differ between the hubs (see `After a takeover`_) can make the
-decisions differ until they converge. The load path of the
-health copies is an input like any other. In self-test mode it is
-driven from the test port, and a match point never falls inside a
-self-test job, because jobs run in idle time.
+decisions differ until they converge. The load path of the health
+copies is an input like any other. In self-test mode it is driven from
+the test port, and a match point never falls inside a self-test job,
+because jobs run in idle time.
 
 Ticks
 ~~~~~
