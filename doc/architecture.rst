@@ -314,7 +314,7 @@ verdict (valid, or invalid with its reason) on the clock after the last
 beat. The owner keeps the words in a buffer of its own and takes them
 only on a valid verdict. The transmitter takes a telegram on
 ``build_i`` with its type, pulses ``start_o`` on the clock its first
-beat is first offered, puts in the sequence number and the echo, and
+beat transfers, puts in the sequence number and the echo, and
 asks the owner for every other word by index on the clock it sends it,
 so the owner answers from registers captured at the build (word 4 of
 the decision telegram at ``start_o``). The

@@ -1744,7 +1744,7 @@ and the echo, and the last word is the CRC-32P4 of every word before it.
      - cycle k of the evaluation
    * - 4
      - clocks from the primary's tick k to the clock on which the first
-       beat of this telegram is first offered, the tick clock being 0
+       beat of this telegram transfers, the tick clock being 0
    * - 5
      - [0] handover announced, other bits 0
    * - 6
