@@ -666,5 +666,6 @@ its own synchronizer in ``ery_tap``. Access requests and results cross
 by a four-phase handshake of held fields, the IV and status bits through
 bit synchronizers, and the keystream through the asynchronous FIFO
 wrapper, whose TCK side is held in reset while the clk side flushes it.
-``pair_side_i`` passes through a two-flop synchronizer and is held from
-the clock on which the domain leaves reset.
+``pair_side_i`` passes through a two-flop synchronizer without reset,
+which has settled by the clock on which the domain leaves reset, and the
+side is held from that clock.
