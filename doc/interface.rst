@@ -1613,19 +1613,24 @@ Roles and epoch
 The side is ``pair_side_i`` (0 for side A, 1 for side B), taken on the
 clock on which the domain leaves reset and held until the next reset.
 
-The epoch is a 16-bit number that orders the claims. A PRIMARY holds
-the epoch it claims. A STANDBY holds the epoch of the newest valid
-telegram that claimed PRIMARY, and a releasing hub keeps the epoch
-it released. A claim outranks another when its epoch is higher, or when
-the epochs are equal and it comes from side A. The epoch is compared
-as an unsigned number and saturates at 65,535, where the side alone
-decides between claims. With pairing disabled it is 0.
+The epoch is a 16-bit number that orders the claims. Side A claims only
+odd epochs and side B only even ones, so two hubs never claim one
+epoch, and a claim outranks another when its epoch is higher. A hub
+that claims takes the lowest epoch of its own side above its current
+epoch. A PRIMARY keeps the epoch it claimed. A STANDBY that takes an
+acting telegram (see `Telegrams`_) with a higher epoch than its own
+takes that epoch, so the epoch of a running hub never falls. Epoch 0
+means that none is known, and counts as an epoch of side B. The epoch
+is not expected to reach 65,535 in service, and a claim there keeps
+the highest epoch of the hub's side. With pairing disabled it is 0.
 
 Every frame the hub sends on a channel link or the output module link
 carries the role in header word 2 bits 25:24 and the side in bit 26,
 which is 0 while pairing is disabled (see `Frames`_). SYNC and output
 frames also carry the epoch in payload word 0 bits 31:16. The role and
-epoch in a frame are those of the clock on which its header is built.
+epoch in a frame are those of the clock on which its header is built,
+except that the output frames of a hub that has just claimed show
+STANDBY until its claim has settled (see `Takeover`_).
 
 .. list-table:: Role changes
    :header-rows: 1
@@ -1639,33 +1644,41 @@ epoch in a frame are those of the clock on which its header is built.
      - the configuration boundary that commits ``PAIR_CTRL`` bit 0
        clear; the epoch becomes 0
    * - ALONE
-     - PRIMARY
-     - the boundary that commits bit 0 set, on side A; the epoch
-       becomes 1
-   * - ALONE
      - STANDBY
-     - the boundary that commits bit 0 set, on side B; the epoch
+     - the boundary that commits bit 0 set, on either side; the epoch
        becomes 0
    * - STANDBY
      - PRIMARY
-     - a takeover (see `Takeover`_), with the held epoch plus 1
+     - a takeover when the pair watchdog has expired (see
+       `Takeover`_)
    * - STANDBY
      - PRIMARY
-     - a valid release for the acknowledged handover (see
-       `Handover`_), with the release's epoch plus 1
+     - a valid release for the acknowledged handover, taken while ready
+       (see `Handover`_)
+   * - STANDBY
+     - PRIMARY
+     - a released hub claims again at its own epoch, on a refusal or
+       when its pair watchdog expires
    * - PRIMARY
      - STANDBY
      - the release at a handover tick; the epoch is kept
    * - PRIMARY
      - STANDBY
-     - a valid telegram whose claim outranks its own; it takes that
+     - an acting decision telegram with a higher epoch; it takes that
        epoch
 
 A role taken at a boundary or a tick shows on the clock after it. A
 role taken on a telegram shows on the clock after the telegram's
 outcome is decided. Every role change clears readiness and the matched
-count. A STANDBY never claims PRIMARY on its own except by takeover or
-a valid release.
+count. A STANDBY claims PRIMARY only in the three ways above, and a
+PRIMARY ignores a decision telegram with a lower epoch.
+
+After reset or the enabling boundary a hub is therefore STANDBY with
+epoch 0, and it claims PRIMARY only when its pair watchdog expires. At
+a cold start of both hubs side B waits for side A (see `Pair
+watchdog`_), so side A claims epoch 1 and side B follows it. A hub that
+returns while the other runs as PRIMARY learns the other's epoch from
+its decision telegrams and follows it.
 
 Telegrams
 ~~~~~~~~~
@@ -1702,13 +1715,13 @@ direction.
      - 0x43
      - 11
      - STANDBY
-     - at every configuration boundary, except while releasing
+     - at every configuration boundary, except while released
    * - ``TG_RELEASE``
      - 0x44
      - 6
-     - the releasing hub
-     - at the handover tick, then at every boundary and tick until the
-       release ends
+     - the released hub
+     - at the handover tick and at each later tick until the release
+       ends
 
 Words 0 to 2 of every pair telegram are the header, the sequence number
 and the echo, and the last word is the CRC-32P4 of every word before it.
@@ -1821,9 +1834,10 @@ number do not enter it.
      - cycle of the standby's latest evaluation
    * - 4
      - [0] ready, [1] locked, [2] configuration equal, [3] handover
-       acknowledged, [15:8] matched count
+       acknowledged, [4] release of cycle h refused, [15:8] matched
+       count
    * - 5
-     - acknowledged handover cycle h, 0 when none
+     - acknowledged or refused handover cycle h, 0 when none
    * - 6, 7, 8
      - CRC of the active core bank, analog point table and job table
    * - 9
@@ -1857,10 +1871,15 @@ length. A telegram is short when ``tlast`` comes before the length of
 its type and long when it does not come on the last word. A type other
 than the four above has no length, so its telegram is checked for its
 CRC at its ``tlast`` and then fails as a type fault. The reasons and
-their order are those of the peer link. A valid telegram is handed to
-the role, tracking and handover rules in every enabled link state,
-FAILED included, and its outcome is decided on the clock after its last
-beat.
+their order are those of the peer link, and the outcome of a telegram
+is decided on the clock after its last beat.
+
+Acting telegrams. A valid telegram acts when the link was OK before it
+or it brings the link to OK. Only acting telegrams reach the role,
+watchdog, tracking, tick, readiness, trip and handover rules of this
+section. A telegram taken while the link relearns its sequence number
+only sets that number, so repeated copies of the telegrams of a lost
+hub cannot hold off a takeover.
 
 Transmit. One transmitter carries every type. A telegram already
 started is sent whole, and one waiting behind it is replaced by the
@@ -1875,7 +1894,8 @@ transitions of the peer link, with these differences:
 * ``PAIR_CTRL`` bit 0 takes the place of the peer enable, a new
   ``PAIR_ID`` that of a new sending or receiving ID,
 * STARTUP becomes OK after ``PAIR_CTRL`` bits 15:8 consecutive valid
-  telegrams and a restart of the round-trip watchdog on an echo,
+  telegrams, at least 2 (the relearned one and one in sequence after
+  it), and a restart of the round-trip watchdog on an echo,
 * FAILED always returns to STARTUP at the next configuration boundary,
   and there is no restart command,
 * the round-trip watchdog limit is ``PAIR_WDOG``.
@@ -1883,21 +1903,33 @@ transitions of the peer link, with these differences:
 A paired hub sends at least one telegram per cycle in either role, so
 the round trip closes within about one cycle.
 
-Pair watchdog. Besides the round-trip watchdog, a STANDBY keeps the
-pair watchdog. It counts microseconds since the latest of these events:
-the entry to STANDBY, and the outcome of a valid telegram from the
-other hub that claims PRIMARY or is a release. It expires when the
-count reaches ``PAIR_WDOG``. A status telegram from the other hub does
-not restart it, so two hubs that both stand by do not hold each other
-there.
+Pair watchdog
+~~~~~~~~~~~~~
+
+Besides the round-trip watchdog, a STANDBY keeps the pair watchdog. It
+counts microseconds and expires when the count reaches ``PAIR_WDOG``.
+It restarts on the entry to STANDBY and on the outcome of each acting
+telegram from the other hub of one of these kinds:
+
+* a decision telegram whose epoch is at least the standby's own,
+* a release whose epoch equals the standby's own,
+* a status telegram whose epoch is of the standby's own side (even for
+  side B, 0 included, odd for side A) and at least the standby's own.
+
+The hub of the side that claimed the epoch that both hold therefore
+waits for the other, and at a cold start, with epoch 0 on both, side B
+waits for side A. Two hubs that both stand by thus never hold each
+other there, and exactly one of them claims. A trip telegram does not
+restart the watchdog.
 
 ``PAIR_WDOG`` multiplied by 64 must be at least 3 x ``PERIOD`` + 4,096
-clocks (a rule of the core bank). Consecutive decision telegrams of a
-running primary start less than ``PERIOD`` + ``WIN_CLOSE`` -
-``WIN_OPEN`` + 1,100 clocks apart, so one lost or invalid telegram
-never lets the watchdog expire, provided the two clocks are within
-100 ppm of each other and the delay of the pair link varies by less
-than 1,000 clocks.
+clocks (a rule of the core bank). The watchdog must be longer than the
+largest gap between two decision telegrams as the standby's ticks see
+them. Consecutive decision telegrams of a running primary start less
+than ``PERIOD`` + ``WIN_CLOSE`` - ``WIN_OPEN`` + 1,100 clocks apart, so
+with the rule a single lost or invalid telegram never lets the watchdog
+expire, provided the two clocks are within 100 ppm of each other and
+the delay of the pair link varies by less than 1,000 clocks.
 
 Tracking
 ~~~~~~~~
@@ -1905,8 +1937,9 @@ Tracking
 A STANDBY runs the compare pass, the health decision and the agreed
 pass of every cycle itself, from its own image banks. After the agreed
 pass it holds its vote pass until the decision telegram of the same
-cycle has arrived. The standby keeps the newest valid ``TG_DECISION``,
-and a newer one replaces it.
+cycle has arrived. The standby keeps the newest acting ``TG_DECISION``
+whose epoch is at least its own, and a newer one replaces it. A
+decision telegram with a lower epoch is ignored.
 
 .. list-table:: One cycle of a pair
    :header-rows: 1
@@ -2009,9 +2042,8 @@ Ticks
 ~~~~~
 
 The standby keeps its ticks on the primary's, and a PRIMARY never
-corrects its own. At the outcome of the
-first valid decision telegram after each of its ticks, it computes the
-tick error
+corrects its own. At the outcome of the first kept decision telegram
+after each of its ticks, it computes the tick error
 
    e = s - p - ``PAIR_LATENCY``
 
@@ -2078,8 +2110,9 @@ readiness and set the matched count to 0 at once:
 * a cycle that does not match at a match point,
 * a differing tripped state at a match point,
 * an invalid telegram on the pair link, a sequence gap included,
-* a valid decision telegram taken after a cycle that the standby voted
+* a kept decision telegram taken after a cycle that the standby voted
   alone, which shows that the primary was still sending,
+* a trip newly latched on the standby, whatever its cause,
 * a role change.
 
 A round-trip watchdog expiry, a lost lock or a configuration difference
@@ -2094,20 +2127,32 @@ Takeover
 ~~~~~~~~
 
 A STANDBY takes over at one of its ticks when its pair watchdog had
-expired on the clock before and no valid telegram that claims PRIMARY or is a
-release has its outcome decided on the tick clock. It becomes PRIMARY
-on that clock with its held epoch plus 1, and the SYNC frame of that
-tick is its first PRIMARY frame. A single invalid telegram never causes
-a takeover.
+expired on the clock before and no acting telegram that restarts it has
+its outcome decided on the tick clock. It becomes PRIMARY on that clock
+with the lowest epoch of its side above its own, and the SYNC frame of
+that tick is its first PRIMARY frame. A single invalid telegram never
+causes a takeover.
 
 A ready standby takes over without a change in any output. One that is
 not ready also latches ``TC_PAIR``, because its state may differ from
-the primary's. A hub that is releasing (see `Handover`_) counts as
-ready. At the takeover the new primary's vote pass stops waiting for a
-decision telegram, its peer link continues from the loaded state, and
-at its first decision as PRIMARY every channel in RESYNC is isolated as
-by a software isolate, so that ``AUTO_RESYNC`` or a command starts its
-resync again from the new primary.
+the primary's. At the takeover the new primary's vote pass stops
+waiting for a decision telegram, its peer link continues from the
+loaded state, and at its first decision as PRIMARY every channel in
+RESYNC is isolated as by a software isolate, so that ``AUTO_RESYNC`` or
+a command starts its resync again from the new primary.
+
+Settling. A hub that has claimed PRIMARY, by takeover, by a release or
+by claiming again, marks its output frames STANDBY until its claim has
+settled, while its SYNC frames and telegrams show PRIMARY at once. The
+claim settles when the readback of a per-cycle output frame whose vote
+pass started after the claim has been checked as in `Pair trips`_, and
+the next per-cycle output frame is the first marked PRIMARY. The
+modules therefore act on none of its frames until it has seen outputs
+sampled after its claim, so a trip that the old primary made up to the
+claim is not undone. A settling frame with the trip flag settles the
+claim when its readback passes the checks of `Output frames`_. The
+modules must answer a frame before the hub's next vote pass starts, or
+settling takes one more cycle.
 
 Handover
 ~~~~~~~~
@@ -2118,53 +2163,64 @@ primary or undo a trip.
 
 Command. A write of ``PAIR_CMD`` with bit 0 set in a written byte 0
 requests it. The request is accepted on a clock where the hub is
-PRIMARY, not tripped, no handover is running, the pair link is OK and
-the newest valid status telegram shows the standby ready. Otherwise it
-is refused, counted, shown in ``PAIR_STATUS`` bit 11 and recorded.
+PRIMARY, its claim has settled, it is not tripped, no handover is
+running, the pair link is OK and the newest acting status telegram
+shows the standby ready. Otherwise it is refused, counted, shown in
+``PAIR_STATUS`` bit 11 and recorded.
 
 Announcement. The first decision telegram built after an accepted
-request, that of cycle k, announces the handover for cycle h = k + 2,
-and every later decision telegram up to tick h repeats it.
+request, that of cycle k, announces the handover for cycle h = k + 1.
 
-Acknowledgement. A standby that is ready at the match point of a
-telegram announcing h acknowledges h in its status telegrams while it
-stays ready and the announcement goes on.
+Acknowledgement. A standby that is ready and not tripped at the match
+point of the announcing telegram acknowledges h in its status
+telegrams while it stays so.
 
 Release. At the primary's tick h the handover goes ahead when the
 primary is not tripped, no cause is newly latched on the tick clock,
-the pair link is OK and the newest valid status telegram taken after
-the first announcement acknowledges h and shows the standby ready. The
-SYNC frame of tick h is still built as PRIMARY. From the clock after
-the tick the hub is STANDBY and releasing, keeps its epoch e, and
-builds a ``TG_RELEASE`` for h. It repeats the release at each later
-configuration boundary and tick until it takes a valid telegram that
-claims PRIMARY with an epoch of at least e + 1, after which it is an
-ordinary standby, or until its pair watchdog expires, after which it
-takes back the PRIMARY role as a takeover with epoch e + 1. Word 4 of
-every release shows whether the hub was tripped at any time since tick
-h.
+the pair link is OK and the newest acting status telegram, taken after
+the announcing telegram started, acknowledges h and shows the standby
+ready. The SYNC frame of tick h is still built as PRIMARY. From the
+clock after the tick the hub is STANDBY and released, keeps its epoch
+e, and builds a ``TG_RELEASE`` for h. It builds one again at each later
+tick, with its tripped state of that clock in the header and in word 4
+whether it was tripped at any time since tick h. It leaves the
+released state as an ordinary standby on an acting decision telegram
+with an epoch above e. It claims PRIMARY again at its own epoch e, at
+its next tick, after an acting status telegram that refuses the release
+of h, or when its pair watchdog expires. A hub that claims again latches
+no pair trip, because it held the plant's state until its release.
 
-Claim. A standby that takes a valid release from the other side, whose
-epoch e equals its held epoch and whose cycle h equals its
-acknowledged cycle, becomes PRIMARY with epoch e + 1. It latches ``TC_PAIR`` when the release shows a trip,
-or when it is not ready on that clock. A release that it has not
-acknowledged is ignored. A claim during the wait for a decision
-telegram ends the wait, and the vote pass starts on the next clock with
-the claimant's own results.
+Claim. A standby takes a release only while it acknowledges h, only
+when the release's epoch equals its own and its cycle is h, and only
+before its own second tick after the announcing telegram. A standby
+that is ready on that clock becomes PRIMARY with the lowest epoch of its
+side above e, and latches ``TC_PAIR`` when the release shows a trip in
+its header or in word 4. A standby that is not ready, or a release that
+arrives after that window, is refused. The standby then stays STANDBY,
+drops its acknowledgement and shows the refusal in its status
+telegrams. At the end of the window the standby drops its
+acknowledgement in any case. A claim during the wait for a decision telegram ends the
+wait, and the vote pass starts on the next clock with the claimant's
+own results.
+
+Because the window closes about one cycle after tick h, and the
+released hub cannot claim again before its pair watchdog has run for
+three cycles or a refusal has arrived, a release held in the transport
+can never make a second PRIMARY beside a released hub that has claimed
+again.
 
 Cancel. The handover is cancelled, counted and recorded when a cause
 is newly latched on the primary at any clock from the accepted request
-up to and including tick h, when the conditions of the release do not hold at
-tick h, or when the hub stops being PRIMARY first. The following
-decision telegrams no longer announce it, and the standby drops its
-acknowledgement.
+up to and including tick h, when the conditions of the release do not
+hold at tick h, or when the hub stops being PRIMARY first. The
+following decision telegrams no longer announce it, and the standby
+drops its acknowledgement.
 
-Split claims. A PRIMARY that takes a valid telegram whose claim
-outranks its own becomes STANDBY, so a split after a loss of the pair
-link ends when the link returns. During a split both hubs act as
-PRIMARY on the same channel frames and the modules follow the
-outranking claim, so software sends its trip, acknowledge and commit
-writes to both hubs.
+Split claims. A PRIMARY that takes an acting decision telegram with a
+higher epoch becomes STANDBY, so a split after a loss of the pair link
+ends when the link returns. During a split both hubs act as PRIMARY on
+the same channel frames and the modules follow the higher epoch, so
+software sends its trip, acknowledge and commit writes to both hubs.
 
 Configuration while paired
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2205,13 +2261,12 @@ Pair trips
      - Source
    * - 10
      - ``TC_PAIR_PRIMARY``
-     - STANDBY, and the newest valid telegram from the other hub that
-       claims PRIMARY or is a release shows it tripped (present while
-       so)
+     - STANDBY, and the newest acting decision, trip or release
+       telegram from the other hub shows it tripped (present while so)
    * - 11
      - ``TC_PAIR``
-     - a takeover or claim while not ready, a release that shows a
-       trip, or the readback check below
+     - a takeover while not ready, a release that shows a trip, or the
+       readback check below
 
 ``TC_PAIR_PRIMARY`` lets the standby follow a trip of the primary at
 once. It stops being present at a role change, so a hub that takes
@@ -2220,10 +2275,11 @@ can then be acknowledged. While the primary is tripped the standby's
 own acknowledge is refused for a present cause.
 
 Readback check. The readback of a per-cycle output frame without the
-trip flag that the hub sent whole while STANDBY is checked, whenever it
-arrives, also after a role change. The check applies to the outputs of
-every group whose word in that frame equals its word in the per-cycle
-frame before it, except the pulsed group. When one of these outputs is
+trip flag that the hub sent whole while STANDBY, or while its claim
+settles, is checked whenever it arrives, also after a role change. The
+check applies to the outputs of every group whose word in that frame
+equals its word in the per-cycle frame before it, except the pulsed
+group. When one of these outputs is
 1 in the frame and 0 in the readback, ``TC_PAIR`` is latched, because
 a primary that was lost just after it tripped may already have
 de-energized outputs that the standby's vote would energize again. Only
@@ -2295,16 +2351,16 @@ them.
 
 * A channel processor sends each frame to both hubs, with the same
   content.
-* For each cycle, it takes the SYNC frame of the hub whose claim
-  outranks, among the SYNC frames of that cycle that claim PRIMARY. If
+* For each cycle, it takes the SYNC frame with the highest epoch among
+  the SYNC frames of that cycle that claim PRIMARY. If
   none has arrived by a deadline of its own that still lets it send its
   cycle frame in time, it takes the SYNC frame of a STANDBY. It answers
   resync and loopback frames of the followed hub only, and abandons a
   snapshot in progress when the hub it follows changes.
 * An output module takes the output frames and the enable pair of both
-  hubs and acts on those of the hub it follows, the hub whose claim
-  outranks among those of its latest frames. A frame from a hub that
-  does not claim PRIMARY is never acted on.
+  hubs and acts on those of the hub it follows, the hub whose latest
+  output frame claims PRIMARY with the highest epoch. A frame that does
+  not claim PRIMARY is never acted on.
 * An enable pair that is neither energize nor de-energize, or no frame
   from the followed hub for the module's hold time, is a loss of that
   hub. The module then holds its outputs, follows the next PRIMARY
@@ -2332,8 +2388,10 @@ of the next PRIMARY, with no backpressure on the output link.
      - D
    * - pair watchdog, with the microsecond granularity
      - 64 x ``PAIR_WDOG`` + 64
-   * - next tick after the expiry
+   * - next tick after the expiry, where the claim is made
      - ``PERIOD`` + ``PAIR_SLEW``
+   * - settling, one cycle with the output frame marked STANDBY
+     - ``PERIOD``
    * - evaluation start after the tick
      - ``WIN_CLOSE`` + 1
    * - output frame start after the evaluation start
@@ -2341,13 +2399,16 @@ of the next PRIMARY, with no backpressure on the output link.
    * - output frame, 38 beats
      - 37
    * - takeover time
-     - 64 x ``PAIR_WDOG`` + 2 x ``PERIOD`` + ``PAIR_SLEW`` +
+     - 64 x ``PAIR_WDOG`` + 3 x ``PERIOD`` + ``PAIR_SLEW`` +
        ``WIN_CLOSE`` + D + 1,126
 
 A lost primary needs every term but the first, and a release that
-nobody takes every term but the second, so the sum bounds both. With
-the reset values of the core bank and D = 64 (one microsecond), the
-takeover time is 382,054 clocks, so the hold time must exceed 5.97 ms.
+nobody takes every term but the second, so the sum bounds both. A
+refused release ends sooner, because the released hub claims again at
+its first tick after the refusal, at most three cycles after tick h. The settling term assumes that the modules answer a frame
+before the next vote pass. With the reset values of the core bank and
+D = 64 (one microsecond), the takeover time is 446,054 clocks, so the
+hold time must exceed 6.97 ms.
 
 Pair records
 ~~~~~~~~~~~~
@@ -2368,7 +2429,8 @@ babbling pair link cannot flood the event ring.
      - role change
      - 1 pairing enabled, 2 pairing disabled, 3 takeover while ready,
        4 takeover while not ready, 5 released, 6 claimed on a release,
-       7 outranked, 8 took back after a release
+       7 stepped down to a higher epoch, 8 claimed again after a
+       release
    * - 2
      - readiness change
      - 1 became ready, 2 cycle not matched, 3 invalid telegram, 4
@@ -2377,20 +2439,24 @@ babbling pair link cannot flood the event ring.
        change
    * - 3
      - handover refused
-     - 1 not PRIMARY, 2 standby not ready or link not OK, 3 handover
-       running, 4 tripped
+     - 1 not PRIMARY or claim not settled, 2 standby not ready or link
+       not OK, 3 handover running, 4 tripped
    * - 4
      - handover cancelled
-     - 1 trip, 2 release conditions not met at tick h, 3 role lost
+     - 1 trip, 2 release conditions not met at tick h, 3 role lost, 4
+       release refused as not ready, 5 release refused as late
    * - 5
      - pair trip
      - 1 takeover while not ready, 2 release shows a trip, 3 readback
-       check, 4 claim while not ready
+       check
    * - 6
      - pair link state change
      - data as ``EV_PEER``
+   * - 7
+     - claim settled
+     - 0
 
-For kinds 1 to 5 the data holds [1:0] the role after, [3:2] the role
+For kinds 1 to 5 and 7 the data holds [1:0] the role after, [3:2] the role
 before, [4] ready after, [5] side, [7:6] pair link state, [11:8] the
 reason and [31:16] the epoch after. A change with several reasons on
 one clock gives the lowest. Counters saturate and return to 0 only at
@@ -2408,7 +2474,7 @@ Requests that meet
    * - handover tick h and a cause newly latched on that clock
      - the handover is cancelled, no release is sent, the hub stays
        PRIMARY and tripped
-   * - trip of the releasing hub after tick h, before the claim
+   * - trip of the released hub after tick h, before the claim
      - the next release shows it, and the claimant latches ``TC_PAIR``
    * - handover command and a newly latched cause on one clock
      - the command is refused for the trip
@@ -2419,8 +2485,12 @@ Requests that meet
      - takeover at the standby's next tick, with the takeover rules
    * - handover announced and a reset of either hub
      - see `Pair reset`_
-   * - valid claiming telegram decided on the tick clock of a takeover
+   * - acting telegram that restarts the pair watchdog, decided on the
+       tick clock of a takeover
      - the telegram wins, no takeover
+   * - repeated copies of a lost hub's telegram
+     - taken only while the link relearns, so they do not act and the
+       takeover goes ahead
    * - decision telegram whose first beat is on the standby's tick
      - s is 0, the telegram corrects the cycle that starts there
    * - decision telegram decided on the clock before L or later
@@ -2432,14 +2502,21 @@ Requests that meet
      - the wait ends, the vote pass starts on the next clock with the
        hub's own results
    * - both hubs claim PRIMARY
-     - the outranked hub becomes STANDBY on the clock after the
-       outranking telegram; the modules and channels follow the
-       outranking claim meanwhile
-   * - both hubs claim PRIMARY with equal epochs
-     - side B becomes STANDBY
+     - the hub with the lower epoch becomes STANDBY on the clock after
+       the first acting decision telegram of the other; the modules and
+       channels follow the higher epoch meanwhile
+   * - decision telegram with an epoch below the receiver's
+     - ignored by a PRIMARY and by a STANDBY
    * - both hubs STANDBY with the link working
-     - both pair watchdogs expire and both take over; the tie leaves
-       side A PRIMARY
+     - the hub of the side that claimed the epoch both hold waits, and
+       the other takes over when its pair watchdog expires
+   * - release taken by a standby that is not ready, or after its
+       window
+     - refused; the released hub claims again at its epoch at its next
+       tick after the refusal
+   * - trip of the old primary before a claim settles
+     - the readback of the settling frame shows the de-energized
+       outputs and the new primary latches ``TC_PAIR``
    * - commit that enables or disables pairing, or changes ``PAIR_ID``,
        while a telegram arrives
      - the telegram is dropped without a count
@@ -2469,28 +2546,27 @@ pairing again. ``pair_side_i`` must be stable from the assertion of
      - during reset its enable pair de-energizes and its first frame is
        a trip frame, so the modules following it de-energize, as with
        an unpaired hub. The standby's pair link goes silent, and the
-       standby takes over after the pair watchdog. If it is not ready
-       it latches ``TC_PAIR``. If it is ready, the readback of its
-       frames shows the de-energized outputs and it latches
-       ``TC_PAIR`` as well. Both hubs end tripped. A side A hub whose
-       pairing is enabled again before that watchdog expires is
-       followed by the standby, which then trips on
-       ``TC_PAIR_PRIMARY`` instead.
+       standby takes over when its pair watchdog expires. It latches
+       ``TC_PAIR`` as a takeover while not ready, or from the readback
+       check of its settling frame when it was ready. Both hubs end
+       tripped.
    * - STANDBY
      - nothing changes at the primary except that its pair link fails
        and handover requests are refused. A handover released on a
        status telegram sent before the reset is taken by nobody, and
-       the primary takes back the role after its pair watchdog, within
-       the takeover time.
+       the released hub claims again when its pair watchdog expires,
+       within the takeover time.
    * - both
-     - both are ALONE and tripped. When pairing is enabled, side A is
-       PRIMARY with epoch 1 and side B STANDBY.
+     - both are ALONE and tripped. When pairing is enabled on both
+       within one cycle, both are STANDBY with epoch 0, side B waits for side A, and side
+       A takes over with epoch 1 when its pair watchdog expires,
+       latching ``TC_PAIR`` beside the trip of the reset.
 
-A hub whose pairing is enabled again while the other is PRIMARY starts
-as side A with epoch 1 or as side B. Side A yields at the first valid
-telegram of a side B primary, whose epoch is at least 2. A standby
-that follows a side A primary that was reset and enabled again takes
-the new epoch 1.
+A reset hub whose pairing is enabled again while the other runs is
+STANDBY with epoch 0. It learns the other's epoch from its decision
+telegrams, or, when the other is a standby too, waits or takes over by
+the rule of `Pair watchdog`_. It never claims at once, so it is never
+followed beside a running primary without tracking it.
 
 Diagnostics
 -----------
@@ -3425,7 +3501,7 @@ Core bank
      - ``PAIR_CTRL``
      - 0x1010_0300
      - [0] pairing enable, [15:8] consecutive valid telegrams from
-       STARTUP to OK, 1 to 255, [23:16] matched cycles for readiness,
+       STARTUP to OK, 2 to 255, [23:16] matched cycles for readiness,
        1 to 255, [31:24] boundaries a standby's matched bank waits for
        the primary, 1 to 255
    * - 0x4C
@@ -3460,8 +3536,9 @@ The core bank's rules are: ``PERIOD`` in range, ``WIN_OPEN`` below
 ``WIN_CLOSE``, ``WIN_CLOSE`` below ``PERIOD``, a window of at least
 1,024 clocks, ``PERSIST_LIMIT`` and ``XCHECK_FILTER`` in range,
 ``WDOG_MIN`` below ``WDOG_MAX``, a nonzero ``ACK_WINDOW``,
-``PEER_WDOG`` in range, a nonzero ``PEER_CTRL`` bits 15:8, nonzero
-``PAIR_CTRL`` bits 15:8, 23:16 and 31:24, and ``PAIR_WDOG``,
+``PEER_WDOG`` in range, a nonzero ``PEER_CTRL`` bits 15:8,
+``PAIR_CTRL`` bits 15:8 at least 2, nonzero ``PAIR_CTRL`` bits 23:16
+and 31:24, and ``PAIR_WDOG``,
 ``PAIR_SLEW``, ``PAIR_LOCK``, ``PAIR_LATENCY`` and
 ``PAIR_DECIDE_LIMIT`` in range. With ``PAIR_CTRL`` bit 0 set, two more
 rules apply: ``WIN_CLOSE`` + ``PAIR_SLEW`` + ``PAIR_DECIDE_LIMIT`` +
@@ -3883,11 +3960,12 @@ tables are from the window base.
      -
      - [1:0] role (``pair_role_e``), [2] side, [3] ready, [4] locked,
        [5] configuration equal at the latest match point, [7:6] pair
-       link state, [8] handover running, [9] releasing, [10] handover
+       link state, [8] handover running, [9] released, [10] handover
        acknowledged, [11] latest handover request refused, [12] the
        other hub shown tripped, [13] pair watchdog expired, [14]
-       standby ready in the newest status telegram, [23:16] matched
-       count, [24] a sent telegram is marked
+       standby ready in the newest status telegram, [15] claim not yet
+       settled, [23:16] matched count, [24] a sent telegram is marked,
+       [25] release of the latest handover refused
    * - 0x04
      - ``PAIR_CMD``
      - WO
@@ -3897,7 +3975,7 @@ tables are from the window base.
      - ``PAIR_EPOCH``
      - RO
      -
-     - [15:0] own epoch, [31:16] epoch of the newest valid telegram
+     - [15:0] own epoch, [31:16] epoch of the newest acting telegram
    * - 0x0C
      - ``PAIR_HANDOVER``
      - RO
@@ -3944,7 +4022,7 @@ tables are from the window base.
      - ``PAIR_PARTNER``
      - RO
      -
-     - word 4 of the newest valid status telegram
+     - word 4 of the newest acting status telegram
    * - 0x30
      - ``PAIR_COMMIT``
      - RO
