@@ -154,9 +154,9 @@ Units
        count, counts by reason, state change report
    * - ``ery_pair_ctrl``
      - 1
-     - hot-standby pairing: role, epoch, pair watchdog, takeover and
-       handover (``ery_pair_role``), decision telegram store, match
-       point, loads, readiness, tick error and correction
+     - hot-standby pairing: role, epoch, pair watchdog, takeover,
+       handover and settling (``ery_pair_role``), decision telegram
+       store, match point, loads, readiness, tick error and correction
        (``ery_pair_track``), telegram build, commit gating, pair trip
        causes, register window, ``EV_PAIR`` records
    * - ``ery_diag_port``
@@ -319,8 +319,9 @@ asks the owner for every other word by index on the clock it sends it,
 so the owner answers from registers captured at the build (word 4 of
 the decision telegram at ``start_o``). The
 link state unit takes the verdicts, the echoes and the starts of sent
-telegrams and gives the state, the relearn flag, the mark and the
-watchdog count. On the peer link it also takes ``mirror_load_i`` and
+telegrams and gives the state, the relearn flag, the mark, the
+watchdog count and, with each valid verdict, whether the telegram acts
+(the link was OK before it or it brings the link to OK). On the peer link it also takes ``mirror_load_i`` and
 the mirrored state, which replace its own on that clock.
 
 Pairing. ``ery_pair_ctrl`` sits beside the sequencer and reaches the
@@ -395,9 +396,10 @@ top latches at the decision, so a self-test never shows it a pattern.
      - in
      - payload CRC of the latest per-cycle output frame, the pulse
        test of this cycle's frame
-   * - ``readback_fault_i``
+   * - ``readback_checked_i``, ``readback_fault_i``
      - in
-     - the readback check of a standby's frame failed
+     - the readback of a frame sent while STANDBY or settling was
+       checked, and the check failed
    * - ``tripped_i``, ``trip_new_i``, ``trip_latched_i``
      - in
      - from the safe state unit
@@ -411,6 +413,9 @@ top latches at the decision, so a self-test never shows it a pattern.
    * - ``role_o``, ``epoch_o``, ``side_o``
      - out
      - header fields of every frame and telegram
+   * - ``out_role_o``
+     - out
+     - role shown in output frames, STANDBY until a claim settles
    * - ``standby_o``, ``leave_primary_o``, ``isolate_resync_o``
      - out
      - STANDBY level, pulse on leaving PRIMARY, isolate the channels
@@ -460,11 +465,12 @@ top latches at the decision, so a self-test never shows it a pattern.
        word override; gives ``peer_mirror_t`` and its applied words;
        builds no telegram and masks ``trip_o`` while STANDBY
    * - ``ery_out_ctrl``
-     - puts role and side into header word 2 and the epoch into
-       payload word 0, takes ``primary_pulse_o`` in place of its own
+     - puts ``out_role_o`` and the side into header word 2 and the
+       epoch into payload word 0, takes ``primary_pulse_o`` in place of its own
        pulse test, gives the payload CRC; ``ery_out_readback`` keeps
-       with the last frame sent whole its standby flag, its unchanged
-       group mask and its pulsed group, and reports the readback check
+       with the last frame sent whole whether it was marked STANDBY,
+       its unchanged group mask and its pulsed group, and reports the
+       readback check
    * - ``ery_chan_tx`` (4)
      - role and side in header word 2 of every frame, epoch in SYNC
        payload word 0

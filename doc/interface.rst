@@ -2807,10 +2807,10 @@ Every unit that reports events offers them to the recorder, which
 takes one event from every source on every clock into a FIFO of 128
 entries and writes them into the ring of 4,096 records in arrival
 order, sources in the order of the table below at one clock. The worst
-burst of one cycle is 88 events (32 output changes, 32 readback
+burst of one cycle is 89 events (32 output changes, 32 readback
 mismatches, four channel faults, four channel state changes, a mode
 change, a trip, a resync result, two diagnostic reports, a peer link
-state change, a second marker and eight pairing records), so the FIFO
+state change, a second marker and nine pairing records), so the FIFO
 holds it whole. An event is lost only when the FIFO
 is full or the ring is frozen, and is then counted in ``SOE_DROPPED``.
 
