@@ -1617,7 +1617,7 @@ The epoch is a 16-bit number that orders the claims. Side A claims only
 odd epochs and side B only even ones, so two hubs never claim one
 epoch, and a claim outranks another when its epoch is higher. A hub
 that claims takes the lowest epoch of its own side above its current
-epoch. A PRIMARY keeps the epoch it claimed. A STANDBY that takes an
+epoch, except that a released hub claiming again keeps its epoch. A PRIMARY keeps the epoch it claimed. A STANDBY that takes an
 acting telegram (see `Telegrams`_) with a higher epoch than its own
 takes that epoch, so the epoch of a running hub never falls. Epoch 0
 means that none is known, and counts as an epoch of side B. The epoch
@@ -2119,9 +2119,8 @@ A round-trip watchdog expiry, a lost lock or a configuration difference
 does not clear the count but makes the standby not ready at the next
 match point. A pair link that merely goes silent therefore leaves the
 standby ready, and a telegram cut off in mid-stream is seen as invalid
-only when later beats arrive. The matched count
-keeps its value across a cycle voted alone until a later decision
-telegram arrives.
+only when later beats arrive. The matched count keeps its value across
+a cycle voted alone until a later decision telegram arrives.
 
 Takeover
 ~~~~~~~~
@@ -2199,9 +2198,9 @@ its header or in word 4. A standby that is not ready, or a release that
 arrives after that window, is refused. The standby then stays STANDBY,
 drops its acknowledgement and shows the refusal in its status
 telegrams. At the end of the window the standby drops its
-acknowledgement in any case. A claim during the wait for a decision telegram ends the
-wait, and the vote pass starts on the next clock with the claimant's
-own results.
+acknowledgement in any case. A claim during the wait for a decision
+telegram ends the wait, and the vote pass starts on the next clock
+with the claimant's own results.
 
 Because the window closes about one cycle after tick h, and the
 released hub cannot claim again before its pair watchdog has run for
@@ -2261,8 +2260,9 @@ Pair trips
      - Source
    * - 10
      - ``TC_PAIR_PRIMARY``
-     - STANDBY, and the newest acting decision, trip or release
-       telegram from the other hub shows it tripped (present while so)
+     - STANDBY, and the newest acting decision or trip telegram with an
+       epoch at least the standby's own, or release of its own epoch,
+       shows the sender tripped (present while so)
    * - 11
      - ``TC_PAIR``
      - a takeover while not ready, a release that shows a trip, or the
