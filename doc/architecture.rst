@@ -306,23 +306,23 @@ while a result is written back.
 
 Telegram layer. ``ery_peer_link`` and ``ery_pair_ctrl`` each instance
 one ``ery_telegram_rx``, one ``ery_telegram_tx`` and one
-``ery_link_state``, with a parameter table that gives the telegram
-types of the link and the length of each. The receiver hands the words
-of a telegram on as they arrive, with their index, pulses
-``first_beat_o`` on the clock its first beat transfers, and gives the
-verdict (valid, or invalid with its reason) on the clock after the last
-beat. The owner keeps the words in a buffer of its own and takes them
-only on a valid verdict. The transmitter takes a telegram on
-``build_i`` with its type, pulses ``start_o`` on the clock its first
-beat transfers, puts in the sequence number and the echo, and
-asks the owner for every other word by index on the clock it sends it,
-so the owner answers from registers captured at the build (word 4 of
-the decision telegram at ``start_o``). The
-link state unit takes the verdicts, the echoes and the starts of sent
-telegrams and gives the state, the relearn flag, the mark, the
+``ery_link_state``, with a parameter table that gives the telegram types
+of the link and the length of each. The receiver hands the words of a
+telegram on as they arrive, with their index, pulses ``first_beat_o`` on
+the clock its first beat transfers, and gives the verdict (valid, or
+invalid with its reason) on the clock after the last beat. The owner
+keeps the words in a buffer of its own and takes them only on a valid
+verdict. The transmitter takes a telegram on ``build_i`` with its type,
+pulses ``start_o`` on the clock its first beat transfers, puts in the
+sequence number and the echo, and asks the owner for every other word by
+index on the clock it sends it, so the owner answers from registers
+captured at the build (word 4 of the decision telegram at ``start_o``).
+The link state unit takes the verdicts, the echoes and the starts of
+sent telegrams and gives the state, the relearn flag, the mark, the
 watchdog count and, with each valid verdict, whether the telegram acts
-(the link was OK before it or it brings the link to OK). On the peer link it also takes ``mirror_load_i`` and
-the mirrored state, which replace its own on that clock.
+(the link was OK before it or it brings the link to OK). On the peer
+link it also takes ``mirror_load_i`` and the mirrored state, which
+replace its own on that clock.
 
 Pairing. ``ery_pair_ctrl`` sits beside the sequencer and reaches the
 units below. It takes the decision results from the registers that the
@@ -465,11 +465,11 @@ top latches at the decision, so a self-test never shows it a pattern.
        word override; gives ``peer_mirror_t`` and its applied words;
        builds no telegram and masks ``trip_o`` while STANDBY
    * - ``ery_out_ctrl``
-     - puts ``out_role_o`` and the side into header word 2 and the
-       epoch into payload word 0, takes ``primary_pulse_o`` in place of its own
-       pulse test, gives the payload CRC; ``ery_out_readback`` keeps
-       with the last frame sent whole whether it was marked STANDBY,
-       its unchanged group mask and its pulsed group, and reports the
+     - puts ``out_role_o`` and the side into header word 2 and the epoch
+       into payload word 0, takes ``primary_pulse_o`` in place of its
+       own pulse test, gives the payload CRC; ``ery_out_readback`` keeps
+       with the last frame sent whole whether it was marked STANDBY, its
+       unchanged group mask and its pulsed group, and reports the
        readback check
    * - ``ery_chan_tx`` (4)
      - role and side in header word 2 of every frame, epoch in SYNC

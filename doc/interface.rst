@@ -499,10 +499,11 @@ The cycle timer counts ``PERIOD`` clocks (64,000 to 6,400,000, that is
 1 ms to 100 ms). A clock here is a rising edge of ``clk_i``, and a
 signal or beat is on clock c when the logic samples it on that edge.
 The first tick is on the 8,192nd clock (``FirstTickDelay``) after the
-clock on which the domain leaves reset, and starts cycle 1. Every later tick comes
-``PERIOD`` clocks after the previous one and increments the cycle
-number. A paired STANDBY corrects the interval and may take the
-primary's cycle number as given in `Ticks`_. Cycle numbers are 32 bits wide and wrap.
+clock on which the domain leaves reset, and starts cycle 1. Every later
+tick comes ``PERIOD`` clocks after the previous one and increments the
+cycle number. A paired STANDBY corrects the interval and may take the
+primary's cycle number as given in `Ticks`_. Cycle numbers are 32 bits
+wide and wrap.
 
 Window k opens ``WIN_OPEN`` clocks after tick k and closes ``WIN_CLOSE``
 clocks after it. A beat belongs to window k when it transfers on a clock
@@ -550,8 +551,8 @@ vote pass for the primary's decision telegram (see `Tracking`_), so
 this bound applies to a PRIMARY and to a hub with pairing disabled.
 
 The configuration boundary of cycle k is the clock after the last vote
-word of the cycle has been formed. Idle time runs from the configuration boundary to the opening
-of window k+1.
+word of the cycle has been formed. Idle time runs from the configuration
+boundary to the opening of window k+1.
 
 Changes to ``PERIOD``, ``WIN_OPEN`` and ``WIN_CLOSE`` take effect from
 the first tick after the configuration boundary at which they are
@@ -1614,15 +1615,16 @@ The side is ``pair_side_i`` (0 for side A, 1 for side B), taken on the
 clock on which the domain leaves reset and held until the next reset.
 
 The epoch is a 16-bit number that orders the claims. Side A claims only
-odd epochs and side B only even ones, so two hubs never claim one
-epoch, and a claim outranks another when its epoch is higher. A hub
-that claims takes the lowest epoch of its own side above its current
-epoch, except that a released hub claiming again keeps its epoch. A PRIMARY keeps the epoch it claimed. A STANDBY that takes an
-acting telegram (see `Telegrams`_) with a higher epoch than its own
-takes that epoch, so the epoch of a running hub never falls. Epoch 0
-means that none is known, and counts as an epoch of side B. The epoch
-is not expected to reach 65,535 in service, and a claim there keeps
-the highest epoch of the hub's side. With pairing disabled it is 0.
+odd epochs and side B only even ones, so two hubs never claim one epoch,
+and a claim outranks another when its epoch is higher. A hub that claims
+takes the lowest epoch of its own side above its current epoch, except
+that a released hub claiming again keeps its epoch. A PRIMARY keeps the
+epoch it claimed. A STANDBY that takes an acting telegram (see
+`Telegrams`_) with a higher epoch than its own takes that epoch, so the
+epoch of a running hub never falls. Epoch 0 means that none is known,
+and counts as an epoch of side B. The epoch is not expected to reach
+65,535 in service, and a claim there keeps the highest epoch of the
+hub's side. With pairing disabled it is 0.
 
 Every frame the hub sends on a channel link or the output module link
 carries the role in header word 2 bits 25:24 and the side in bit 26,
@@ -2402,13 +2404,13 @@ of the next PRIMARY, with no backpressure on the output link.
      - 64 x ``PAIR_WDOG`` + 3 x ``PERIOD`` + ``PAIR_SLEW`` +
        ``WIN_CLOSE`` + D + 1,126
 
-A lost primary needs every term but the first, and a release that
-nobody takes every term but the second, so the sum bounds both. A
-refused release ends sooner, because the released hub claims again at
-its first tick after the refusal, at most three cycles after tick h. The settling term assumes that the modules answer a frame
-before the next vote pass. With the reset values of the core bank and
-D = 64 (one microsecond), the takeover time is 446,054 clocks, so the
-hold time must exceed 6.97 ms.
+A lost primary needs every term but the first, and a release that nobody
+takes every term but the second, so the sum bounds both. A refused
+release ends sooner, because the released hub claims again at its first
+tick after the refusal, at most three cycles after tick h. The settling
+term assumes that the modules answer a frame before the next vote pass.
+With the reset values of the core bank and D = 64 (one microsecond), the
+takeover time is 446,054 clocks, so the hold time must exceed 6.97 ms.
 
 Pair records
 ~~~~~~~~~~~~
@@ -2558,9 +2560,9 @@ pairing again. ``pair_side_i`` must be stable from the assertion of
        within the takeover time.
    * - both
      - both are ALONE and tripped. When pairing is enabled on both
-       within one cycle, both are STANDBY with epoch 0, side B waits for side A, and side
-       A takes over with epoch 1 when its pair watchdog expires,
-       latching ``TC_PAIR`` beside the trip of the reset.
+       within one cycle, both are STANDBY with epoch 0, side B waits for
+       side A, and side A takes over with epoch 1 when its pair watchdog
+       expires, latching ``TC_PAIR`` beside the trip of the reset.
 
 A reset hub whose pairing is enabled again while the other runs is
 STANDBY with epoch 0. It learns the other's epoch from its decision
@@ -3535,20 +3537,18 @@ Core bank
 The core bank's rules are: ``PERIOD`` in range, ``WIN_OPEN`` below
 ``WIN_CLOSE``, ``WIN_CLOSE`` below ``PERIOD``, a window of at least
 1,024 clocks, ``PERSIST_LIMIT`` and ``XCHECK_FILTER`` in range,
-``WDOG_MIN`` below ``WDOG_MAX``, a nonzero ``ACK_WINDOW``,
-``PEER_WDOG`` in range, a nonzero ``PEER_CTRL`` bits 15:8,
-``PAIR_CTRL`` bits 15:8 at least 2, nonzero ``PAIR_CTRL`` bits 23:16
-and 31:24, and ``PAIR_WDOG``,
-``PAIR_SLEW``, ``PAIR_LOCK``, ``PAIR_LATENCY`` and
-``PAIR_DECIDE_LIMIT`` in range. With ``PAIR_CTRL`` bit 0 set, two more
-rules apply: ``WIN_CLOSE`` + ``PAIR_SLEW`` + ``PAIR_DECIDE_LIMIT`` +
-1,024 below ``PERIOD``, so that on either hub the window and the vote
-pass start of a cycle come before the next tick even in a shortened
-cycle, and 64 x ``PAIR_WDOG`` at least 3 x ``PERIOD`` + 4,096. The pairing fields
-take effect at the boundary, and a new ``PAIR_ID`` sends an enabled
-pair link to STARTUP. The
-shadow core bank holds the reset values after reset, and a commit copies
-it into the active bank.
+``WDOG_MIN`` below ``WDOG_MAX``, a nonzero ``ACK_WINDOW``, ``PEER_WDOG``
+in range, a nonzero ``PEER_CTRL`` bits 15:8, ``PAIR_CTRL`` bits 15:8 at
+least 2, nonzero ``PAIR_CTRL`` bits 23:16 and 31:24, and ``PAIR_WDOG``,
+``PAIR_SLEW``, ``PAIR_LOCK``, ``PAIR_LATENCY`` and ``PAIR_DECIDE_LIMIT``
+in range. With ``PAIR_CTRL`` bit 0 set, two more rules apply:
+``WIN_CLOSE`` + ``PAIR_SLEW`` + ``PAIR_DECIDE_LIMIT`` + 1,024 below
+``PERIOD``, so that on either hub the window and the vote pass start of
+a cycle come before the next tick even in a shortened cycle, and 64 x
+``PAIR_WDOG`` at least 3 x ``PERIOD`` + 4,096. The pairing fields take
+effect at the boundary, and a new ``PAIR_ID`` sends an enabled pair link
+to STARTUP. The shadow core bank holds the reset values after reset, and
+a commit copies it into the active bank.
 
 Analog point table
 ~~~~~~~~~~~~~~~~~~
