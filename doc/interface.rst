@@ -2354,11 +2354,11 @@ them.
 * A channel processor sends each frame to both hubs, with the same
   content.
 * For each cycle, it takes the SYNC frame with the highest epoch among
-  the SYNC frames of that cycle that claim PRIMARY. If
-  none has arrived by a deadline of its own that still lets it send its
-  cycle frame in time, it takes the SYNC frame of a STANDBY. It answers
-  resync and loopback frames of the followed hub only, and abandons a
-  snapshot in progress when the hub it follows changes.
+  the SYNC frames of that cycle that claim PRIMARY. If none has arrived
+  by a deadline of its own that still lets it send its cycle frame in
+  time, it takes the SYNC frame of a STANDBY. It answers resync and
+  loopback frames of the followed hub only, and abandons a snapshot in
+  progress when the hub it follows changes.
 * An output module takes the output frames and the enable pair of both
   hubs and acts on those of the hub it follows, the hub whose latest
   output frame claims PRIMARY with the highest epoch. A frame that does
