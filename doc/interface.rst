@@ -2153,7 +2153,8 @@ sampled after its claim, so a trip that the old primary made up to the
 claim is not undone. A settling frame with the trip flag settles the
 claim when its readback passes the checks of `Output frames`_. The
 modules must answer a frame before the hub's next vote pass starts, or
-settling takes one more cycle.
+settling takes one more cycle. Until the claim settles, the scheduler
+reports pulse jobs as not run, as on a standby.
 
 Handover
 ~~~~~~~~
