@@ -2317,8 +2317,8 @@ loaded held words, as the primary does. A vote pass that starts at a
 match point neither samples nor restarts the held words, because the
 load has just replaced them, and one voted alone does both as without
 pairing. The standby's receiver keeps its own sequence, echo and
-consecutive count. Until the first load
-after an entry to STANDBY, the peer link keeps its own state.
+consecutive count. Until the first load after an entry to STANDBY, the
+peer link keeps its own state.
 
 At a takeover or claim the peer link continues from this state. Its
 first telegram takes the loaded sequence number and carries the new
@@ -2334,7 +2334,7 @@ analog trip states and voted outputs are those the primary would have
 had. These differ between the hubs:
 
 * the input discrepancy counters and the analog deviation counters,
-  which each hub forms from its own frames; a difference lasts until
+  which each hub forms from its own frames. A difference lasts until
   the point agrees across the voting channels, which returns both
   counters to 0, or both counters reach 15, so an alarm and its
   attribution can come up to ``XCHECK_FILTER`` - 1 or the point's
