@@ -2,7 +2,6 @@
 
 module ery_peer_link
   import ery_pkg::*;
-  import ery_crc_pkg::*;
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -31,9 +30,6 @@ module ery_peer_link
     output event_req_t            event_o,
     output logic                  state_change_o
 );
-
-  localparam int unsigned LastBeat = PeerTelegramWords - 1;
-  localparam int unsigned BeatWidth = $clog2(PeerTelegramWords + 1);
 
   // window registers
   localparam int unsigned RegStatus = 0;
@@ -67,277 +63,133 @@ module ery_peer_link
     return (step && value != '1) ? value + 32'd1 : value;
   endfunction
 
-  peer_state_e state_q, state_d;
+  // configuration boundary
 
-  // configuration events
-
-  logic        enabled_q;
-  logic [31:0] tx_id_q;
-  logic [31:0] rx_id_q;
-  logic        boundary_q;
-  logic        enable_event;
-  logic        disable_event;
-  logic        id_event;
+  logic boundary_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enabled_q  <= 1'b0;
-      tx_id_q    <= '0;
-      rx_id_q    <= '0;
       boundary_q <= 1'b0;
     end else begin
-      enabled_q  <= cfg_i.enable;
-      tx_id_q    <= cfg_i.tx_id;
-      rx_id_q    <= cfg_i.rx_id;
       boundary_q <= cfg_boundary_i;
     end
   end
 
-  // The committed values show on the clock after cfg_boundary_i, which is where the unit
-  // takes the boundary.
-  assign enable_event  = cfg_i.enable && !enabled_q;
-  assign disable_event = !cfg_i.enable && enabled_q;
-  assign id_event      = cfg_i.enable && enabled_q &&
-      (cfg_i.tx_id != tx_id_q || cfg_i.rx_id != rx_id_q);
+  // safety layer
 
-  // restart command
+  peer_state_e                        state;
+  peer_state_e                        state_next;
+  logic                               enable_event;
+  logic                               disable_event;
+  logic                               startup_entry;
+  logic                               relink;
+  logic                               command;
+  logic                               take_valid;
+  logic                               take_invalid;
+  peer_reason_e                       check_reason;
+  peer_reason_e                       fault_reason;
+  peer_reason_e                       last_reason;
+  logic                               expiry;
+  logic [31:0]                        seq;
+  logic [31:0]                        echo;
+  logic [7:0]                         run;
+  logic                               refused;
+  logic                               mark_valid;
+  logic [31:0]                        mark_seq;
+  logic [PeerWdogWidth-1:0]           wdog_count;
+  logic                               rx_done;
+  peer_reason_e                       rx_reason;
+  logic [SafetyTypeWidth-1:0]         rx_type;
+  logic [PeerTelegramWords-2:0][31:0] rx_words;
+  logic                               tx_load;
+  logic [31:0]                        tx_load_seq;
 
-  logic command;
-  logic restart_taken;
-  logic restart_refused;
-  logic auto_restart;
-  logic startup_entry;
-  logic relink;
+  ery_safety_rx #(
+      .NumTypes (PeerTypes),
+      .MaxWords (PeerTelegramWords),
+      .TypeCodes(PeerTypeCodes),
+      .TypeWords(PeerTypeWords)
+  ) u_rx (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .s_tvalid_i(s_tvalid_i),
+      .s_tready_o(s_tready_o),
+      .s_tdata_i (s_tdata_i),
+      .s_tlast_i (s_tlast_i),
+      .enable_i  (cfg_i.enable),
+      .rx_id_i   (cfg_i.rx_id),
+      .relink_i  (relink),
+      .done_o    (rx_done),
+      .reason_o  (rx_reason),
+      .type_o    (rx_type),
+      .words_o   (rx_words)
+  );
 
-  assign restart_taken   = command && state_q == PEER_FAILED;
-  assign restart_refused = command && state_q != PEER_FAILED;
-  assign auto_restart    = boundary_q && cfg_i.auto_restart && state_q == PEER_FAILED;
-  assign startup_entry   = !disable_event &&
-      (enable_event || id_event || restart_taken || auto_restart);
-
-  // telegrams that started before relink are dropped without a count
-  assign relink = enable_event || disable_event || startup_entry;
-
-  // receive framing
-
-  logic                                 rx_ready_q;
-  logic                                 rx_sync_q;
-  logic                                 rx_beat;
-  logic [BeatWidth-1:0]                 rx_count_q;
-  logic                                 rx_drop_q;
-  logic [PeerTelegramWords-2:0][31:0]   rx_words_q;
-  logic [31:0]                          rx_crc_q;
-  logic                                 rx_crc_ok_q;
-  logic                                 rx_done_q;
-  logic                                 rx_short_q;
-  logic                                 rx_long_q;
-  logic                                 rx_keep_q;
-
-  assign rx_beat = s_tvalid_i && rx_ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_ready_q  <= 1'b0;
-      rx_sync_q   <= 1'b0;
-      rx_count_q  <= '0;
-      rx_drop_q   <= 1'b0;
-      rx_words_q  <= '0;
-      rx_crc_q    <= '0;
-      rx_crc_ok_q <= 1'b0;
-      rx_done_q   <= 1'b0;
-      rx_short_q  <= 1'b0;
-      rx_long_q   <= 1'b0;
-      rx_keep_q   <= 1'b0;
-    end else begin
-      rx_ready_q <= 1'b1;
-      rx_done_q  <= 1'b0;
-      if (relink && rx_count_q != '0) begin
-        rx_drop_q <= 1'b1;
-      end
-      if (rx_beat && !rx_sync_q) begin
-        rx_sync_q <= s_tlast_i;
-      end else if (rx_beat) begin
-        if (rx_count_q == '0) begin
-          rx_drop_q <= !cfg_i.enable;
-        end
-        if (32'(rx_count_q) < LastBeat) begin
-          rx_words_q[rx_count_q] <= s_tdata_i;
-          rx_crc_q <= crc32p4_word(rx_count_q == '0 ? cfg_i.rx_id : rx_crc_q, s_tdata_i);
-        end
-        if (32'(rx_count_q) == LastBeat) begin
-          rx_crc_ok_q <= s_tdata_i == ~rx_crc_q;
-        end
-        if (s_tlast_i) begin
-          rx_done_q  <= 1'b1;
-          rx_short_q <= 32'(rx_count_q) < LastBeat;
-          rx_long_q  <= 32'(rx_count_q) > LastBeat;
-          rx_keep_q  <= !(rx_count_q == '0 ? !cfg_i.enable : rx_drop_q || relink);
-          rx_count_q <= '0;
-        end else if (32'(rx_count_q) <= LastBeat) begin
-          rx_count_q <= rx_count_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign s_tready_o = rx_ready_q;
-
-  // receive checks
-
-  logic [31:0]   rx_header;
-  logic [31:0]   rx_seq;
-  logic [31:0]   rx_echo;
+  logic [31:0]                     rx_header;
+  logic [31:0]                     rx_seq;
+  logic [31:0]                     rx_echo;
   logic [PeerCrossWords-1:0][31:0] rx_cross;
-  logic          relearn_q;
-  logic [31:0]   seq_q;
-  peer_reason_e  check_reason;
-  logic          decided;
-  logic          take_valid;
-  logic          take_invalid;
 
-  assign rx_header = rx_words_q[0];
-  assign rx_seq    = rx_words_q[1];
-  assign rx_echo   = rx_words_q[2];
-  assign rx_cross  = {rx_words_q[4], rx_words_q[3]};
+  assign rx_header = rx_words[0];
+  assign rx_seq    = rx_words[1];
+  assign rx_echo   = rx_words[2];
+  assign rx_cross  = {rx_words[4], rx_words[3]};
 
   logic unused_header;
-  assign unused_header = ^{rx_header[23:16], rx_header[11:10], rx_header[7:0]};
+  assign unused_header = ^{rx_header[31:16], rx_header[11:10], rx_header[7:0], rx_type};
 
-  always_comb begin
-    if (rx_short_q) begin
-      check_reason = PR_SHORT;
-    end else if (rx_long_q) begin
-      check_reason = PR_LONG;
-    end else if (!rx_crc_ok_q) begin
-      check_reason = PR_CRC;
-    end else if (rx_header[31:24] != PeerTelegramType) begin
-      check_reason = PR_TYPE;
-    end else if (!relearn_q && rx_seq != seq_q + 32'd1) begin
-      check_reason = PR_SEQUENCE;
-    end else begin
-      check_reason = PR_NONE;
-    end
-  end
+  ery_safety_state #(
+      .WdogWidth(PeerWdogWidth)
+  ) u_state (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (cfg_i.enable),
+      .tx_id_i        (cfg_i.tx_id),
+      .rx_id_i        (cfg_i.rx_id),
+      .auto_restart_i (cfg_i.auto_restart),
+      .restart_point_i(boundary_q),
+      .restart_i      (command),
+      .startup_count_i(cfg_i.startup_count),
+      .wdog_i         (cfg_i.wdog),
+      .us_tick_i      (us_tick_i),
+      .rx_done_i      (rx_done),
+      .rx_reason_i    (rx_reason),
+      .rx_seq_i       (rx_seq),
+      .rx_echo_i      (rx_echo),
+      .tx_load_i      (tx_load),
+      .tx_load_seq_i  (tx_load_seq),
+      .state_o        (state),
+      .state_next_o   (state_next),
+      .enable_event_o (enable_event),
+      .disable_event_o(disable_event),
+      .startup_entry_o(startup_entry),
+      .relink_o       (relink),
+      .take_valid_o   (take_valid),
+      .take_invalid_o (take_invalid),
+      .reason_o       (check_reason),
+      .expiry_o       (expiry),
+      .fault_reason_o (fault_reason),
+      .seq_o          (seq),
+      .echo_o         (echo),
+      .run_o          (run),
+      .refused_o      (refused),
+      .last_reason_o  (last_reason),
+      .mark_valid_o   (mark_valid),
+      .mark_seq_o     (mark_seq),
+      .wdog_count_o   (wdog_count)
+  );
 
-  assign decided      = rx_done_q && rx_keep_q && !relink && state_q != PEER_DISABLED;
-  assign take_valid   = decided && check_reason == PR_NONE;
-  assign take_invalid = decided && check_reason != PR_NONE;
+  // flags of the newest valid telegram
 
-  // round-trip watchdog
-
-  logic [PeerWdogWidth-1:0] wdog_count_q;
-  logic                     mark_valid_q;
-  logic [31:0]              mark_seq_q;
-  logic                     echo_seen_q;
-  logic                     expiry;
-  logic                     echo_restart;
-  logic                     wdog_restart;
-  logic                     tx_load;
-  logic [31:0]              tx_load_seq;
-
-  assign expiry = state_q != PEER_DISABLED && !disable_event && !startup_entry && us_tick_i &&
-      {1'b0, wdog_count_q} + 1'b1 >= {1'b0, cfg_i.wdog};
-  assign echo_restart = take_valid && mark_valid_q && rx_echo - mark_seq_q < 32'h8000_0000;
-  assign wdog_restart = startup_entry || expiry || echo_restart;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wdog_count_q <= '0;
-      mark_valid_q <= 1'b0;
-      mark_seq_q   <= '0;
-      echo_seen_q  <= 1'b0;
-    end else begin
-      if (disable_event || (state_q == PEER_DISABLED && !startup_entry)) begin
-        wdog_count_q <= '0;
-        mark_valid_q <= 1'b0;
-      end else if (wdog_restart) begin
-        wdog_count_q <= '0;
-        mark_valid_q <= tx_load;
-        if (tx_load) mark_seq_q <= tx_load_seq;
-      end else begin
-        if (us_tick_i) wdog_count_q <= wdog_count_q + 1'b1;
-        if (!mark_valid_q && tx_load) begin
-          mark_valid_q <= 1'b1;
-          mark_seq_q   <= tx_load_seq;
-        end
-      end
-      if (startup_entry) begin
-        echo_seen_q <= 1'b0;
-      end else if (echo_restart) begin
-        echo_seen_q <= 1'b1;
-      end
-    end
-  end
-
-  // link state
-
-  logic [7:0] run_q;
-  logic [7:0] run_next;
-  logic       to_ok;
-  logic       fault;
-  logic [2:0] fault_reason;
-
-  assign run_next     = (run_q != '1) ? run_q + 8'd1 : run_q;
-  assign fault        = expiry || take_invalid;
-  assign fault_reason = expiry ? PR_WATCHDOG : check_reason;
-  assign to_ok = take_valid && run_next >= cfg_i.startup_count && (echo_seen_q || echo_restart);
-
-  always_comb begin
-    state_d = state_q;
-    if (disable_event) begin
-      state_d = PEER_DISABLED;
-    end else if (startup_entry) begin
-      state_d = PEER_STARTUP;
-    end else if (state_q == PEER_STARTUP || state_q == PEER_OK) begin
-      if (fault) begin
-        state_d = PEER_FAILED;
-      end else if (state_q == PEER_STARTUP && to_ok) begin
-        state_d = PEER_OK;
-      end
-    end
-  end
-
-  logic        refused_q;
-  logic [2:0]  last_reason_q;
-  logic [5:0]  rx_flags_q;
+  logic [5:0] rx_flags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= PEER_DISABLED;
-      relearn_q     <= 1'b1;
-      seq_q         <= '0;
-      run_q         <= '0;
-      refused_q     <= 1'b0;
-      last_reason_q <= '0;
-      rx_flags_q    <= '0;
-    end else begin
-      state_q <= state_d;
-      if (state_d == PEER_STARTUP && state_q != PEER_STARTUP ||
-          state_d == PEER_FAILED && state_q != PEER_FAILED) begin
-        relearn_q <= 1'b1;
-      end else if (take_valid && state_q == PEER_STARTUP) begin
-        relearn_q <= 1'b0;
-      end
-      if (enable_event) begin
-        seq_q      <= '0;
-        rx_flags_q <= '0;
-      end else if (take_valid) begin
-        seq_q      <= rx_seq;
-        rx_flags_q <= {rx_header[9:8], rx_header[14:12], rx_header[15]};
-      end
-      if (startup_entry || disable_event) begin
-        run_q <= '0;
-      end else if (take_valid && state_q != PEER_FAILED) begin
-        run_q <= run_next;
-      end
-      if (restart_taken) begin
-        refused_q <= 1'b0;
-      end else if (restart_refused) begin
-        refused_q <= 1'b1;
-      end
-      if (fault) begin
-        last_reason_q <= fault_reason;
-      end
+      rx_flags_q <= '0;
+    end else if (enable_event) begin
+      rx_flags_q <= '0;
+    end else if (take_valid) begin
+      rx_flags_q <= {rx_header[9:8], rx_header[14:12], rx_header[15]};
     end
   end
 
@@ -351,13 +203,13 @@ module ery_peer_link
   logic                                        take_held;
   logic [PeerCrossWords-1:0]                   effect_next;
 
-  assign take_held = take_valid && (state_q == PEER_STARTUP || state_q == PEER_OK);
+  assign take_held = take_valid && (state == PEER_STARTUP || state == PEER_OK);
 
   logic [PeerCrossWords-1:0]                 map_action;
   logic [PeerCrossWords-1:0][GroupWidth-1:0] map_group;
 
   for (genvar k = 0; k < PeerCrossWords; k++) begin : g_map
-    assign effect_next[k] = state_q != PEER_DISABLED && cfg_i.map[k].enable;
+    assign effect_next[k] = state != PEER_DISABLED && cfg_i.map[k].enable;
     assign map_action[k]  = cfg_i.map[k].action;
     assign map_group[k]   = cfg_i.map[k].group;
   end
@@ -383,7 +235,7 @@ module ery_peer_link
           target_q[k] <= map_group[k];
           if (!effect_next[k]) begin
             applied_q[k] <= '1;
-          end else if (state_q == PEER_OK) begin
+          end else if (state == PEER_OK) begin
             applied_q[k] <= held_q[k];
           end else begin
             applied_q[k] <= map_action[k] ? '0 : '1;
@@ -402,16 +254,16 @@ module ery_peer_link
     end
   end
 
-  assign trip_o = cfg_i.trip_on_loss && (state_q == PEER_STARTUP || state_q == PEER_FAILED);
+  assign trip_o = cfg_i.trip_on_loss && (state == PEER_STARTUP || state == PEER_FAILED);
 
   // transmit
 
   logic [PeerCrossWords-1:0][31:0] local_q;
   logic                            build;
-  logic [31:0]                     built_header;
-  logic [31:0]                     tx_seq_q;
-  logic [31:0]                     tx_count_q;
-  logic [31:0]                     tx_replaced_q;
+  logic [23:0]                     built_header;
+  logic [31:0]                     tx_seq;
+  logic [31:0]                     tx_count;
+  logic [31:0]                     tx_replaced;
 
   for (genvar k = 0; k < PeerCrossWords; k++) begin : g_local
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -427,13 +279,17 @@ module ery_peer_link
 
   always_comb begin
     built_header        = '0;
-    built_header[31:24] = PeerTelegramType;
     built_header[15]    = tripped_i;
     built_header[14:12] = mode_i;
-    built_header[9:8]   = state_d;
+    built_header[9:8]   = state_next;
   end
 
-  ery_peer_tx u_tx (
+  ery_safety_tx #(
+      .NumTypes (PeerTypes),
+      .MaxWords (PeerTelegramWords),
+      .TypeCodes(PeerTypeCodes),
+      .TypeWords(PeerTypeWords)
+  ) u_tx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .m_tvalid_o     (m_tvalid_o),
@@ -444,14 +300,15 @@ module ery_peer_link
       .enable_event_i (enable_event),
       .disable_event_i(disable_event),
       .build_i        (build),
+      .build_type_i   ('0),
       .header_i       (built_header),
-      .echo_i         (enable_event ? '0 : seq_q),
+      .echo_i         (echo),
       .words_i        (tripped_i ? '0 : local_q),
       .load_o         (tx_load),
       .load_seq_o     (tx_load_seq),
-      .next_seq_o     (tx_seq_q),
-      .sent_o         (tx_count_q),
-      .replaced_o     (tx_replaced_q)
+      .next_seq_o     (tx_seq),
+      .sent_o         (tx_count),
+      .replaced_o     (tx_replaced)
   );
 
   // counters
@@ -486,7 +343,7 @@ module ery_peer_link
       type_count_q    <= inc16(type_count_q, take_invalid && check_reason == PR_TYPE);
       seq_count_q     <= inc16(seq_count_q, take_invalid && check_reason == PR_SEQUENCE);
       expiry_count_q  <= inc16(expiry_count_q, expiry);
-      invalid_since_q <= state_d != state_q ? '0 : invalid_since;
+      invalid_since_q <= state_next != state ? '0 : invalid_since;
     end
   end
 
@@ -496,16 +353,16 @@ module ery_peer_link
   logic [31:0] event_data_q;
   logic [2:0] change_reason;
 
-  assign change_reason = (state_d == PEER_FAILED && state_q != PEER_FAILED) ? fault_reason : PR_NONE;
+  assign change_reason = (state_next == PEER_FAILED && state != PEER_FAILED) ? fault_reason : PR_NONE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid_q <= 1'b0;
       event_data_q  <= '0;
     end else begin
-      event_valid_q <= state_d != state_q;
-      if (state_d != state_q) begin
-        event_data_q <= {invalid_since, 8'd0, state_d, state_q, 1'b0, change_reason};
+      event_valid_q <= state_next != state;
+      if (state_next != state) begin
+        event_data_q <= {invalid_since, 8'd0, state_next, state, 1'b0, change_reason};
       end
     end
   end
@@ -534,17 +391,17 @@ module ery_peer_link
     case (32'(index))
       RegStatus: begin
         reg_rdata        = '0;
-        reg_rdata[1:0]   = state_q;
-        reg_rdata[4:2]   = last_reason_q;
-        reg_rdata[6]     = refused_q;
+        reg_rdata[1:0]   = state;
+        reg_rdata[4:2]   = last_reason;
+        reg_rdata[6]     = refused;
         reg_rdata[12:7]  = rx_flags_q;
-        reg_rdata[23:16] = run_q;
-        reg_rdata[24]    = mark_valid_q;
+        reg_rdata[23:16] = run;
+        reg_rdata[24]    = mark_valid;
       end
-      RegRxSeq:         reg_rdata = seq_q;
-      RegTxSeq:         reg_rdata = tx_seq_q;
-      RegMark:          reg_rdata = mark_seq_q;
-      RegWdogCount:     reg_rdata = 32'(wdog_count_q);
+      RegRxSeq:         reg_rdata = seq;
+      RegTxSeq:         reg_rdata = tx_seq;
+      RegMark:          reg_rdata = mark_seq;
+      RegWdogCount:     reg_rdata = 32'(wdog_count);
       RegHeld:          reg_rdata = held_q[0];
       RegHeld + 1:      reg_rdata = held_q[1];
       RegApplied:       reg_rdata = applied_q[0];
@@ -553,8 +410,8 @@ module ery_peer_link
       RegErrLen:        reg_rdata = {long_count_q, short_count_q};
       RegErrCheck:      reg_rdata = {type_count_q, crc_count_q};
       RegErrSeq:        reg_rdata = {expiry_count_q, seq_count_q};
-      RegTxCount:       reg_rdata = tx_count_q;
-      RegTxReplaced:    reg_rdata = tx_replaced_q;
+      RegTxCount:       reg_rdata = tx_count;
+      RegTxReplaced:    reg_rdata = tx_replaced;
       default:          reg_rdata = '0;
     endcase
   end
@@ -567,32 +424,21 @@ module ery_peer_link
 
   `ERY_ASSERT_KNOWN(InputsKnown_A, {s_tvalid_i, m_tready_i, cfg_boundary_i, us_tick_i,
                                     vote_start_i, local_valid_i, win_req_i.valid}, clk_i, rst_ni)
-  `ERY_ASSERT(TxHeld_A, m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(m_tdata_o) &&
-                        $stable(m_tlast_o), clk_i, rst_ni)
-  `ERY_ASSERT(TxWhole_A, m_tvalid_o && !(m_tready_i && m_tlast_o) |=> m_tvalid_o, clk_i, rst_ni)
-  `ERY_ASSERT(RxCountInRange_A, 32'(rx_count_q) <= PeerTelegramWords, clk_i, rst_ni)
-  `ERY_ASSERT_KNOWN(StateKnown_A, state_q, clk_i, rst_ni)
-  `ERY_ASSERT(StateDisabledWhenOff_A, (state_q == PEER_DISABLED) == !enabled_q, clk_i, rst_ni)
-  `ERY_ASSERT(OkNeedsEcho_A, state_q == PEER_STARTUP && state_d == PEER_OK |->
-                             echo_seen_q || echo_restart, clk_i, rst_ni)
-  `ERY_ASSERT(OkOnlyFromStartup_A, state_d == PEER_OK |-> state_q inside {PEER_STARTUP, PEER_OK},
-              clk_i, rst_ni)
-  `ERY_ASSERT(AppliedWhileOk_A, vote_start_i && state_q == PEER_OK |=>
+  `ERY_ASSERT(AppliedWhileOk_A, vote_start_i && state == PEER_OK |=>
                                 applied_q[0] == ($past(cfg_i.map[0].enable) ? $past(held_q[0]) : '1)
                                 && applied_q[1] == ($past(cfg_i.map[1].enable) ?
                                 $past(held_q[1]) : '1), clk_i, rst_ni)
-  `ERY_ASSERT(AppliedByAction_A, vote_start_i && state_q != PEER_OK |=>
+  `ERY_ASSERT(AppliedByAction_A, vote_start_i && state != PEER_OK |=>
                                  applied_q[0] == ($past(effect_next[0] && cfg_i.map[0].action) ?
                                  '0 : '1) && applied_q[1] == ($past(effect_next[1] &&
                                  cfg_i.map[1].action) ? '0 : '1), clk_i, rst_ni)
-  `ERY_ASSERT(NoEffectWhenDisabled_A, vote_start_i && state_q == PEER_DISABLED |=> effect_q == '0,
+  `ERY_ASSERT(NoEffectWhenDisabled_A, vote_start_i && state == PEER_DISABLED |=> effect_q == '0,
               clk_i, rst_ni)
   `ERY_ASSERT(PeerTripNeedsEntry_A, vote_peer_trip_o != '0 |-> effect_q != '0, clk_i, rst_ni)
-  `ERY_ASSERT(TripRule_A, trip_o == (cfg_i.trip_on_loss && state_q != PEER_DISABLED &&
-                                     state_q != PEER_OK), clk_i, rst_ni)
-  `ERY_ASSERT(EventOnChange_A, event_valid_o == $past(state_d != state_q), clk_i, rst_ni)
+  `ERY_ASSERT(TripRule_A, trip_o == (cfg_i.trip_on_loss && state != PEER_DISABLED &&
+                                     state != PEER_OK), clk_i, rst_ni)
+  `ERY_ASSERT(EventOnChange_A, event_valid_o == $past(state_next != state), clk_i, rst_ni)
   `ERY_ASSERT(HeldOnesOnEntry_A, startup_entry |=> held_q == '1 && newest_q == '1, clk_i, rst_ni)
-  `ERY_COVER(EchoRestart_C, echo_restart, clk_i, rst_ni)
-  `ERY_COVER(Expiry_C, expiry, clk_i, rst_ni)
+  `ERY_COVER(TripWord_C, vote_peer_trip_o != '0, clk_i, rst_ni)
 
 endmodule

@@ -399,6 +399,16 @@ package ery_pkg;
   localparam int unsigned PeerCrossWords = 2;
   localparam int unsigned PeerWdogWidth = 20;
 
+  // Telegrams of the safety layer open with a header, a sequence number and an echo, and
+  // close with the CRC. A link gives a type code and a length in words for each of its types.
+  localparam int unsigned SafetyLeadWords = 3;
+  localparam int unsigned SafetyMinWords = SafetyLeadWords + 1;
+  localparam int unsigned SafetyTypeWidth = 2;
+
+  localparam int unsigned PeerTypes = 1;
+  localparam logic [PeerTypes-1:0][7:0] PeerTypeCodes = PeerTelegramType;
+  localparam logic [PeerTypes-1:0][7:0] PeerTypeWords = 8'(PeerTelegramWords);
+
   typedef enum logic [1:0] {
     PEER_DISABLED = 2'd0,
     PEER_STARTUP  = 2'd1,

@@ -53,7 +53,9 @@ rtl/ery_selftest_table.sv
 rtl/ery_selftest.sv
 rtl/ery_soe.sv
 rtl/ery_proof_track.sv
-rtl/ery_peer_tx.sv
+rtl/ery_safety_rx.sv
+rtl/ery_safety_tx.sv
+rtl/ery_safety_state.sv
 rtl/ery_peer_link.sv
 rtl/ery_trivium.sv
 rtl/ery_tap.sv

@@ -34,4 +34,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_pkg.sv" -match "*'core'*"
 // assertions as a synchronous use of its asynchronous reset, as any unit does without the
 // reset synchronizer in front.
 lint_off -rule SYNCASYNCNET -file "*rtl/ery_peer_link.sv" -match "*rst_ni*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ery_peer_tx.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*rtl/ery_safety_*.sv" -match "*rst_ni*"

@@ -3,6 +3,8 @@
 -f rtl/ery_lib.f
 -f rtl/ery_sram_models.f
 rtl/ery_pkg.sv
-rtl/ery_peer_tx.sv
+rtl/ery_safety_rx.sv
+rtl/ery_safety_tx.sv
+rtl/ery_safety_state.sv
 rtl/ery_peer_link.sv
 dv/unit/peer_link/tb_peer_link.sv

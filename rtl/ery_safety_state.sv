@@ -1,0 +1,260 @@
+`include "ery_assert.svh"
+
+module ery_safety_state
+  import ery_pkg::*;
+#(
+    parameter int unsigned WdogWidth = PeerWdogWidth
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         enable_i,
+    input  logic         [31:0]          tx_id_i,
+    input  logic         [31:0]          rx_id_i,
+    input  logic                         auto_restart_i,
+    input  logic                         restart_point_i,
+    input  logic                         restart_i,
+    input  logic         [7:0]           startup_count_i,
+    input  logic         [WdogWidth-1:0] wdog_i,
+    input  logic                         us_tick_i,
+    input  logic                         rx_done_i,
+    input  peer_reason_e                 rx_reason_i,
+    input  logic         [31:0]          rx_seq_i,
+    input  logic         [31:0]          rx_echo_i,
+    input  logic                         tx_load_i,
+    input  logic         [31:0]          tx_load_seq_i,
+    output peer_state_e                  state_o,
+    output peer_state_e                  state_next_o,
+    output logic                         enable_event_o,
+    output logic                         disable_event_o,
+    output logic                         startup_entry_o,
+    output logic                         relink_o,
+    output logic                         take_valid_o,
+    output logic                         take_invalid_o,
+    output peer_reason_e                 reason_o,
+    output logic                         expiry_o,
+    output peer_reason_e                 fault_reason_o,
+    output logic         [31:0]          seq_o,
+    output logic         [31:0]          echo_o,
+    output logic         [7:0]           run_o,
+    output logic                         refused_o,
+    output peer_reason_e                 last_reason_o,
+    output logic                         mark_valid_o,
+    output logic         [31:0]          mark_seq_o,
+    output logic         [WdogWidth-1:0] wdog_count_o
+);
+
+  peer_state_e state_q, state_d;
+
+  // configuration events
+
+  logic        enabled_q;
+  logic [31:0] tx_id_q;
+  logic [31:0] rx_id_q;
+  logic        enable_event;
+  logic        disable_event;
+  logic        id_event;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+      tx_id_q   <= '0;
+      rx_id_q   <= '0;
+    end else begin
+      enabled_q <= enable_i;
+      tx_id_q   <= tx_id_i;
+      rx_id_q   <= rx_id_i;
+    end
+  end
+
+  assign enable_event  = enable_i && !enabled_q;
+  assign disable_event = !enable_i && enabled_q;
+  assign id_event      = enable_i && enabled_q && (tx_id_i != tx_id_q || rx_id_i != rx_id_q);
+
+  // restart
+
+  logic restart_taken;
+  logic restart_refused;
+  logic auto_restart;
+  logic startup_entry;
+  logic relink;
+
+  assign restart_taken   = restart_i && state_q == PEER_FAILED;
+  assign restart_refused = restart_i && state_q != PEER_FAILED;
+  assign auto_restart    = restart_point_i && auto_restart_i && state_q == PEER_FAILED;
+  assign startup_entry   = !disable_event &&
+      (enable_event || id_event || restart_taken || auto_restart);
+
+  // telegrams that started before relink are dropped without a count
+  assign relink = enable_event || disable_event || startup_entry;
+
+  // sequence check
+
+  logic         relearn_q;
+  logic [31:0]  seq_q;
+  peer_reason_e check_reason;
+  logic         decided;
+  logic         take_valid;
+  logic         take_invalid;
+
+  always_comb begin
+    if (rx_reason_i != PR_NONE) begin
+      check_reason = rx_reason_i;
+    end else if (!relearn_q && rx_seq_i != seq_q + 32'd1) begin
+      check_reason = PR_SEQUENCE;
+    end else begin
+      check_reason = PR_NONE;
+    end
+  end
+
+  assign decided      = rx_done_i && !relink && state_q != PEER_DISABLED;
+  assign take_valid   = decided && check_reason == PR_NONE;
+  assign take_invalid = decided && check_reason != PR_NONE;
+
+  // round-trip watchdog
+
+  logic [WdogWidth-1:0] wdog_count_q;
+  logic                 mark_valid_q;
+  logic [31:0]          mark_seq_q;
+  logic                 echo_seen_q;
+  logic                 expiry;
+  logic                 echo_restart;
+  logic                 wdog_restart;
+
+  assign expiry = state_q != PEER_DISABLED && !disable_event && !startup_entry && us_tick_i &&
+      {1'b0, wdog_count_q} + 1'b1 >= {1'b0, wdog_i};
+  assign echo_restart = take_valid && mark_valid_q && rx_echo_i - mark_seq_q < 32'h8000_0000;
+  assign wdog_restart = startup_entry || expiry || echo_restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdog_count_q <= '0;
+      mark_valid_q <= 1'b0;
+      mark_seq_q   <= '0;
+      echo_seen_q  <= 1'b0;
+    end else begin
+      if (disable_event || (state_q == PEER_DISABLED && !startup_entry)) begin
+        wdog_count_q <= '0;
+        mark_valid_q <= 1'b0;
+      end else if (wdog_restart) begin
+        wdog_count_q <= '0;
+        mark_valid_q <= tx_load_i;
+        if (tx_load_i) mark_seq_q <= tx_load_seq_i;
+      end else begin
+        if (us_tick_i) wdog_count_q <= wdog_count_q + 1'b1;
+        if (!mark_valid_q && tx_load_i) begin
+          mark_valid_q <= 1'b1;
+          mark_seq_q   <= tx_load_seq_i;
+        end
+      end
+      if (startup_entry) begin
+        echo_seen_q <= 1'b0;
+      end else if (echo_restart) begin
+        echo_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // link state
+
+  logic [7:0]   run_q;
+  logic [7:0]   run_next;
+  logic         to_ok;
+  logic         fault;
+  peer_reason_e fault_reason;
+
+  assign run_next     = (run_q != '1) ? run_q + 8'd1 : run_q;
+  assign fault        = expiry || take_invalid;
+  assign fault_reason = expiry ? PR_WATCHDOG : check_reason;
+  assign to_ok = take_valid && run_next >= startup_count_i && (echo_seen_q || echo_restart);
+
+  always_comb begin
+    state_d = state_q;
+    if (disable_event) begin
+      state_d = PEER_DISABLED;
+    end else if (startup_entry) begin
+      state_d = PEER_STARTUP;
+    end else if (state_q == PEER_STARTUP || state_q == PEER_OK) begin
+      if (fault) begin
+        state_d = PEER_FAILED;
+      end else if (state_q == PEER_STARTUP && to_ok) begin
+        state_d = PEER_OK;
+      end
+    end
+  end
+
+  logic         refused_q;
+  peer_reason_e last_reason_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= PEER_DISABLED;
+      relearn_q     <= 1'b1;
+      seq_q         <= '0;
+      run_q         <= '0;
+      refused_q     <= 1'b0;
+      last_reason_q <= PR_NONE;
+    end else begin
+      state_q <= state_d;
+      if (state_d == PEER_STARTUP && state_q != PEER_STARTUP ||
+          state_d == PEER_FAILED && state_q != PEER_FAILED) begin
+        relearn_q <= 1'b1;
+      end else if (take_valid && state_q == PEER_STARTUP) begin
+        relearn_q <= 1'b0;
+      end
+      if (enable_event) begin
+        seq_q <= '0;
+      end else if (take_valid) begin
+        seq_q <= rx_seq_i;
+      end
+      if (startup_entry || disable_event) begin
+        run_q <= '0;
+      end else if (take_valid && state_q != PEER_FAILED) begin
+        run_q <= run_next;
+      end
+      if (restart_taken) begin
+        refused_q <= 1'b0;
+      end else if (restart_refused) begin
+        refused_q <= 1'b1;
+      end
+      if (fault) begin
+        last_reason_q <= fault_reason;
+      end
+    end
+  end
+
+  assign state_o         = state_q;
+  assign state_next_o    = state_d;
+  assign enable_event_o  = enable_event;
+  assign disable_event_o = disable_event;
+  assign startup_entry_o = startup_entry;
+  assign relink_o        = relink;
+  assign take_valid_o    = take_valid;
+  assign take_invalid_o  = take_invalid;
+  assign reason_o        = check_reason;
+  assign expiry_o        = expiry;
+  assign fault_reason_o  = fault_reason;
+  assign seq_o           = seq_q;
+  assign echo_o          = enable_event ? '0 : seq_q;
+  assign run_o           = run_q;
+  assign refused_o       = refused_q;
+  assign last_reason_o   = last_reason_q;
+  assign mark_valid_o    = mark_valid_q;
+  assign mark_seq_o      = mark_seq_q;
+  assign wdog_count_o    = wdog_count_q;
+
+  // checks
+
+  `ERY_ASSERT_KNOWN(InputsKnown_A, {rx_done_i, restart_i, restart_point_i, us_tick_i, tx_load_i},
+                    clk_i, rst_ni)
+  `ERY_ASSERT_KNOWN(StateKnown_A, state_q, clk_i, rst_ni)
+  `ERY_ASSERT(StateDisabledWhenOff_A, (state_q == PEER_DISABLED) == !enabled_q, clk_i, rst_ni)
+  `ERY_ASSERT(OkNeedsEcho_A, state_q == PEER_STARTUP && state_d == PEER_OK |->
+                             echo_seen_q || echo_restart, clk_i, rst_ni)
+  `ERY_ASSERT(OkOnlyFromStartup_A, state_d == PEER_OK |-> state_q inside {PEER_STARTUP, PEER_OK},
+              clk_i, rst_ni)
+  `ERY_ASSERT(TakeOnlyLinked_A, take_valid || take_invalid |-> state_q != PEER_DISABLED, clk_i,
+              rst_ni)
+  `ERY_COVER(EchoRestart_C, echo_restart, clk_i, rst_ni)
+  `ERY_COVER(Expiry_C, expiry, clk_i, rst_ni)
+
+endmodule
