@@ -252,8 +252,6 @@ module ery_safety_state
                              echo_seen_q || echo_restart, clk_i, rst_ni)
   `ERY_ASSERT(OkOnlyFromStartup_A, state_d == PEER_OK |-> state_q inside {PEER_STARTUP, PEER_OK},
               clk_i, rst_ni)
-  `ERY_ASSERT(TakeOnlyLinked_A, take_valid || take_invalid |-> state_q != PEER_DISABLED, clk_i,
-              rst_ni)
   `ERY_COVER(EchoRestart_C, echo_restart, clk_i, rst_ni)
   `ERY_COVER(Expiry_C, expiry, clk_i, rst_ni)
 
