@@ -129,9 +129,22 @@ Units
      - event FIFO, timestamps, 4,096-record ring, trip freeze
    * - ``ery_peer_link``
      - 1
-     - safety peer link: telegram receiver with CRC-32P4, sequence and
-       length checks, round-trip watchdog, link states, held and
-       applied words, telegram transmitter, counters, register window
+     - safety peer link: the safety layer units below, held and applied
+       words, peer trip words, telegram contents, counters, state
+       change records, register window
+   * - ``ery_safety_rx``
+     - 1
+     - safety layer receiver: framing with the length of the telegram
+       type, CRC-32P4, length, CRC and type verdict
+   * - ``ery_safety_tx``
+     - 1
+     - safety layer transmitter: type code and length per telegram,
+       sequence number, echo, CRC-32P4, one waiting telegram that a
+       newer one replaces
+   * - ``ery_safety_state``
+     - 1
+     - safety layer link state: configuration and restart events,
+       sequence check, round-trip watchdog, link states
    * - ``ery_diag_port``
      - 1
      - secured diagnostic port: ``ery_tap`` on TCK, ``ery_trivium``,
@@ -248,6 +261,55 @@ active core bank, and a change in it shows on the clock after
    * - ``state_change_o``
      - out
      - pulse on a link state change, ``IRQ_STATUS`` bit 14
+
+The safety layer of the peer link is made of three units that any
+black-channel link can instance with telegram types of its own. Each
+takes the number of types, the length of the longest telegram
+(``MaxWords``), and a header code and a length in words for each type
+(``TypeCodes``, ``TypeWords``). The peer link has one type, code 0x31
+of six words (``PeerTypeCodes``, ``PeerTypeWords``). Every telegram
+opens with the header, whose bits 31:24 hold the code, the sequence
+number and the echo, and closes with the CRC, so a type has at least
+four words and the words between are its body.
+
+The receiver takes the length of a telegram from the code in its
+header beat. A code of no type is framed with the length of the first
+type, so it is reported as a type error when it has that length and as
+a length error otherwise. The link state unit adds the sequence check
+to the receiver's verdict and takes a decided telegram as valid or
+invalid. The peer link keeps the counters, the records and the window,
+because their layout differs from link to link, and it builds the
+header below the code.
+
+.. list-table:: Safety layer signals
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signal
+     - From, to
+     - Function
+   * - ``done``, ``reason``, ``type``, ``words``
+     - receiver, link
+     - a whole telegram ended and was kept, with its length, CRC and
+       type verdict, type index and words without the CRC, all read on
+       the clock of ``done``
+   * - ``relink``
+     - link state, receiver
+     - a telegram in progress is dropped without a verdict
+   * - ``take_valid``, ``take_invalid``, ``reason``
+     - link state, link
+     - verdict of a decided telegram, with the sequence check
+   * - ``state``, ``state_next``, ``expiry``
+     - link state, link
+     - link state, its value on the next clock, watchdog expiry
+   * - ``build``, ``build_type``, ``header``, ``echo``, ``words``
+     - link, transmitter
+     - a new telegram of a type, its header below the code and its
+       body, sent at once or after the one in flight
+   * - ``load``, ``load_seq``
+     - transmitter, link state
+     - a telegram starts with this sequence number, which the
+       round-trip watchdog can take as its mark
 
 The four transmitters request agreed words through a round-robin read
 port of the agreed store. Each keeps a small FIFO filled ahead of its
