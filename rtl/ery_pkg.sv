@@ -400,14 +400,16 @@ package ery_pkg;
   localparam int unsigned PeerWdogWidth = 20;
 
   // Telegrams of the safety layer open with a header, a sequence number and an echo, and
-  // close with the CRC. A link gives a type code and a length in words for each of its types.
+  // close with the CRC. A link gives a type code and a length in words for each of its types,
+  // one byte each from bits 7:0 up, in plain vectors because Icarus 13 takes no packed array
+  // parameter.
   localparam int unsigned SafetyLeadWords = 3;
   localparam int unsigned SafetyMinWords = SafetyLeadWords + 1;
   localparam int unsigned SafetyTypeWidth = 2;
 
   localparam int unsigned PeerTypes = 1;
-  localparam logic [PeerTypes-1:0][7:0] PeerTypeCodes = PeerTelegramType;
-  localparam logic [PeerTypes-1:0][7:0] PeerTypeWords = 8'(PeerTelegramWords);
+  localparam logic [8*PeerTypes-1:0] PeerTypeCodes = PeerTelegramType;
+  localparam logic [8*PeerTypes-1:0] PeerTypeWords = 8'(PeerTelegramWords);
 
   typedef enum logic [1:0] {
     PEER_DISABLED = 2'd0,

@@ -6,8 +6,8 @@ module ery_safety_rx
 #(
     parameter int unsigned NumTypes = PeerTypes,
     parameter int unsigned MaxWords = PeerTelegramWords,
-    parameter logic [NumTypes-1:0][7:0] TypeCodes = PeerTypeCodes,
-    parameter logic [NumTypes-1:0][7:0] TypeWords = PeerTypeWords
+    parameter logic [8*NumTypes-1:0] TypeCodes = PeerTypeCodes,
+    parameter logic [8*NumTypes-1:0] TypeWords = PeerTypeWords
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -33,7 +33,7 @@ module ery_safety_rx
     type_index_t kind;
     kind = '0;
     for (int t = 1; t < NumTypes; t++) begin
-      if (code == TypeCodes[t]) kind = type_index_t'(t);
+      if (code == TypeCodes[8*t+:8]) kind = type_index_t'(t);
     end
     return kind;
   endfunction
@@ -42,16 +42,16 @@ module ery_safety_rx
     logic found;
     found = 1'b0;
     for (int t = 0; t < NumTypes; t++) begin
-      if (code == TypeCodes[t]) found = 1'b1;
+      if (code == TypeCodes[8*t+:8]) found = 1'b1;
     end
     return found;
   endfunction
 
   function automatic logic [CountWidth-1:0] last_of(type_index_t kind);
     logic [CountWidth-1:0] final_beat;
-    final_beat = CountWidth'(TypeWords[0] - 8'd1);
+    final_beat = CountWidth'(TypeWords[7:0] - 8'd1);
     for (int t = 1; t < NumTypes; t++) begin
-      if (kind == type_index_t'(t)) final_beat = CountWidth'(TypeWords[t] - 8'd1);
+      if (kind == type_index_t'(t)) final_beat = CountWidth'(TypeWords[8*t+:8] - 8'd1);
     end
     return final_beat;
   endfunction
@@ -60,7 +60,8 @@ module ery_safety_rx
     logic fit;
     fit = 1'b1;
     for (int t = 0; t < NumTypes; t++) begin
-      fit = fit && 32'(TypeWords[t]) >= SafetyMinWords && 32'(TypeWords[t]) <= MaxWords;
+      fit = fit && 32'(TypeWords[8*t+:8]) >= SafetyMinWords &&
+          32'(TypeWords[8*t+:8]) <= MaxWords;
     end
     return fit;
   endfunction

@@ -6,8 +6,8 @@ module ery_safety_tx
 #(
     parameter int unsigned NumTypes = PeerTypes,
     parameter int unsigned MaxWords = PeerTelegramWords,
-    parameter logic [NumTypes-1:0][7:0] TypeCodes = PeerTypeCodes,
-    parameter logic [NumTypes-1:0][7:0] TypeWords = PeerTypeWords,
+    parameter logic [8*NumTypes-1:0] TypeCodes = PeerTypeCodes,
+    parameter logic [8*NumTypes-1:0] TypeWords = PeerTypeWords,
     parameter int unsigned BodyWords = MaxWords - SafetyMinWords
 ) (
     input  logic                       clk_i,
@@ -44,18 +44,18 @@ module ery_safety_tx
 
   function automatic logic [7:0] code_of(type_index_t kind);
     logic [7:0] code;
-    code = TypeCodes[0];
+    code = TypeCodes[7:0];
     for (int t = 1; t < NumTypes; t++) begin
-      if (kind == type_index_t'(t)) code = TypeCodes[t];
+      if (kind == type_index_t'(t)) code = TypeCodes[8*t+:8];
     end
     return code;
   endfunction
 
   function automatic logic [BeatWidth-1:0] last_of(type_index_t kind);
     logic [BeatWidth-1:0] final_beat;
-    final_beat = BeatWidth'(TypeWords[0] - 8'd1);
+    final_beat = BeatWidth'(TypeWords[7:0] - 8'd1);
     for (int t = 1; t < NumTypes; t++) begin
-      if (kind == type_index_t'(t)) final_beat = BeatWidth'(TypeWords[t] - 8'd1);
+      if (kind == type_index_t'(t)) final_beat = BeatWidth'(TypeWords[8*t+:8] - 8'd1);
     end
     return final_beat;
   endfunction

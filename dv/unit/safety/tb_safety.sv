@@ -6,24 +6,24 @@ module tb_safety;
   // three types, the first neither the shortest nor the longest
   localparam int unsigned NumTypes = 3;
   localparam int unsigned MaxWords = 10;
-  localparam logic [NumTypes-1:0][7:0] TypeCodes = {8'h53, 8'h52, 8'h51};
-  localparam logic [NumTypes-1:0][7:0] TypeWords = {8'd10, 8'd4, 8'd7};
+  localparam logic [8*NumTypes-1:0] TypeCodes = {8'h53, 8'h52, 8'h51};
+  localparam logic [8*NumTypes-1:0] TypeWords = {8'd10, 8'd4, 8'd7};
   localparam int unsigned BodyWords = MaxWords - SafetyMinWords;
   localparam logic [7:0] UnknownCode = 8'h7E;
   localparam logic [31:0] LinkId = 32'h5A17_0C3E;
 
   typedef logic [MaxWords-1:0][31:0] words_t;
 
-  typedef struct {
-    int unsigned  kind;
-    int unsigned  length;
-    words_t       words;
+  typedef struct packed {
+    logic [31:0] kind;
+    logic [31:0] length;
+    words_t      words;
   } telegram_t;
 
-  typedef struct {
-    peer_reason_e reason;
-    int unsigned  kind;
-    words_t       words;
+  typedef struct packed {
+    logic [31:0] reason;
+    logic [31:0] kind;
+    words_t      words;
   } received_t;
 
   logic clk;
@@ -150,7 +150,7 @@ module tb_safety;
   endfunction
 
   function automatic int unsigned length_of(int unsigned kind);
-    return int'(TypeWords[kind]);
+    return 32'(TypeWords[8*kind+:8]);
   endfunction
 
   // a telegram of a type with its CRC, the header code given apart
@@ -181,9 +181,13 @@ module tb_safety;
 
   received_t received[$];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : receive_monitor
+    received_t got;
     if (rst_n && done) begin
-      received.push_back('{reason: reason, kind: int'(rx_type), words: words_t'(rx_words)});
+      got.reason = 32'(reason);
+      got.kind = 32'(rx_type);
+      got.words = {32'd0, rx_words};
+      received.push_back(got);
     end
   end
 
@@ -202,17 +206,17 @@ module tb_safety;
   telegram_t   built_now;
 
   always_comb begin
-    built_now = '{default: '0};
-    built_now.kind = int'(build_type);
-    built_now.length = length_of(int'(build_type));
-    built_now.words[0] = {TypeCodes[build_type], header};
+    built_now = '0;
+    built_now.kind = 32'(build_type);
+    built_now.length = length_of(32'(build_type));
+    built_now.words[0] = {TypeCodes[8*build_type+:8], header};
     built_now.words[2] = echo;
     for (int w = 0; w < BodyWords; w++) begin
       if (w + SafetyLeadWords < built_now.length - 1) built_now.words[w+SafetyLeadWords] = body[w];
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : transmit_model
     bit        free;
     bit        take;
     telegram_t loaded;
@@ -247,7 +251,7 @@ module tb_safety;
   words_t      beats;
   int unsigned beat_count;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : transmit_monitor
     telegram_t want;
     if (rst_n && m_tvalid && m_tready) begin
       if (beat_count < MaxWords) beats[beat_count] = m_tdata;
@@ -302,7 +306,7 @@ module tb_safety;
     end
     got = received.pop_front();
     check32({what, ": reason"}, 32'(got.reason), 32'(want_reason));
-    if (want_reason inside {PR_NONE, PR_TYPE}) begin
+    if (want_reason == PR_NONE || want_reason == PR_TYPE) begin
       check32({what, ": type"}, 32'(got.kind), 32'(want_kind));
     end
     if (want_reason == PR_NONE) begin
@@ -320,14 +324,14 @@ module tb_safety;
     loop = 1'b0;
 
     // the first beat after reset only finds the frame
-    drive(make(0, TypeCodes[0], 1, '0), 1);
+    drive(make(0, TypeCodes[7:0], 1, '0), 1);
     next_clock();
     expect_true("no verdict on the sync beat", received.size() == 0);
 
     for (int round = 0; round < 4; round++) begin
       for (int unsigned kind = 0; kind < NumTypes; kind++) begin
         length = length_of(kind);
-        telegram = make(kind, TypeCodes[kind], length, $urandom);
+        telegram = make(kind, TypeCodes[8*kind+:8], length, $urandom);
         drive(telegram, length);
         expect_received($sformatf("type %0d whole", kind), PR_NONE, kind, telegram);
         drive(telegram, length - 1);
@@ -356,7 +360,7 @@ module tb_safety;
       for (int unsigned kind = 0; kind < NumTypes; kind++) begin
         for (int unsigned other = 0; other < NumTypes; other++) begin
           if (other == kind) continue;
-          telegram = make(kind, TypeCodes[kind], length_of(other), $urandom);
+          telegram = make(kind, TypeCodes[8*kind+:8], length_of(other), $urandom);
           drive(telegram, length_of(other));
           expect_received($sformatf("type %0d in the length of type %0d", kind, other),
                           length_of(other) < length_of(kind) ? PR_SHORT : PR_LONG, kind,
@@ -365,7 +369,8 @@ module tb_safety;
       end
 
       // a single beat
-      drive(make(0, TypeCodes[$urandom_range(NumTypes - 1)], 1, '0), 1);
+      flip = $urandom_range(NumTypes - 1);
+      drive(make(0, TypeCodes[8*flip+:8], 1, '0), 1);
       expect_received("single beat", PR_SHORT, 0, telegram);
     end
   endtask
@@ -425,7 +430,7 @@ module tb_safety;
   endtask
 
   // words of each telegram received in the loop, checked against the transmit model
-  always @(posedge clk) begin
+  always @(posedge clk) begin : loop_monitor
     telegram_t want;
     if (rst_n && loop && done) begin
       if (loop_expected.size() == 0) begin
@@ -433,7 +438,7 @@ module tb_safety;
       end else begin
         want = loop_expected.pop_front();
         checks++;
-        if (int'(rx_type) != want.kind) begin
+        if (32'(rx_type) != want.kind) begin
           fail($sformatf("received type %0d, sent %0d", rx_type, want.kind));
         end
         for (int w = 0; w < want.length - 1; w++) begin
