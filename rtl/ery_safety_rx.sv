@@ -60,8 +60,7 @@ module ery_safety_rx
     logic fit;
     fit = 1'b1;
     for (int t = 0; t < NumTypes; t++) begin
-      fit = fit && 32'(TypeWords[8*t+:8]) >= SafetyMinWords &&
-          32'(TypeWords[8*t+:8]) <= MaxWords;
+      fit = fit && 32'(TypeWords[8*t+:8]) >= SafetyMinWords && 32'(TypeWords[8*t+:8]) <= MaxWords;
     end
     return fit;
   endfunction

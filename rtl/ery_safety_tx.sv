@@ -64,23 +64,24 @@ module ery_safety_tx
     return (step && value != '1) ? value + 32'd1 : value;
   endfunction
 
-  telegram_t            built;
-  telegram_t            send_q;
-  logic [31:0]          send_seq_q;
-  logic                 send_valid_q;
-  logic [BeatWidth-1:0] send_beat_q;
-  logic [BeatWidth-1:0] send_last_beat;
-  logic [31:0]          send_crc_q;
-  telegram_t            queue_q;
-  logic                 queue_valid_q;
-  logic                 queue_load;
-  logic                 send_last;
-  logic                 slot_free;
-  logic [31:0]          seq_base;
-  logic [31:0]          seq_q;
-  logic [31:0]          sent_q;
-  logic [31:0]          replaced_q;
-  logic                 replace;
+  telegram_t                  built;
+  telegram_t                  send_q;
+  logic [31:0]                send_seq_q;
+  logic                       send_valid_q;
+  logic [BeatWidth-1:0]       send_beat_q;
+  logic [BeatWidth-1:0]       send_last_beat;
+  logic [BodyWords-1:0][31:0] send_body;
+  logic [31:0]                send_crc_q;
+  telegram_t                  queue_q;
+  logic                       queue_valid_q;
+  logic                       queue_load;
+  logic                       send_last;
+  logic                       slot_free;
+  logic [31:0]                seq_base;
+  logic [31:0]                seq_q;
+  logic [31:0]                sent_q;
+  logic [31:0]                replaced_q;
+  logic                       replace;
 
   assign built.kind   = build_type_i;
   assign built.header = {code_of(build_type_i), header_i};
@@ -88,6 +89,9 @@ module ery_safety_tx
   assign built.words  = words_i;
 
   assign send_last_beat = last_of(send_q.kind);
+
+  // Icarus 13 takes no variable index into a member of a packed struct
+  assign send_body = send_q.words;
 
   // A telegram starts when its first beat is first offered, since an offered beat must stay
   // until it is taken. Only a telegram queued behind one in flight can be replaced.
@@ -154,7 +158,7 @@ module ery_safety_tx
       m_tdata_o = send_q.echo;
     end else if (send_beat_q < send_last_beat) begin
       for (int k = 0; k < BodyWords; k++) begin
-        if (send_beat_q == BeatWidth'(SafetyLeadWords + k)) m_tdata_o = send_q.words[k];
+        if (send_beat_q == BeatWidth'(SafetyLeadWords + k)) m_tdata_o = send_body[k];
       end
     end
   end

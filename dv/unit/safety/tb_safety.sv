@@ -26,6 +26,10 @@ module tb_safety;
     words_t      words;
   } received_t;
 
+  // Icarus 13 keeps no queue of structs, so the queues hold their bits
+  typedef logic [$bits(telegram_t)-1:0] telegram_bits_t;
+  typedef logic [$bits(received_t)-1:0] received_bits_t;
+
   logic clk;
   logic rst_n;
 
@@ -157,13 +161,15 @@ module tb_safety;
   function automatic telegram_t make(int unsigned kind, logic [7:0] code, int unsigned length,
                                      logic [31:0] seq);
     telegram_t telegram;
+    words_t    words;
+    words = '0;
+    words[0] = {code, 24'($urandom)};
+    words[1] = seq;
+    for (int w = 2; w < length - 1; w++) words[w] = $urandom;
+    words[length-1] = crc_words(words, length - 1);
     telegram.kind = kind;
     telegram.length = length;
-    telegram.words = '0;
-    telegram.words[0] = {code, 24'($urandom)};
-    telegram.words[1] = seq;
-    for (int w = 2; w < length - 1; w++) telegram.words[w] = $urandom;
-    telegram.words[length-1] = crc_words(telegram.words, length - 1);
+    telegram.words = words;
     return telegram;
   endfunction
 
@@ -179,7 +185,7 @@ module tb_safety;
 
   // receive monitor
 
-  received_t received[$];
+  received_bits_t received[$];
 
   always @(posedge clk) begin : receive_monitor
     received_t got;
@@ -194,8 +200,8 @@ module tb_safety;
   // Transmit model: a build goes out at once when nothing is in flight or the last beat is
   // taken on that clock, waits behind one in flight otherwise, and replaces a waiting one.
 
-  telegram_t   expected[$];
-  telegram_t   loop_expected[$];
+  telegram_bits_t expected[$];
+  telegram_bits_t loop_expected[$];
   telegram_t   waiting;
   bit          waiting_valid;
   bit          sending;
@@ -205,21 +211,24 @@ module tb_safety;
   int unsigned built_of_type[NumTypes];
   telegram_t   built_now;
 
-  always_comb begin
-    built_now = '0;
+  always_comb begin : built_words
+    words_t words;
+    words = '0;
+    words[0] = {TypeCodes[8*build_type+:8], header};
+    words[2] = echo;
+    for (int w = 0; w < BodyWords; w++) begin
+      if (w + SafetyLeadWords < length_of(32'(build_type)) - 1) words[w+SafetyLeadWords] = body[w];
+    end
     built_now.kind = 32'(build_type);
     built_now.length = length_of(32'(build_type));
-    built_now.words[0] = {TypeCodes[8*build_type+:8], header};
-    built_now.words[2] = echo;
-    for (int w = 0; w < BodyWords; w++) begin
-      if (w + SafetyLeadWords < built_now.length - 1) built_now.words[w+SafetyLeadWords] = body[w];
-    end
+    built_now.words = words;
   end
 
   always @(posedge clk) begin : transmit_model
     bit        free;
     bit        take;
     telegram_t loaded;
+    words_t    words;
     if (!rst_n) begin
       waiting_valid = 1'b0;
       sending = 1'b0;
@@ -230,8 +239,10 @@ module tb_safety;
       take = free && (waiting_valid || build);
       if (take) begin
         loaded = waiting_valid ? waiting : built_now;
-        loaded.words[1] = model_seq;
-        loaded.words[loaded.length-1] = crc_words(loaded.words, loaded.length - 1);
+        words = loaded.words;
+        words[1] = model_seq;
+        words[loaded.length-1] = crc_words(words, loaded.length - 1);
+        loaded.words = words;
         expected.push_back(loaded);
         model_seq++;
       end
@@ -253,6 +264,7 @@ module tb_safety;
 
   always @(posedge clk) begin : transmit_monitor
     telegram_t want;
+    words_t    want_words;
     if (rst_n && m_tvalid && m_tready) begin
       if (beat_count < MaxWords) beats[beat_count] = m_tdata;
       beat_count++;
@@ -261,6 +273,7 @@ module tb_safety;
           fail("a telegram was sent that was never built");
         end else begin
           want = expected.pop_front();
+          want_words = want.words;
           if (loop) loop_expected.push_back(want);
           checks++;
           if (beat_count != want.length) begin
@@ -268,7 +281,7 @@ module tb_safety;
                            want.length));
           end
           for (int w = 0; w < want.length && w < beat_count; w++) begin
-            check32($sformatf("type %0d beat %0d", want.kind, w), beats[w], want.words[w]);
+            check32($sformatf("type %0d beat %0d", want.kind, w), beats[w], want_words[w]);
           end
         end
         model_sent++;
@@ -280,10 +293,12 @@ module tb_safety;
   // driven telegrams
 
   task automatic drive(telegram_t telegram, int unsigned beats_sent);
+    words_t words;
+    words = telegram.words;
     for (int w = 0; w < beats_sent; w++) begin
       while ($urandom_range(3) == 0) next_clock();
       drive_valid = 1'b1;
-      drive_data = w < MaxWords ? telegram.words[w] : $urandom;
+      drive_data = w < MaxWords ? words[w] : $urandom;
       drive_last = w == beats_sent - 1;
       @(posedge clk);
       expect_true("receiver ready", s_tready);
@@ -296,6 +311,8 @@ module tb_safety;
   task automatic expect_received(string what, peer_reason_e want_reason, int unsigned want_kind,
                                  telegram_t telegram);
     received_t got;
+    words_t    got_words;
+    words_t    want_words;
     next_clock();
     next_clock();
     checks++;
@@ -310,8 +327,10 @@ module tb_safety;
       check32({what, ": type"}, 32'(got.kind), 32'(want_kind));
     end
     if (want_reason == PR_NONE) begin
+      got_words = got.words;
+      want_words = telegram.words;
       for (int w = 0; w < telegram.length - 1; w++) begin
-        check32($sformatf("%s: word %0d", what, w), got.words[w], telegram.words[w]);
+        check32($sformatf("%s: word %0d", what, w), got_words[w], want_words[w]);
       end
     end
   endtask
@@ -320,6 +339,7 @@ module tb_safety;
     telegram_t   telegram;
     int unsigned length;
     int unsigned flip;
+    words_t      words;
     $display("test: framing by type");
     loop = 1'b0;
 
@@ -340,7 +360,9 @@ module tb_safety;
         expect_received($sformatf("type %0d long", kind), PR_LONG, kind, telegram);
         // a flipped code bit would change the length, so the code is kept
         flip = $urandom_range(length - 1);
-        telegram.words[flip] = telegram.words[flip] ^ (32'(1) << $urandom_range(flip == 0 ? 23 : 31));
+        words = telegram.words;
+        words[flip] = words[flip] ^ (32'(1) << $urandom_range(flip == 0 ? 23 : 31));
+        telegram.words = words;
         drive(telegram, length);
         expect_received($sformatf("type %0d corrupted", kind), PR_CRC, kind, telegram);
       end
@@ -432,19 +454,21 @@ module tb_safety;
   // words of each telegram received in the loop, checked against the transmit model
   always @(posedge clk) begin : loop_monitor
     telegram_t want;
+    words_t    want_words;
     if (rst_n && loop && done) begin
       if (loop_expected.size() == 0) begin
         fail("a telegram was received that was not sent");
       end else begin
         want = loop_expected.pop_front();
+        want_words = want.words;
         checks++;
         if (32'(rx_type) != want.kind) begin
           fail($sformatf("received type %0d, sent %0d", rx_type, want.kind));
         end
         for (int w = 0; w < want.length - 1; w++) begin
-          if (rx_words[w] !== want.words[w]) begin
+          if (rx_words[w] !== want_words[w]) begin
             fail($sformatf("type %0d word %0d: got 0x%08h, sent 0x%08h", want.kind, w,
-                           rx_words[w], want.words[w]));
+                           rx_words[w], want_words[w]));
           end
         end
       end
