@@ -164,7 +164,7 @@ module ery_safety_state
 
   assign run_next     = (run_q != '1) ? run_q + 8'd1 : run_q;
   assign fault        = expiry || take_invalid;
-  assign fault_reason = expiry ? PR_WATCHDOG : check_reason;
+  assign fault_reason = peer_reason_e'(expiry ? PR_WATCHDOG : check_reason);
   assign to_ok = take_valid && run_next >= startup_count_i && (echo_seen_q || echo_restart);
 
   always_comb begin
