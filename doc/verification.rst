@@ -1651,6 +1651,43 @@ unit is not yet instanced in ``ery_top``, so ``make lint`` does not
 reach it. Linted on its own (``make lint TOP=ery_peer_link
 TOP_FILES=rtl/lint/peer_link.f``) it is clean.
 
+Safety layer bench
+~~~~~~~~~~~~~~~~~~
+
+The receiver and the transmitter of the safety layer have a bench of
+their own, ``dv/unit/safety``, run by ``make run/unit/safety``. It
+instances both with three telegram types of 7, 4 and 10 words (codes
+0x51, 0x52 and 0x53), so that the first type, whose length a code of no
+type takes, is neither the shortest nor the longest. The link state unit
+and the single type of the peer link are covered by the peer link bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - framing by type
+     - telegrams that the bench drives with random gaps: each type whole,
+       one word short, one to three words long and with one bit flipped
+       outside the code, a code of no type at the length of the first
+       type and at the lengths of the others, each code at the length of
+       each other type, and a single beat, each with its verdict, type
+       and words
+   * - transmitter
+     - 600 builds of random types in bursts, with backpressure, sent
+       into the receiver. Every beat is compared with a model of the
+       sending rule (at once when nothing is in flight, otherwise
+       waiting, and a waiting telegram replaced by a newer one) and a
+       CRC-32P4 computed bit by bit, every telegram received with the
+       one sent, and the sent and replaced counts and the next sequence
+       number at the end.
+
+The bench passes at seeds 1 to 5 under Verilator and at seed 1 under
+Icarus Verilog. It keeps its telegrams in packed structs and its queues
+as plain vectors, because Icarus 13 supports neither unpacked structs
+nor queues of structs.
+
 Formal
 ------
 
@@ -1957,18 +1994,24 @@ again on the line that now forms the tracker's read data, and M053
 plants a stuck-at in health manager copy B again, on the start state
 that only a self-test pattern selects. M017 names
 ``ery_out_readback.sv``, because the readback receiver it was drawn in
-now lives there, on the same statement. Two rows are waived (M002 and
-M039, ``dv/mutants/waived.txt``) and two are proved equivalent (M005 and
+now lives there, on the same statement. Four rows are waived (M002,
+M039, M063 and M065, ``dv/mutants/waived.txt``) and two are proved equivalent (M005 and
 M043, ``dv/mutants/equivalent.txt``). Every unit with rows is listed in
 ``dv/mutants/ci_units.txt``, so ``make mutants-ci`` runs the whole table.
 
-M057 to M062 are drawn in the peer link (``ery_peer_link.sv`` and
-``ery_peer_tx.sv``, named to the script since the transmitter file does
-not carry the unit name). All six are killed by the ``peer_link`` unit
-test (``dv/mutants/run.sh peer_link``), each by a difference from the
-bench's model: an ``EV_PEER`` word (M057), a window register (M058,
-M060, and M061, a counter that never leaves 0, in ``PEER_TX_COUNT``), a
-window error answer (M059) and a state change (M062).
+The peer link rows are M059 to M061 and M063 to M068, drawn with the
+peer link's files named to the script. M061 moved with the transmitter's
+counter to ``ery_safety_tx.sv``. M057, M058 and M062 left the table when
+the safety layer was taken out of the peer link, because their lines (the
+state change test of the ``EV_PEER`` record and the drop flag of the
+receiver) no longer hold the drawn text. M063 to M068 are two rows in
+each safety layer unit, and M069 to M071 are rows of the safety layer
+bench (unit ``safety``). Of these, M059 to M061, M064, M066 to M068 and
+M069 to M071 are killed (``dv/mutants/run.sh peer_link safety``). M063
+and M065 are waived. M063 resets the known-type flag to 1, which no
+output can show, and M065 changes the loop over the types after the
+first, which the single type of the peer link leaves without an
+iteration. The safety bench kills M065 when it is run there.
 
 M040 is killed by the march bench check that a job takes exactly the
 steps its budget covers, M054 by the tracker bench check that a write is
