@@ -376,14 +376,14 @@ bind ery_peer_link ery_peer_seq_props u_peer_seq_props (
     .m_tdata_o    (m_tdata_o),
     .m_tlast_o    (m_tlast_o),
     .enable       (cfg_i.enable),
-    .state_q      (state_q),
+    .state_q      (state),
     .startup_entry(startup_entry),
     .disable_event(disable_event),
     .expiry       (expiry),
     .take_valid   (take_valid),
     .rx_echo      (rx_echo),
-    .echo_restart (echo_restart),
-    .mark_valid_q (mark_valid_q),
-    .mark_seq_q   (mark_seq_q),
-    .tx_seq_q     (tx_seq_q)
+    .echo_restart (u_state.echo_restart),
+    .mark_valid_q (mark_valid),
+    .mark_seq_q   (mark_seq),
+    .tx_seq_q     (tx_seq)
 );
