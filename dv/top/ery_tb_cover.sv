@@ -131,8 +131,8 @@ module ery_tb_cover;
   logic [PeerCrossWords-1:0][31:0] peer_held;
   logic [PeerCrossWords-1:0][31:0] peer_newest;
 
-  assign peer_state      = tb_top.u_dut.u_peer_link.state_q;
-  assign peer_next       = tb_top.u_dut.u_peer_link.state_d;
+  assign peer_state      = tb_top.u_dut.u_peer_link.state;
+  assign peer_next       = tb_top.u_dut.u_peer_link.state_next;
   assign peer_entry      = tb_top.u_dut.u_peer_link.startup_entry;
   assign peer_invalid    = tb_top.u_dut.u_peer_link.take_invalid;
   assign peer_reason     = tb_top.u_dut.u_peer_link.check_reason;
@@ -165,11 +165,11 @@ module ery_tb_cover;
   `ERY_COVER(PeerSequence_C, peer_invalid && peer_reason == PR_SEQUENCE, clk, rst_n)
   `ERY_COVER(PeerExpiry_C, tb_top.u_dut.u_peer_link.expiry, clk, rst_n)
 
-  `ERY_COVER(PeerEchoRestart_C, tb_top.u_dut.u_peer_link.echo_restart, clk, rst_n)
-  `ERY_COVER(PeerRelearn_C, tb_top.u_dut.u_peer_link.take_valid && tb_top.u_dut.u_peer_link.relearn_q &&
-             tb_top.u_dut.u_peer_link.rx_seq != tb_top.u_dut.u_peer_link.seq_q + 32'd1, clk, rst_n)
-  `ERY_COVER(PeerRestartCommand_C, tb_top.u_dut.u_peer_link.restart_taken, clk, rst_n)
-  `ERY_COVER(PeerAutoRestart_C, tb_top.u_dut.u_peer_link.auto_restart, clk, rst_n)
+  `ERY_COVER(PeerEchoRestart_C, tb_top.u_dut.u_peer_link.u_state.echo_restart, clk, rst_n)
+  `ERY_COVER(PeerRelearn_C, tb_top.u_dut.u_peer_link.take_valid && tb_top.u_dut.u_peer_link.u_state.relearn_q &&
+             tb_top.u_dut.u_peer_link.rx_seq != tb_top.u_dut.u_peer_link.seq + 32'd1, clk, rst_n)
+  `ERY_COVER(PeerRestartCommand_C, tb_top.u_dut.u_peer_link.u_state.restart_taken, clk, rst_n)
+  `ERY_COVER(PeerAutoRestart_C, tb_top.u_dut.u_peer_link.u_state.auto_restart, clk, rst_n)
   `ERY_COVER(PeerTripOnLoss_C, tb_top.u_dut.u_peer_link.trip_o, clk, rst_n)
   `ERY_COVER(PeerTxReplaced_C, tb_top.u_dut.u_peer_link.u_tx.replace, clk, rst_n)
 
