@@ -2124,24 +2124,26 @@ again on the line that now forms the tracker's read data, and M053
 plants a stuck-at in health manager copy B again, on the start state
 that only a self-test pattern selects. M017 names
 ``ery_out_readback.sv``, because the readback receiver it was drawn in
-now lives there, on the same statement. Four rows are waived (M002,
-M039, M063 and M065, ``dv/mutants/waived.txt``) and two are proved equivalent (M005 and
+now lives there, on the same statement. Three rows are waived (M002,
+M039 and M068, ``dv/mutants/waived.txt``), one more than the two
+allowed (see Known issues), and two are proved equivalent (M005 and
 M043, ``dv/mutants/equivalent.txt``). Every unit with rows is listed in
 ``dv/mutants/ci_units.txt``, so ``make mutants-ci`` runs the whole table.
 
-The peer link rows are M059 to M061 and M063 to M068, drawn with the
+The peer link rows are M059 to M061 and M068 to M073, drawn with the
 peer link's files named to the script. M061 moved with the transmitter's
 counter to ``ery_safety_tx.sv``. M057, M058 and M062 left the table when
 the safety layer was taken out of the peer link, because their lines (the
 state change test of the ``EV_PEER`` record and the drop flag of the
-receiver) no longer hold the drawn text. M063 to M068 are two rows in
-each safety layer unit, and M069 to M071 are rows of the safety layer
-bench (unit ``safety``). Of these, M059 to M061, M064, M066 to M068 and
-M069 to M071 are killed (``dv/mutants/run.sh peer_link safety``). M063
-and M065 are waived. M063 resets the known-type flag to 1, which no
-output can show, and M065 changes the loop over the types after the
+receiver) no longer hold the drawn text. M068 to M073 are two rows in
+each safety layer unit, and M074 to M076 are rows of the safety layer
+bench (unit ``safety``). M070 changes the loop over the types after the
 first, which the single type of the peer link leaves without an
-iteration. The safety bench kills M065 when it is run there.
+iteration, so its catching test is the safety layer bench, with three
+types. Of these, M059 to M061 and M069 to M076 are killed
+(``dv/mutants/run.sh peer_link safety``). M068 is waived. It resets the
+known-type flag to 1, which no output can show, and its equivalence
+proof did not finish.
 
 M040 is killed by the march bench check that a job takes exactly the
 steps its budget covers, M054 by the tracker bench check that a write is
