@@ -133,32 +133,32 @@ Units
      - event FIFO, timestamps, 4,096-record ring, trip freeze
    * - ``ery_peer_link``
      - 1
-     - safety peer link: map, held and applied words, telegram build,
-       loss cause, counters, register window and records, over one
-       instance of each telegram layer unit below; the mirror of the
-       primary's state on a paired standby
-   * - ``ery_telegram_rx``
-     - 2
-     - telegram receiver of the peer and pair links: framing at
-       ``tlast``, length per type from a table, CRC-32P4 under the
-       expected ID, type and sequence checks with relearn, the epoch
-       check of the peer link
-   * - ``ery_telegram_tx``
-     - 2
-     - telegram transmitter: one waiting telegram replaced by a newer
-       one, sequence numbers of started telegrams, echo, CRC-32P4 from
-       the sending ID a word per clock, length per type
-   * - ``ery_link_state``
-     - 2
-     - round-trip watchdog with its mark, link states, consecutive valid
-       count, counts by reason, state change report
+     - safety peer link: the safety layer units below, held and applied
+       words, peer trip words, telegram contents, counters, state
+       change records, register window; the mirror of the primary's
+       state on a paired standby
+   * - ``ery_safety_rx``
+     - 1 (2 with the pair link)
+     - safety layer receiver of the peer and pair links: framing with
+       the length of the telegram type, CRC-32P4 under the expected ID,
+       length, CRC and type verdict
+   * - ``ery_safety_tx``
+     - 1 (2 with the pair link)
+     - safety layer transmitter: type code and length per telegram,
+       sequence number of started telegrams, echo, CRC-32P4 from the
+       sending ID, one waiting telegram that a newer one replaces
+   * - ``ery_safety_state``
+     - 1 (2 with the pair link)
+     - safety layer link state: configuration and restart events,
+       sequence check with relearn, round-trip watchdog with its mark,
+       link states
    * - ``ery_pair_ctrl``
      - 1
-     - hot-standby pairing: role, epoch, pair watchdog, takeover,
-       handover and settling (``ery_pair_role``), decision telegram
-       store, match point, loads, readiness, tick error and correction
-       (``ery_pair_track``), telegram build, commit gating, pair trip
-       causes, register window, ``EV_PAIR`` records
+     - hot-standby pairing (specified, not yet built): role, epoch, pair
+       watchdog, takeover, handover and settling (``ery_pair_role``),
+       decision telegram store, match point, loads, readiness, tick
+       error and correction (``ery_pair_track``), telegram build, commit
+       gating, pair trip causes, register window, ``EV_PAIR`` records
    * - ``ery_diag_port``
      - 1
      - secured diagnostic port: ``ery_tap`` on TCK, ``ery_trivium``,
@@ -289,6 +289,55 @@ active core bank, and a change in it shows on the clock after
      - the primary's applied words for this vote pass, the unit's own
        applied words
 
+The safety layer of the peer link is made of three units that any
+black-channel link can instance with telegram types of its own. Each
+takes the number of types, the length of the longest telegram
+(``MaxWords``), and a header code and a length in words for each type
+(``TypeCodes``, ``TypeWords``). The peer link has one type, code 0x31
+of six words (``PeerTypeCodes``, ``PeerTypeWords``). Every telegram
+opens with the header, whose bits 31:24 hold the code, the sequence
+number and the echo, and closes with the CRC, so a type has at least
+four words and the words between are its body.
+
+The receiver takes the length of a telegram from the code in its
+header beat. A code of no type is framed with the length of the first
+type, so it is reported as a type error when it has that length and as
+a length error otherwise. The link state unit adds the sequence check
+to the receiver's verdict and takes a decided telegram as valid or
+invalid. The peer link keeps the counters, the records and the window,
+because their layout differs from link to link, and it builds the
+header below the code.
+
+.. list-table:: Safety layer signals
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signal
+     - From, to
+     - Function
+   * - ``done``, ``reason``, ``type``, ``words``
+     - receiver, link
+     - a whole telegram ended and was kept, with its length, CRC and
+       type verdict, type index and words without the CRC, all read on
+       the clock of ``done``
+   * - ``relink``
+     - link state, receiver
+     - a telegram in progress is dropped without a verdict
+   * - ``take_valid``, ``take_invalid``, ``reason``
+     - link state, link
+     - verdict of a decided telegram, with the sequence check
+   * - ``state``, ``state_next``, ``expiry``
+     - link state, link
+     - link state, its value on the next clock, watchdog expiry
+   * - ``build``, ``build_type``, ``header``, ``echo``, ``words``
+     - link, transmitter
+     - a new telegram of a type, its header below the code and its
+       body, sent at once or after the one in flight
+   * - ``load``, ``load_seq``
+     - transmitter, link state
+     - a telegram starts with this sequence number, which the
+       round-trip watchdog can take as its mark
+
 The four transmitters request agreed words through a round-robin read
 port of the agreed store. Each keeps a small FIFO filled ahead of its
 link.
@@ -304,25 +353,17 @@ each. Every answer of the sweep gives one plan entry to the proof-test
 tracker, whose 16-entry plan queue takes one entry per clock except
 while a result is written back.
 
-Telegram layer. ``ery_peer_link`` and ``ery_pair_ctrl`` each instance
-one ``ery_telegram_rx``, one ``ery_telegram_tx`` and one
-``ery_link_state``, with a parameter table that gives the telegram types
-of the link and the length of each. The receiver hands the words of a
-telegram on as they arrive, with their index, pulses ``first_beat_o`` on
-the clock its first beat transfers, and gives the verdict (valid, or
-invalid with its reason) on the clock after the last beat. The owner
-keeps the words in a buffer of its own and takes them only on a valid
-verdict. The transmitter takes a telegram on ``build_i`` with its type,
-pulses ``start_o`` on the clock its first beat transfers, puts in the
-sequence number and the echo, and asks the owner for every other word by
-index on the clock it sends it, so the owner answers from registers
-captured at the build (word 4 of the decision telegram at ``start_o``).
-The link state unit takes the verdicts, the echoes and the starts of
-sent telegrams and gives the state, the relearn flag, the mark, the
-watchdog count and, with each valid verdict, whether the telegram acts
-(the link was OK before it or it brings the link to OK). On the peer
-link it also takes ``mirror_load_i`` and the mirrored state, which
-replace its own on that clock.
+Safety layer of the pair link. ``ery_pair_ctrl`` instances its own
+``ery_safety_rx``, ``ery_safety_tx`` and ``ery_safety_state`` with the
+four pair telegram types. The pair link needs three additions to the
+units as built for the peer link: the transmitter asks for the body
+words of a telegram by index on the clock it sends each one, so that a
+34-word decision telegram needs no second copy of its body, the link
+state unit says with each valid verdict whether the telegram acts (the
+link was OK before it or it brings the link to OK), and on a paired
+standby the peer link's link state unit takes the mirrored state on
+``mirror_load_i``, which replaces its own on that clock. These come
+with the pairing RTL.
 
 Pairing. ``ery_pair_ctrl`` sits beside the sequencer and reaches the
 units below. It takes the decision results from the registers that the
