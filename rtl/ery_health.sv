@@ -12,6 +12,7 @@ module ery_health
     input  logic          [       31:0]      degraded_cycles_i,
     input  logic          [NumChan-1:0]      auto_resync_i,
     input  logic                             test_en_i,
+    input  logic                             test_xchg_i,
     input  health_in_t                       test_in_i,
     input  health_cfg_t                      test_cfg_i,
     input  health_state_t                    test_state_i,
@@ -65,14 +66,7 @@ module ery_health
     logic done;
   } pipe_t;
 
-  // self-test window of this copy: the test enable of the last clock and the second restore
-  // clock
-  typedef struct packed {
-    logic test;
-    logic restore;
-  } guard_t;
-
-  // live registers as stored, saved over a self-test
+  // live registers as stored, exchanged with the bank in a self-test
   typedef struct packed {
     result_t result;
     events_t events;
@@ -84,8 +78,6 @@ module ery_health
   localparam chan_next_t ChanNextFlip = chan_next_t'({$bits(chan_next_t) {Complement}});
   localparam pipe_t PipeFlip = pipe_t'({$bits(pipe_t) {Complement}});
   localparam events_t EventsFlip = events_t'({$bits(events_t) {Complement}});
-  localparam guard_t GuardFlip = guard_t'({$bits(guard_t) {Complement}});
-  localparam bank_t BankFlip = bank_t'({$bits(bank_t) {Complement}});
 
   function automatic logic [EventCountWidth-1:0] count_events(logic [NumEvents-1:0] mask);
     logic [EventCountWidth-1:0] count;
@@ -108,6 +100,7 @@ module ery_health
   endfunction
 
   localparam result_t ResultReset = reset_result();
+  localparam bank_t BankReset = bank_t'({ResultReset ^ ResultFlip, EventsFlip});
 
   function automatic event_req_t make_record(event_type_e etype, logic [5:0] aux,
                                              logic [31:0] data);
@@ -155,13 +148,7 @@ module ery_health
   result_t                                           live_q;
   result_t                                           live;
   logic                                              commit;
-  guard_t                                            guard_d;
-  guard_t                                            guard_q;
-  guard_t                                            guard;
-  logic                                              save;
-  logic                                              restore_first;
-  logic                                              restore;
-  logic                                              in_test;
+  logic                                              exchange;
   bank_t                                             bank_d;
   bank_t                                             bank_q;
   result_t                                           live_next;
@@ -373,7 +360,7 @@ module ery_health
   assign pipe_d.done    = pipe.decided;
   assign commit         = pipe.decided;
 
-  // a test decision commits like a live one, the restore puts the live state back
+  // a test decision commits like a live one
   always_comb begin
     live_d = live;
     if (commit) begin
@@ -381,28 +368,12 @@ module ery_health
     end
   end
 
-  // save and restore
-  assign guard_d.test    = test_en_i;
-  assign guard_d.restore = restore_first;
-  assign save            = test_en_i && !guard.test;
-  assign restore_first   = !test_en_i && guard.test;
-  assign restore         = restore_first || guard.restore;
-  assign in_test         = test_en_i || guard.test || guard.restore;
-
-  // The bank takes the complement of the stored registers and is complemented back on the
-  // first restore clock, so that every bank bit and every live bit takes both values in a
-  // job and a stuck bit of either shows at the comparator.
-  always_comb begin
-    bank_d = bank_q;
-    if (save) begin
-      bank_d = ~bank_t'({live_q, events_q});
-    end else if (restore_first) begin
-      bank_d = ~bank_q;
-    end
-  end
-
-  assign live_next = restore ? bank_q.result : result_t'(live_d ^ ResultFlip);
-  assign events_next = restore ? bank_q.events : events_t'(events_d ^ EventsFlip);
+  // Exchange with the bank. Both sides move in their stored form, so the bank of copy B stays
+  // complemented and no bit is inverted on the way.
+  assign exchange    = test_en_i && test_xchg_i;
+  assign bank_d      = exchange ? bank_t'({live_q, events_q}) : bank_q;
+  assign live_next   = exchange ? bank_q.result : result_t'(live_d ^ ResultFlip);
+  assign events_next = exchange ? bank_q.events : events_t'(events_d ^ EventsFlip);
 
   // mode record
   assign slot_event[ModeSlot] = make_record(EV_MODE, '0, {26'd0, start_mode, result.health.mode});
@@ -454,8 +425,7 @@ module ery_health
       pipe_q      <= PipeFlip;
       live_q      <= result_t'(ResultReset ^ ResultFlip);
       events_q    <= EventsFlip;
-      guard_q     <= GuardFlip;
-      bank_q      <= BankFlip;
+      bank_q      <= BankReset;
     end else begin
       sample_q <= sample_t'(sample_d ^ SampleFlip);
       if (pipe.sampled) begin
@@ -464,7 +434,6 @@ module ery_health
       pipe_q   <= pipe_t'(pipe_d ^ PipeFlip);
       live_q   <= live_next;
       events_q <= events_next;
-      guard_q  <= guard_t'(guard_d ^ GuardFlip);
       bank_q   <= bank_d;
     end
   end
@@ -474,7 +443,6 @@ module ery_health
   assign pipe                 = pipe_t'(pipe_q ^ PipeFlip);
   assign live                 = result_t'(live_q ^ ResultFlip);
   assign events               = events_t'(events_q ^ EventsFlip);
-  assign guard                = guard_t'(guard_q ^ GuardFlip);
   assign sample_rx            = sample.rx_status;
 
   // copy B presents its outputs complemented, which is the stored form
@@ -487,6 +455,8 @@ module ery_health
   assign event_o              = events_q.record;
   assign next_o.result        = result_t'(result ^ ResultFlip);
   assign next_o.events        = events_next;
+  assign next_o.exchange      = exchange ^ Complement;
+  assign next_o.commit        = commit ^ Complement;
 
   // checks
   logic busy;
@@ -495,25 +465,64 @@ module ery_health
   `ERY_ASSERT(PatternOnlyInTest_A,
               !test_en_i |-> (test_in_i == '0) && (test_cfg_i == '0) && (test_state_i == '0),
               clk_i, rst_ni)
-  `ERY_ASSERT(LiveIdleInTest_A, in_test |-> (in_i == '0), clk_i, rst_ni)
+  `ERY_ASSERT(LiveIdleInTest_A, test_en_i |-> (in_i == '0), clk_i, rst_ni)
   `ERY_ASSERT(DecideSpacing_A, in_i.decide |-> !busy, clk_i, rst_ni)
   `ERY_ASSERT(TestDecideSpacing_A,
               test_en_i && test_in_i.decide |-> !(pipe.sampled || pipe.decided), clk_i, rst_ni)
   `ERY_ASSERT(NoLiveDecideInTest_A, !(test_en_i && in_i.decide), clk_i, rst_ni)
-  `ERY_ASSERT(NoTestInRestore_A, guard.restore |-> !test_en_i, clk_i, rst_ni)
   `ERY_ASSERT(DonePulse_A, pipe.done |=> !pipe.done, clk_i, rst_ni)
-  `ERY_ASSERT(LiveOnlyAtCommit_A, !$past(commit || restore) |-> $stable(live_q), clk_i, rst_ni)
-  `ERY_ASSERT(BankOnlyInTest_A, !$past(save || restore_first) |-> $stable(bank_q), clk_i, rst_ni)
-  // records take their fields from the sample, which a test decision replaces
-  `ERY_ASSERT(NoTestOverRecords_A, save |-> (events.pending == '0) && !events.valid, clk_i, rst_ni)
+  `ERY_ASSERT(ExchangeOnlyInTest_A, test_xchg_i |-> test_en_i, clk_i, rst_ni)
+  `ERY_ASSERT(NoCommitOnExchange_A, !(exchange && commit), clk_i, rst_ni)
+  `ERY_ASSERT(ExchangeSwaps_A,
+              exchange |=> (live_q == $past(bank_q.result)) && (events_q == $past(bank_q.events)) &&
+              (bank_q == $past({live_q, events_q})),
+              clk_i, rst_ni)
+  `ERY_ASSERT(LiveOnlyAtCommit_A, !$past(commit || exchange) |-> $stable(live_q), clk_i, rst_ni)
+  `ERY_ASSERT(BankOnlyOnExchange_A, !$past(exchange) |-> $stable(bank_q), clk_i, rst_ni)
+
+  // where the live state of the start of the job is, moved by every exchange
+`ifndef ERY_NO_SVA
+  logic opening;
+  logic test_q;
+  logic exchange_q;
+  logic saved_in_bank_q;
+
+  assign opening = test_en_i && !test_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_q          <= 1'b0;
+      exchange_q      <= 1'b0;
+      saved_in_bank_q <= 1'b0;
+    end else begin
+      test_q          <= test_en_i;
+      exchange_q      <= exchange;
+      saved_in_bank_q <= saved_in_bank_q ^ exchange;
+    end
+  end
+
+  `ERY_ASSERT(OpenWithExchange_A, opening |-> exchange, clk_i, rst_ni)
+  `ERY_ASSERT(CloseWithExchange_A, !test_en_i && test_q |-> exchange_q, clk_i, rst_ni)
+  // the saved state is never committed over and never stays in the live registers in a test
+  `ERY_ASSERT(CommitOverBank_A, test_en_i && commit |-> saved_in_bank_q, clk_i, rst_ni)
+  `ERY_ASSERT(SavedStateMoves_A, test_en_i && !saved_in_bank_q |-> exchange, clk_i, rst_ni)
+  `ERY_ASSERT(JobEndsRestored_A, !test_en_i |-> !saved_in_bank_q, clk_i, rst_ni)
+  // Records take their fields from the sample, which a test decision replaces. The top compares
+  // the restored state with its copy of the live state of the clock before the job.
+  `ERY_ASSERT(NoTestOverRecords_A, opening |-> (events.pending == '0) && !events.valid, clk_i,
+              rst_ni)
+  `ERY_ASSERT(NoTestOverDecision_A, opening |-> !pipe.sampled && !pipe.decided && $stable(live_q),
+              clk_i, rst_ni)
+`endif
+
   // a test decision may load any state, so the live invariants hold outside a test only
-  `ERY_ASSERT(StartupNoVoter_A, !in_test |-> live.health.startup == (live.health.voting == '0),
+  `ERY_ASSERT(StartupNoVoter_A, !test_en_i |-> live.health.startup == (live.health.voting == '0),
               clk_i, rst_ni)
   `ERY_ASSERT(NoVoterIsNone_A,
-              !in_test |-> live.health.trip_no_voter == (live.health.mode == MODE_NONE), clk_i,
+              !test_en_i |-> live.health.trip_no_voter == (live.health.mode == MODE_NONE), clk_i,
               rst_ni)
   `ERY_ASSERT(TimerOnlyIn1oo1_A,
-              !in_test && (live.health.mode != MODE_1OO1) |-> (live.remaining == '0), clk_i, rst_ni)
+              !test_en_i && (live.health.mode != MODE_1OO1) |-> (live.remaining == '0), clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(OutputsKnown_A, {health_o, decide_done_o, event_valid_o, next_o}, clk_i, rst_ni)
   `ERY_COVER(EventDropped_C, events.drops != '0, clk_i, rst_ni)
 
@@ -540,11 +549,11 @@ module ery_health
                 |-> restart || (resync_here[c] && sample.resync.committed),
                 clk_i, rst_ni)
     `ERY_ASSERT(VotingMatchesState_A,
-                !in_test |-> live.health.voting[c] == is_voting(live.health.state[c]), clk_i,
+                !test_en_i |-> live.health.voting[c] == is_voting(live.health.state[c]), clk_i,
                 rst_ni)
-    `ERY_ASSERT(ProbationBound_A, !in_test |-> live.probation[c] <= ProbationDone, clk_i, rst_ni)
+    `ERY_ASSERT(ProbationBound_A, !test_en_i |-> live.probation[c] <= ProbationDone, clk_i, rst_ni)
     `ERY_ASSERT(PersistOnlySuspect_A,
-                !in_test && (live.health.state[c] != CH_SUSPECT) |-> (live.persist[c] == '0), clk_i,
+                !test_en_i && (live.health.state[c] != CH_SUSPECT) |-> (live.persist[c] == '0), clk_i,
                 rst_ni)
   end
 

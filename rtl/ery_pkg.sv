@@ -599,10 +599,12 @@ package ery_pkg;
     logic [7:0]              drops;
   } health_events_t;
 
-  // next state of every register that holds while a self-test runs
+  // next state of the live registers with the decoded controls that load them
   typedef struct packed {
     health_result_t result;
     health_events_t events;
+    logic           exchange;
+    logic           commit;
   } health_next_t;
 
   // health manager inputs of one decision

@@ -19,27 +19,34 @@ module ery_selftest
     (* keep *) output health_in_t           health_test_in_o,
     (* keep *) output health_cfg_t          health_test_cfg_o,
     (* keep *) output health_state_t        health_test_state_o,
+    (* keep *) output logic                 health_test_xchg_o,
                output logic                 health_busy_o,
                output logic                 test_port_fault_o
 );
 
   // a health decision takes three clocks before the next may be sampled
   localparam int unsigned StepClocks = 3;
-  // two clocks of health restore, one on which the restored state is compared and one for
-  // the comparator's flag
-  localparam int unsigned DrainClocks = 4;
-  // checked on the clock before a step, so that the step, the drain with the restore and done
-  // all fit
-  localparam logic [11:0] StepBudget = 12'(StepClocks + DrainClocks + 1);
+  localparam int unsigned PairClocks = 2;
+  // A voter result stays two clocks after the test port is released and the comparator flags
+  // it one clock later. A health job has restored its live state by the end of the closing
+  // exchange, so its drain is the clock that compares that state and the clock of the flag.
+  localparam int unsigned VoterDrainClocks = 4;
+  localparam int unsigned HealthDrainClocks = 2;
+  // Checked on the clock before a step, so that the step, an exchange pair, the closing
+  // exchange, the drain and done all fit. The start clock of a health job also needs the
+  // opening exchange.
+  localparam logic [11:0] VoterStepBudget = 12'(StepClocks + VoterDrainClocks + 1);
+  localparam logic [11:0] HealthStepBudget = 12'(StepClocks + PairClocks + 1 + HealthDrainClocks + 1);
   localparam int unsigned TargetVoter = 0;
   localparam int unsigned TargetHealth = 1;
   localparam int unsigned CountWidth = 9;
-  // test enable, two restore clocks and one more
-  localparam int unsigned HealthTail = 3;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
+    ST_OPEN,
     ST_STEP,
+    ST_PAIR,
+    ST_CLOSE,
     ST_DRAIN,
     ST_FINISH
   } state_e;
@@ -68,7 +75,7 @@ module ery_selftest
   logic                           empty_q;
   logic                           empty_d;
   logic          [           1:0] voter_tail_q;
-  logic          [HealthTail-1:0] health_tail_q;
+  logic                           health_tail_q;
 
   param_t                         param;
   logic          [           7:0] last;
@@ -76,10 +83,16 @@ module ery_selftest
   health_in_t                     table_health_in;
   health_cfg_t                    table_health_cfg;
   health_state_t                  table_health_state;
+  logic                           table_health_xchg;
+  logic          [          11:0] step_budget;
+  logic          [          11:0] first_budget;
   logic                           step_fits;
   logic                           step_end;
+  logic                           pair_end;
   logic                           drain_end;
+  state_e                         wind_down;
   logic                           decide;
+  logic                           health_step;
   logic                           job_q;
   logic                           voter_allowed;
   logic                           health_allowed;
@@ -87,11 +100,16 @@ module ery_selftest
   logic                           health_port_fault;
   logic                           test_port_fault_q;
 
-  assign param     = param_t'(entry_i.param);
-  assign step_fits = budget_left_i >= StepBudget;
-  assign step_end  = (state_q == ST_STEP) && (phase_q == 2'(StepClocks - 1));
-  assign drain_end = (state_q == ST_DRAIN) && (phase_q == 2'(DrainClocks - 1));
-  assign decide    = (state_q == ST_STEP) && (phase_q == '0);
+  assign param        = param_t'(entry_i.param);
+  assign step_budget  = health_q ? HealthStepBudget : VoterStepBudget;
+  assign first_budget = entry_i.target[TargetHealth] ? HealthStepBudget + 12'd1 : VoterStepBudget;
+  assign step_fits    = budget_left_i >= step_budget;
+  assign step_end     = (state_q == ST_STEP) && (phase_q == 2'(StepClocks - 1));
+  assign pair_end     = (state_q == ST_PAIR) && (phase_q == 2'(PairClocks - 1));
+  assign drain_end    = (state_q == ST_DRAIN) &&
+      (phase_q == (health_q ? 2'(HealthDrainClocks - 1) : 2'(VoterDrainClocks - 1)));
+  assign decide       = (state_q == ST_STEP) && (phase_q == '0);
+  assign wind_down    = health_q ? ST_CLOSE : ST_DRAIN;
 
   ery_selftest_table u_table (
       .index_i       (index_q),
@@ -99,7 +117,8 @@ module ery_selftest
       .vote_o        (table_vote),
       .health_in_o   (table_health_in),
       .health_cfg_o  (table_health_cfg),
-      .health_state_o(table_health_state)
+      .health_state_o(table_health_state),
+      .health_xchg_o (table_health_xchg)
   );
 
   // job sequence
@@ -125,13 +144,20 @@ module ery_selftest
           overrun_d = 1'b0;
           empty_d   = !(entry_i.target[TargetVoter] || entry_i.target[TargetHealth]);
           phase_d   = '0;
-          if (empty_d || !step_fits) begin
+          if (empty_d || (budget_left_i < first_budget)) begin
             overrun_d = !empty_d;
             state_d   = ST_FINISH;
+          end else if (health_d) begin
+            state_d = ST_OPEN;
           end else begin
             state_d = ST_STEP;
           end
         end
+      end
+
+      ST_OPEN: begin
+        fail_d  = fail_q || mismatch_i;
+        state_d = ST_STEP;
       end
 
       ST_STEP: begin
@@ -142,12 +168,37 @@ module ery_selftest
           left_d  = left_q - 1'b1;
           phase_d = '0;
           if (left_q == CountWidth'(1)) begin
-            state_d = ST_DRAIN;
+            state_d = wind_down;
           end else if (!step_fits) begin
             overrun_d = 1'b1;
-            state_d   = ST_DRAIN;
+            state_d   = wind_down;
+          end
+          // the pair goes first, and its last clock checks the budget again
+          if (health_q && table_health_xchg) begin
+            state_d = ST_PAIR;
           end
         end
+      end
+
+      ST_PAIR: begin
+        fail_d  = fail_q || mismatch_i;
+        phase_d = phase_q + 1'b1;
+        if (pair_end) begin
+          phase_d = '0;
+          if (left_q == '0) begin
+            state_d = wind_down;
+          end else if (!step_fits) begin
+            overrun_d = 1'b1;
+            state_d   = wind_down;
+          end else begin
+            state_d = ST_STEP;
+          end
+        end
+      end
+
+      ST_CLOSE: begin
+        fail_d  = fail_q || mismatch_i;
+        state_d = ST_DRAIN;
       end
 
       ST_DRAIN: begin
@@ -188,20 +239,25 @@ module ery_selftest
       overrun_q     <= overrun_d;
       empty_q       <= empty_d;
       voter_tail_q  <= {voter_tail_q[0], voter_test_en_o};
-      health_tail_q <= {health_tail_q[HealthTail-2:0], health_test_en_o};
+      health_tail_q <= health_test_en_o;
     end
   end
 
   // Test ports of both copies. The copies OR a pattern into their live inputs, so every
   // pattern port is held at zero outside a test of its unit.
+  // pattern ports. The health test enable also covers the exchange clocks, which carry no
+  // pattern.
+  assign health_step = (state_q == ST_STEP) && health_q;
+
   always_comb begin
     voter_test_en_o         = (state_q == ST_STEP) && voter_q;
     voter_test_in_o         = voter_test_en_o ? table_vote : '0;
-    health_test_en_o        = (state_q == ST_STEP) && health_q;
-    health_test_in_o        = health_test_en_o ? table_health_in : '0;
+    health_test_en_o        = health_q && (state_q inside {ST_OPEN, ST_STEP, ST_PAIR, ST_CLOSE});
+    health_test_xchg_o      = health_q && (state_q inside {ST_OPEN, ST_PAIR, ST_CLOSE});
+    health_test_in_o        = health_step ? table_health_in : '0;
     health_test_in_o.decide = decide && health_q;
-    health_test_cfg_o       = health_test_en_o ? table_health_cfg : '0;
-    health_test_state_o     = health_test_en_o ? table_health_state : '0;
+    health_test_cfg_o       = health_step ? table_health_cfg : '0;
+    health_test_state_o     = health_step ? table_health_state : '0;
   end
 
   // Check the test port nets that fan out to both copies. A stuck pattern bit or enable here
@@ -213,7 +269,8 @@ module ery_selftest
   assign health_allowed = job_q && entry_i.target[TargetHealth] && (budget_left_i != '0);
   assign voter_port_fault = voter_test_en_o ? !voter_allowed : (voter_test_in_o != '0);
   assign health_port_fault = health_test_en_o ? !health_allowed :
-      (health_test_in_o != '0) || (health_test_cfg_o != '0) || (health_test_state_o != '0);
+      (health_test_in_o != '0) || (health_test_cfg_o != '0) || (health_test_state_o != '0) ||
+      health_test_xchg_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,10 +289,10 @@ module ery_selftest
   assign test_port_fault_o = test_port_fault_q;
 
   // A test result stays on the voter outputs two clocks after the test port is released. The
-  // health copies restore their live state in the two clocks after it, and the health
+  // health copies have restored their live state when it is released, and the health
   // consumers keep the latched decision one clock longer.
   assign voter_busy_o = voter_test_en_o || (voter_tail_q != '0);
-  assign health_busy_o = health_test_en_o || (health_tail_q != '0);
+  assign health_busy_o = health_test_en_o || health_tail_q;
 
   // result
   assign done_o = drain_end || (state_q == ST_FINISH);
@@ -258,7 +315,7 @@ module ery_selftest
   `ERY_ASSERT(StartWhenIdle_A, start_i |-> !running, clk_i, rst_ni)
   `ERY_ASSERT(TestOnlyInJob_A, voter_test_en_o || health_test_en_o |-> running, clk_i, rst_ni)
   `ERY_ASSERT(EntryStable_A, running && !start_i |-> $stable(entry_i), clk_i, rst_ni)
-  `ERY_ASSERT(StepFits_A, decide |-> budget_left_i >= StepBudget - 12'd1, clk_i, rst_ni)
+  `ERY_ASSERT(StepFits_A, decide |-> budget_left_i >= step_budget - 12'd1, clk_i, rst_ni)
   `ERY_ASSERT(DoneInBudget_A, drain_end |-> budget_left_i != '0, clk_i, rst_ni)
   `ERY_ASSERT(DonePulse_A, done_o |=> !done_o, clk_i, rst_ni)
   `ERY_ASSERT(DecideSpacing_A, health_test_in_o.decide |=> !health_test_in_o.decide [* 2], clk_i,
@@ -267,6 +324,16 @@ module ery_selftest
   `ERY_ASSERT(HealthPatternIdle_A, !health_test_en_o |-> (health_test_in_o == '0), clk_i, rst_ni)
   `ERY_ASSERT(HealthCfgIdle_A, !health_test_en_o |-> (health_test_cfg_o == '0), clk_i, rst_ni)
   `ERY_ASSERT(HealthStateIdle_A, !health_test_en_o |-> (health_test_state_o == '0), clk_i, rst_ni)
+  `ERY_ASSERT(ExchangeInTest_A, health_test_xchg_o |-> health_test_en_o, clk_i, rst_ni)
+  `ERY_ASSERT(NoDecideOnExchange_A, health_test_xchg_o |-> !health_test_in_o.decide, clk_i, rst_ni)
+  `ERY_ASSERT(JobOpensWithExchange_A, health_test_en_o && !health_tail_q |-> health_test_xchg_o,
+              clk_i, rst_ni)
+  `ERY_ASSERT(JobClosesWithExchange_A, !health_test_en_o && health_tail_q |-> $past(
+              health_test_xchg_o), clk_i, rst_ni)
+  `ERY_ASSERT(PairWhole_A, (state_q == ST_PAIR) && (phase_q == '0) |=> health_test_xchg_o, clk_i,
+              rst_ni)
+  `ERY_ASSERT(StopOnlyBetweenSteps_A, state_q == ST_CLOSE |-> $past(step_end || pair_end), clk_i,
+              rst_ni)
   `ERY_ASSERT(ReleasedAtDone_A, done_o |-> !voter_test_en_o && !health_test_en_o, clk_i, rst_ni)
   `ERY_ASSERT(NoPortFault_A, !test_port_fault_o, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(DoneKnown_A, done_o, clk_i, rst_ni)

@@ -10,7 +10,8 @@ module ery_selftest_table
     output vote_in_t            vote_o,
     output health_in_t          health_in_o,
     output health_cfg_t         health_cfg_o,
-    output health_state_t       health_state_o
+    output health_state_t       health_state_o,
+    output logic                health_xchg_o
 );
 
   assign last_o = 8'd255;
@@ -20,6 +21,7 @@ module ery_selftest_table
     health_in_o    = '0;
     health_cfg_o   = '0;
     health_state_o = '0;
+    health_xchg_o  = 1'b0;
     case (index_i)
       8'd0: begin
         vote_o         = vote_in_t'(176'h000000008ffc03fc03c3c3c3c333333332aaaaaaabf0);

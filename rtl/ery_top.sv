@@ -225,6 +225,7 @@ module ery_top
   health_next_t health_next_a;
   health_next_t health_next_b;
   health_state_t health_test_state;
+  logic health_test_xchg;
   logic health_busy;
   health_out_t health_b;
   logic [NumChan-1:0][4:0] probation_count_a;
@@ -715,6 +716,7 @@ module ery_top
     .test_in_i           (health_test_in),
     .test_cfg_i          (health_test_cfg),
     .test_state_i        (health_test_state),
+    .test_xchg_i         (health_test_xchg),
     .health_o            (health_a_raw),
     .probation_count_o   (probation_count_a_raw),
     .persist_count_o     (persist_count_a_raw),
@@ -740,6 +742,7 @@ module ery_top
     .test_in_i           (health_test_in),
     .test_cfg_i          (health_test_cfg),
     .test_state_i        (health_test_state),
+    .test_xchg_i         (health_test_xchg),
     .health_o            (health_b),
     .probation_count_o   (probation_count_b),
     .persist_count_o     (persist_count_b),
@@ -778,13 +781,35 @@ module ery_top
   assign degraded_remaining_a = health_busy ? degraded_hold_q : degraded_remaining_a_raw;
   assign decide_done          = decide_done_raw && !health_busy;
 
+  // A fault of the shared exchange control can restore both copies to the same wrong state,
+  // which the comparator cannot see. On the clock after the closing exchange the restored
+  // state of copy A must therefore equal the one held since the clock before the job.
+  logic health_test_en_q;
+  logic restore_check;
+  logic restore_differs;
+  logic restore_fault_q;
+
+  assign restore_check = health_test_en_q && !health_test_en;
+  assign restore_differs = (health_a_raw.state != health_hold_q.state) ||
+      (health_a_raw.mode != health_hold_q.mode) || (degraded_remaining_a_raw != degraded_hold_q);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      health_test_en_q <= 1'b0;
+      restore_fault_q  <= 1'b0;
+    end else begin
+      health_test_en_q <= health_test_en;
+      restore_fault_q  <= restore_check && restore_differs;
+    end
+  end
+
   ery_selftest u_selftest (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .start_i            (selftest_start),
     .entry_i            (exec_entry),
     .budget_left_i      (exec_budget_left),
-    .mismatch_i         (dup_mismatch),
+    .mismatch_i         (dup_mismatch || restore_fault_q),
     .done_o             (selftest_done),
     .result_o           (selftest_result),
     .chan_o             (selftest_chan),
@@ -795,6 +820,7 @@ module ery_top
     .health_test_in_o   (health_test_in),
     .health_test_cfg_o  (health_test_cfg),
     .health_test_state_o(health_test_state),
+    .health_test_xchg_o (health_test_xchg),
     .health_busy_o      (health_busy),
     .test_port_fault_o  (selftest_port_fault)
   );
@@ -952,7 +978,7 @@ module ery_top
     trip_cause[TC_NO_VOTER]   = health_a.trip_no_voter;
     trip_cause[TC_DEGRADED]   = health_a.trip_degraded;
     trip_cause[TC_HASH_SPLIT] = health_a.trip_hash_split;
-    trip_cause[TC_DUP]        = dup_mismatch || selftest_port_fault;
+    trip_cause[TC_DUP]        = dup_mismatch || selftest_port_fault || restore_fault_q;
     trip_cause[TC_ECC]        = sweep_ecc_trip || xcheck_uncorr || analog_uncorr ||
                                 agreed_uncorr || atab_uncorr || regfile_uncorr ||
                                 march_trip || proof_ecc_uncorr || resync_ecc_uncorr ||

@@ -78,6 +78,7 @@ module tb_health;
   logic [31:0] degraded_cycles;
   logic [NumChan-1:0] auto_resync;
   logic test_en;
+  logic test_xchg;
   health_in_t test_in;
   health_cfg_t test_cfg;
   health_state_t test_state;
@@ -116,6 +117,7 @@ module tb_health;
   logic test_en_last;
   logic in_window;
   int restores;
+  int pairs;
   int stop_offsets;
   expect_t model;
   expect_t predicted;
@@ -137,6 +139,7 @@ module tb_health;
       .test_in_i           (test_in),
       .test_cfg_i          (test_cfg),
       .test_state_i        (test_state),
+      .test_xchg_i         (test_xchg),
       .health_o            (health_a),
       .probation_count_o   (probation_a),
       .persist_count_o     (persist_a),
@@ -161,6 +164,7 @@ module tb_health;
       .test_in_i           (test_in),
       .test_cfg_i          (test_cfg),
       .test_state_i        (test_state),
+      .test_xchg_i         (test_xchg),
       .health_o            (health_b),
       .probation_count_o   (probation_b),
       .persist_count_o     (persist_b),
@@ -670,7 +674,7 @@ module tb_health;
     compare_events();
   endtask
 
-  // live registers of copy A as stored, for the check of a restore
+  // live registers of copy A as stored, and its bank, for the checks of an exchange
   typedef struct packed {
     logic [$bits(u_health_a.live_q)-1:0]   live;
     logic [$bits(u_health_a.events_q)-1:0] events;
@@ -680,16 +684,81 @@ module tb_health;
     return {u_health_a.live_q, u_health_a.events_q};
   endfunction
 
-  // The test port has been released on the last rising edge. The copies show the complement
-  // of the saved registers after the first restore clock and the saved registers after the
-  // second.
+  function automatic saved_t bank_a();
+    return u_health_a.bank_q;
+  endfunction
+
+  function automatic saved_t saved_b();
+    return {u_health_b.live_q, u_health_b.events_q};
+  endfunction
+
+  function automatic saved_t bank_b();
+    return u_health_b.bank_q;
+  endfunction
+
+  // One exchange clock, from one negative edge to the next. The live registers and the bank
+  // of each copy must have swapped their stored values, so copy B's bank stays complemented.
+  task automatic exchange(input string what);
+    saved_t live_before_a;
+    saved_t bank_before_a;
+    saved_t live_before_b;
+    saved_t bank_before_b;
+    live_before_a = saved_a();
+    bank_before_a = bank_a();
+    live_before_b = saved_b();
+    bank_before_b = bank_b();
+    in = '0;
+    test_en = 1'b1;
+    test_xchg = 1'b1;
+    test_state = '0;
+    test_cfg = '0;
+    test_in = '0;
+    @(negedge clk);
+    #1;
+    test_xchg = 1'b0;
+    check(saved_a() === bank_before_a && bank_a() === live_before_a, $sformatf(
+          "%s: copy A live %h bank %h, expected %h and %h", what, saved_a(), bank_a(),
+          bank_before_a, live_before_a));
+    check(saved_b() === bank_before_b && bank_b() === live_before_b, $sformatf(
+          "%s: copy B did not exchange its stored values", what));
+    check(bank_b() === ~bank_a(), $sformatf("%s: bank of copy B is not the complement", what));
+  endtask
+
+  // the decision state that the live registers of copy A hold
+  function automatic health_state_t live_registers_a();
+    health_state_t state;
+    health_result_t live;
+    health_events_t events;
+    live = u_health_a.live_q;
+    events = u_health_a.events_q;
+    state.state = live.health.state;
+    state.persist = live.persist;
+    state.probation = live.probation;
+    state.degraded_remaining = live.remaining;
+    state.pending = events.pending;
+    state.drops = events.drops;
+    return state;
+  endfunction
+
+  // An exchange pair after a test decision: the saved state passes through the live registers
+  // for one clock and the decision comes back.
+  task automatic exchange_pair(input saved_t saved, input string what);
+    saved_t decided;
+    decided = saved_a();
+    exchange($sformatf("%s, first of the pair", what));
+    check(saved_a() === saved, $sformatf("%s: live registers %h inside the pair, saved %h", what,
+                                         saved_a(), saved));
+    exchange($sformatf("%s, second of the pair", what));
+    check(saved_a() === decided && bank_a() === saved, $sformatf(
+          "%s: decision not back after the pair", what));
+    pairs++;
+  endtask
+
+  // The closing exchange, after which the test port is released. The copies show the saved
+  // registers on the next clock.
   task automatic check_restore(input saved_t saved, input string what);
-    @(negedge clk);
-    #1;
-    check(saved_a() === ~saved, $sformatf("%s: first restore clock, %h, expected %h", what,
-                                          saved_a(), ~saved));
-    @(negedge clk);
-    #1;
+    exchange($sformatf("%s, closing exchange", what));
+    test_en = 1'b0;
     check(saved_a() === saved, $sformatf("%s: restored %h, expected %h", what, saved_a(), saved
           ));
     check(outputs_a() === model, $sformatf("%s: outputs %h after the restore, expected %h", what,
@@ -711,11 +780,18 @@ module tb_health;
     int dropped;
     saved_t saved;
 
-    // a pattern with every state code at zero starts from the live state and static inputs
+    // The live inputs are idle while the test port is on, and the job opens with an exchange.
+    // A pattern with every state code at zero then starts from the live registers, which hold
+    // what the bank held, and from the live static inputs.
+    @(negedge clk);
+    #1;
+    saved = saved_a();
+    exchange("opening exchange");
+    check(bank_a() === saved, "opening exchange: the bank does not hold the live registers");
     from = start;
     from_cfg = cfg;
     if (start.state == '0) begin
-      from = state_of(model);
+      from = live_registers_a();
       from_cfg = live_cfg();
       live_start_tests++;
     end
@@ -737,12 +813,6 @@ module tb_health;
     if (from_cfg != live_cfg()) rule_hits[RuleTestConfig]++;
     if (from.pending != '0) rule_hits[RuleTestEvents]++;
 
-    // the live inputs are idle while the test port is on
-    @(negedge clk);
-    #1;
-    saved = saved_a();
-    in = '0;
-    test_en = 1'b1;
     test_state = start;
     test_cfg = cfg;
     test_in = x;
@@ -767,12 +837,15 @@ module tb_health;
     check(next_a.result === next, "test decision result not held after the decision");
     check(outputs_a() === next, $sformatf(
           "test decision not committed: outputs %h, expected %h", outputs_a(), next));
-    repeat ($urandom_range(0, 5)) @(negedge clk);
-    #1;
-    test_en = 1'b0;
     test_state = '0;
     test_cfg = '0;
     test_in = '0;
+    if ($urandom_range(0, 1) == 0) begin
+      exchange_pair(saved, "test decision");
+      check(outputs_a() === next, "test decision not back on the outputs after the pair");
+    end
+    repeat ($urandom_range(0, 5)) @(negedge clk);
+    #1;
     check_restore(saved, "test decision");
     repeat (2) @(negedge clk);
     check(outputs_a() === model, "outputs moved after a test");
@@ -815,6 +888,7 @@ module tb_health;
     rst_n = 1'b0;
     in = '0;
     test_en = 1'b0;
+    test_xchg = 1'b0;
     test_in = '0;
     test_cfg = '0;
     test_state = '0;
@@ -877,6 +951,8 @@ module tb_health;
       check(next_b === ~next_a, "copy B next state is not the complement of copy A");
       check(mismatch === 1'b0, "comparator flags matched copies");
       check(taken_a === (in.decide && !test_en), "cmd_taken does not follow decide");
+      check(next_a.exchange === (test_en && test_xchg), "exchange control not decoded");
+      check(!(next_a.exchange && next_a.commit), "commit on an exchange clock");
       if (!in_window && outputs_a() !== outputs_last && done_a !== 1'b1)
         fail($sformatf(
              "outputs changed outside a decision after %0d decisions: %h to %h",
@@ -1414,9 +1490,9 @@ module tb_health;
     return x;
   endfunction
 
-  // A job of back-to-back test decisions as the self-test unit applies them, released after
-  // every number of clocks from 1 to the whole job, some of them inside a step. Each run
-  // starts from a different live state and must end with it restored.
+  // Jobs of back-to-back test decisions as the self-test unit applies them, stopped after every
+  // number of steps, with an exchange pair after no step, after every step and after random
+  // steps. Each job starts from a different live state and must end with it restored.
   task automatic stop_everywhere();
     health_state_t rows[JobSteps];
     health_state_t row;
@@ -1424,44 +1500,48 @@ module tb_health;
     health_in_t inputs[JobSteps];
     health_cfg_t cfgs[JobSteps];
     saved_t saved;
-    int step;
+    bit pair_after;
 
     for (int chan = 0; chan < NumChan; chan++) all_invalid[chan] = CH_INVALID;
     bring_up();
-    for (int stop = 1; stop <= StepClocks * JobSteps + 1; stop++) begin
-      for (int n = 0; n < JobSteps; n++) begin
-        row = random_state();
-        if (n % 2 == 1) row.state = all_invalid;
-        rows[n] = row;
-        inputs[n] = random_in(300);
-        cfgs[n] = random_cfg();
-      end
-      decide(random_in(40));
-      @(negedge clk);
-      #1;
-      saved = saved_a();
-      for (int clock = 0; clock < stop; clock++) begin
-        step = clock / StepClocks;
-        in = '0;
-        test_en = 1'b1;
-        test_state = (step < JobSteps) ? rows[step] : '0;
-        test_cfg = (step < JobSteps) ? cfgs[step] : '0;
-        test_in = (step < JobSteps) ? inputs[step] : '0;
-        test_in.decide = (step < JobSteps) && (clock % StepClocks == 0);
+    for (int stop = 1; stop <= JobSteps; stop++) begin
+      for (int pattern = 0; pattern < 3; pattern++) begin
+        for (int n = 0; n < JobSteps; n++) begin
+          row = random_state();
+          if (n % 2 == 1) row.state = all_invalid;
+          rows[n] = row;
+          inputs[n] = random_in(300);
+          cfgs[n] = random_cfg();
+        end
+        decide(random_in(40));
         @(negedge clk);
         #1;
+        saved = saved_a();
+        exchange($sformatf("job of %0d steps, opening", stop));
+        for (int step = 0; step < stop; step++) begin
+          for (int clock = 0; clock < StepClocks; clock++) begin
+            test_state = rows[step];
+            test_cfg = cfgs[step];
+            test_in = inputs[step];
+            test_in.decide = clock == 0;
+            @(negedge clk);
+            #1;
+          end
+          test_state = '0;
+          test_cfg = '0;
+          test_in = '0;
+          pair_after = (pattern == 1) || (pattern == 2 && $urandom_range(0, 1) == 1);
+          if (pair_after) begin
+            exchange_pair(saved, $sformatf("job of %0d steps, pair after step %0d", stop, step));
+          end
+        end
+        check_restore(saved, $sformatf("job of %0d steps, pairs %0d", stop, pattern));
+        stop_offsets++;
+        repeat (4) @(negedge clk);
+        check(outputs_a() === model, $sformatf("outputs moved after the job of %0d steps", stop));
+        seen_events.delete();
+        expected_events.delete();
       end
-      test_en = 1'b0;
-      test_state = '0;
-      test_cfg = '0;
-      test_in = '0;
-      check_restore(saved, $sformatf("job released after %0d clocks", stop));
-      stop_offsets++;
-      // the last decision may still be in flight, and its done pulse must pass
-      repeat (4) @(negedge clk);
-      check(outputs_a() === model, $sformatf("outputs moved after the job released at %0d", stop));
-      seen_events.delete();
-      expected_events.delete();
     end
   endtask
 
@@ -1523,6 +1603,7 @@ module tb_health;
     test_decisions = 0;
     live_start_tests = 0;
     restores = 0;
+    pairs = 0;
     stop_offsets = 0;
     test_history = '0;
     events_seen = 0;
@@ -1530,6 +1611,7 @@ module tb_health;
     rst_n = 1'b0;
     in = '0;
     test_en = 1'b0;
+    test_xchg = 1'b0;
     test_in = '0;
     test_cfg = '0;
     test_state = '0;
@@ -1551,9 +1633,10 @@ module tb_health;
       if (rule_hits[r] == 0) fail($sformatf("rule %0d never exercised", r));
     end
     check(live_start_tests >= 8, "no test decision started from the live state");
-    check(stop_offsets == StepClocks * JobSteps + 1, "a stop offset was not tried");
-    $display("decisions %0d, test decisions %0d, restores %0d, events %0d, checks %0d, errors %0d",
-             decisions, test_decisions, restores, events_seen, checks, errors);
+    check(stop_offsets == 3 * JobSteps, "a job length was not tried");
+    check(pairs > 0, "no exchange pair was run");
+    $display("decisions %0d, test decisions %0d, restores %0d, pairs %0d, events %0d, checks %0d, errors %0d",
+             decisions, test_decisions, restores, pairs, events_seen, checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

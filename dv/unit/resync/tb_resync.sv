@@ -198,6 +198,7 @@ module tb_resync;
       .test_in_i           ('0),
       .test_cfg_i          ('0),
       .test_state_i        ('0),
+      .test_xchg_i         (1'b0),
       .health_o            (health),
       .probation_count_o   (probation_count),
       .persist_count_o     (persist_count),

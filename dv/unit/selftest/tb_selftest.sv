@@ -2,10 +2,20 @@ module tb_selftest;
   import ery_pkg::*;
 
   localparam int unsigned StepClocks = 3;
-  localparam int unsigned DrainClocks = 4;
-  localparam int unsigned StepBudget = 8;
-  localparam int unsigned HealthTail = 3;
+  localparam int unsigned PairClocks = 2;
+  localparam int unsigned VoterDrainClocks = 4;
+  localparam int unsigned HealthDrainClocks = 2;
+  localparam int unsigned VoterStepBudget = 8;
+  localparam int unsigned HealthStepBudget = 9;
+  localparam int unsigned HealthTail = 1;
   localparam int unsigned WatchdogClocks = 200_000;
+
+  // health test port on one clock of a job
+  typedef enum int {
+    PORT_STEP,
+    PORT_DECIDE,
+    PORT_EXCHANGE
+  } port_clock_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,6 +40,7 @@ module tb_selftest;
   health_in_t health_test_in;
   health_cfg_t health_test_cfg;
   health_state_t health_test_state;
+  logic health_test_xchg;
   logic health_busy;
   logic test_port_fault;
   logic mismatch;
@@ -74,6 +85,7 @@ module tb_selftest;
       .health_test_in_o   (health_test_in),
       .health_test_cfg_o  (health_test_cfg),
       .health_test_state_o(health_test_state),
+      .health_test_xchg_o (health_test_xchg),
       .health_busy_o      (health_busy),
       .test_port_fault_o  (test_port_fault)
   );
@@ -92,6 +104,7 @@ module tb_selftest;
       .test_in_i           (health_test_in),
       .test_cfg_i          (health_test_cfg),
       .test_state_i        (health_test_state),
+      .test_xchg_i         (health_test_xchg),
       .health_o            (health_a),
       .probation_count_o   (probation_a),
       .persist_count_o     (persist_a),
@@ -116,6 +129,7 @@ module tb_selftest;
       .test_in_i           (health_test_in),
       .test_cfg_i          (health_test_cfg),
       .test_state_i        (health_test_state),
+      .test_xchg_i         (health_test_xchg),
       .health_o            (health_b),
       .probation_count_o   (probation_b),
       .persist_count_o     (persist_b),
@@ -186,6 +200,8 @@ module tb_selftest;
   health_in_t ref_health_in;
   health_cfg_t ref_health_cfg;
   health_state_t ref_health_state;
+  logic ref_health_xchg;
+  bit row_pair[256];
 
   ery_selftest_table u_ref_table (
       .index_i       (ref_index),
@@ -193,7 +209,8 @@ module tb_selftest;
       .vote_o        (ref_vote),
       .health_in_o   (ref_health_in),
       .health_cfg_o  (ref_health_cfg),
-      .health_state_o(ref_health_state)
+      .health_state_o(ref_health_state),
+      .health_xchg_o (ref_health_xchg)
   );
 
   int errors = 0;
@@ -220,12 +237,14 @@ module tb_selftest;
   int job_clocks;
   int voter_clocks;
   int health_clocks;
+  int step_clocks;
   int decides;
   int dones;
   int mismatch_clocks;
   int busy_after;
   logic [7:0] expect_first;
   int expect_size;
+  port_clock_e port_trace[$];
 
   // the row of step k is (first + k) modulo the table size
   always @(posedge clk) begin
@@ -235,6 +254,8 @@ module tb_selftest;
         job_clocks <= 0;
         voter_clocks <= 0;
         health_clocks <= 0;
+        step_clocks <= 0;
+        port_trace.delete();
         decides <= 0;
         dones <= 0;
         mismatch_clocks <= 0;
@@ -251,20 +272,27 @@ module tb_selftest;
         end
         if (health_test_en) begin
           health_clocks <= health_clocks + 1;
-          if (health_test_in.decide != (health_clocks % StepClocks == 0)) begin
-            fail("health decide not on the first clock of a step");
-          end
-          ref_index = 8'((int'(expect_first) + health_clocks / StepClocks) % expect_size);
-          #0;
-          if ((health_test_state !== ref_health_state) || (health_test_cfg !== ref_health_cfg) ||
-              (health_test_in[$bits(
-                  health_in_t
-              )-2:0] !== ref_health_in[$bits(
-                  health_in_t
-              )-2:0])) begin
-            fail($sformatf(
-                 "health pattern of step %0d is not row %0d", health_clocks / StepClocks, ref_index
-                 ));
+          if (health_test_xchg) begin
+            port_trace.push_back(PORT_EXCHANGE);
+            if ((health_test_in !== '0) || (health_test_cfg !== '0) || (health_test_state !== '0))
+            begin
+              fail("health pattern on an exchange clock");
+            end
+          end else begin
+            step_clocks <= step_clocks + 1;
+            port_trace.push_back(health_test_in.decide ? PORT_DECIDE : PORT_STEP);
+            ref_index = 8'((int'(expect_first) + step_clocks / StepClocks) % expect_size);
+            #0;
+            if ((health_test_state !== ref_health_state) || (health_test_cfg !== ref_health_cfg) ||
+                (health_test_in[$bits(
+                    health_in_t
+                )-2:0] !== ref_health_in[$bits(
+                    health_in_t
+                )-2:0])) begin
+              fail($sformatf(
+                   "health pattern of step %0d is not row %0d", step_clocks / StepClocks, ref_index
+                   ));
+            end
           end
         end
         if (health_test_in.decide) decides <= decides + 1;
@@ -275,13 +303,14 @@ module tb_selftest;
         end
       end else begin
         if ((voter_test_en || health_test_en) && !probing) fail("test port enabled outside a job");
+        if (health_test_xchg && !probing) fail("exchange outside a job");
         if (done) fail("done outside a job");
       end
       // the copies OR the patterns into their live inputs
       if (!probing) begin
         if (!voter_test_en && (voter_test_in !== '0)) fail("voter pattern outside a test");
         if (!health_test_en && ((health_test_in !== '0) || (health_test_cfg !== '0) ||
-                                (health_test_state !== '0))) begin
+                                (health_test_state !== '0) || (health_test_xchg !== 1'b0))) begin
           fail("health pattern outside a test");
         end
         if (test_port_fault !== 1'b0) fail("test port check tripped");
@@ -351,29 +380,83 @@ module tb_selftest;
     return lowered;
   endfunction
 
-  // Runs one job and checks it against the rules of the job: a step of three clocks starts
-  // only while eight clocks of budget are left (three for the step, four to drain with the
-  // restore, one for done), the drain follows the last step, and done comes at once when no
-  // step can run. Both health copies must end with their live registers as they were, and
-  // copy A must show its live state whenever the health consumers read it directly.
+  // clocks of one step of a health job, with the exchange pair that its row may ask for
+  function automatic int step_length(int first, int step);
+    return StepClocks + (row_pair[(first + step) % expect_size] ? PairClocks : 0);
+  endfunction
+
+  // Steps of a job within its budget. A step starts only while the clock before it has a step
+  // budget left, and in a health job the first of these clocks is the opening exchange.
+  function automatic int fitting_steps(logic [1:0] target, int first, int requested, int budget);
+    int used;
+    int steps;
+    if (target == '0) return 0;
+    if (!target[1]) begin
+      steps = (budget >= VoterStepBudget) ? (budget - VoterStepBudget) / StepClocks + 1 : 0;
+      return (steps < requested) ? steps : requested;
+    end
+    if (budget < HealthStepBudget + 1) return 0;
+    used = 1;
+    steps = 0;
+    while (steps < requested && budget - used >= HealthStepBudget) begin
+      used += step_length(first, steps);
+      steps++;
+    end
+    return steps;
+  endfunction
+
+  // the smallest budget of a health job that runs its first count rows
+  function automatic int health_budget(int first, int count);
+    int used;
+    used = 1;
+    for (int step = 0; step + 1 < count; step++) used += step_length(first, step);
+    return used + HealthStepBudget;
+  endfunction
+
+  // Runs one job and checks it against the rules of the job: the steps that fit the budget,
+  // the health test port clock by clock (an opening exchange, three clocks a step, an exchange
+  // pair after each step whose row asks for one, a closing exchange), the drain and done. Both
+  // health copies must end with their live registers as they were, and copy A must show its
+  // live state whenever the health consumers read it directly. Every message names the job.
   task automatic run_job(string name, logic [1:0] target, logic [7:0] first, logic [7:0] count,
                          int budget, bit faulty);
     int requested;
-    int fitting;
     int steps;
+    int pair_steps;
+    int used;
     job_result_e expected;
     int latency;
     int busy_clocks;
     live_view_t held;
     saved_t saved;
+    port_clock_e expected_trace[$];
 
     requested = (count == 0) ? expect_size : int'(count);
-    fitting = (budget >= StepBudget) ? (budget - StepBudget) / StepClocks + 1 : 0;
-    steps = (target == '0) ? 0 : ((requested < fitting) ? requested : fitting);
+    steps = fitting_steps(target, int'(first), requested, budget);
     if (target == '0 || faulty) expected = JR_FAIL;
     else if (steps < requested) expected = JR_OVERRUN;
     else expected = JR_PASS;
-    latency = (steps == 0) ? 1 : StepClocks * steps + DrainClocks;
+
+    expected_trace.delete();
+    pair_steps = 0;
+    used = 0;
+    if (target[1] && steps > 0) begin
+      expected_trace.push_back(PORT_EXCHANGE);
+      for (int step = 0; step < steps; step++) begin
+        expected_trace.push_back(PORT_DECIDE);
+        expected_trace.push_back(PORT_STEP);
+        expected_trace.push_back(PORT_STEP);
+        if (row_pair[(int'(first) + step) % expect_size]) begin
+          expected_trace.push_back(PORT_EXCHANGE);
+          expected_trace.push_back(PORT_EXCHANGE);
+          pair_steps++;
+        end
+      end
+      expected_trace.push_back(PORT_EXCHANGE);
+    end
+    if (steps == 0) latency = 1;
+    else if (target[1]) latency = expected_trace.size() + HealthDrainClocks;
+    else latency = StepClocks * steps + VoterDrainClocks;
 
     held = live_view();
     saved = saved_view();
@@ -403,28 +486,49 @@ module tb_selftest;
     if (voter_clocks != (target[0] ? StepClocks * steps : 0)) begin
       fail($sformatf("%s: voter tested for %0d clocks", name, voter_clocks));
     end
-    if (health_clocks != (target[1] ? StepClocks * steps : 0)) begin
-      fail($sformatf("%s: health managers tested for %0d clocks", name, health_clocks));
+    if (health_clocks != expected_trace.size()) begin
+      fail($sformatf("%s: health managers tested for %0d clocks, expected %0d", name,
+                     health_clocks, expected_trace.size()));
+    end
+    for (int k = 0; k < expected_trace.size() && k < port_trace.size(); k++) begin
+      if (port_trace[k] != expected_trace[k]) begin
+        fail($sformatf("%s: health test port clock %0d is %s, expected %s", name, k,
+                       port_trace[k].name(), expected_trace[k].name()));
+        break;
+      end
     end
     if (decides != (target[1] ? steps : 0)) fail($sformatf("%s: %0d decisions", name, decides));
-    if (!faulty && mismatch_clocks != 0) fail($sformatf("%s: copies differed", name));
+    if (!faulty && mismatch_clocks != 0) begin
+      fail($sformatf("%s: copies differed on %0d clocks", name, mismatch_clocks));
+    end
     if (faulty && mismatch_clocks == 0) fail($sformatf("%s: fault not seen", name));
     if (last_result != expected) begin
       fail($sformatf("%s: result %s, expected %s", name, last_result.name(), expected.name()));
     end
     if (chan != '0) fail($sformatf("%s: channel %0d", name, chan));
     if (live_view() != held) fail($sformatf("%s: live health state changed", name));
-    if (!faulty && saved_view() != saved) begin
-      fail($sformatf("%s: live registers not restored exactly", name));
+    if (!faulty && saved_view().live_a != saved.live_a) begin
+      fail($sformatf("%s: live result of copy A not restored, %h, was %h", name,
+                     saved_view().live_a, saved.live_a));
     end
-    if (busy_clocks != (target[1] && steps > 0 ? StepClocks * steps + HealthTail : 0)) begin
+    if (!faulty && saved_view().events_a != saved.events_a) begin
+      fail($sformatf("%s: records of copy A not restored", name));
+    end
+    if (!faulty && saved_view().live_b != saved.live_b) begin
+      fail($sformatf("%s: live result of copy B not restored, %h, was %h", name,
+                     saved_view().live_b, saved.live_b));
+    end
+    if (!faulty && saved_view().events_b != saved.events_b) begin
+      fail($sformatf("%s: records of copy B not restored", name));
+    end
+    if (busy_clocks != (target[1] && steps > 0 ? expected_trace.size() + HealthTail : 0)) begin
       fail($sformatf("%s: health consumers held for %0d clocks", name, busy_clocks));
     end
     if (vote_a_valid || voter_busy || health_busy) begin
       fail($sformatf("%s: not back to live outputs", name));
     end
-    $display("%s: %0d steps, %s after %0d clocks", name, steps, lower_case(last_result.name()),
-             job_clocks);
+    $display("%s: %0d steps, %0d exchange pairs, %s after %0d clocks", name, steps, pair_steps,
+             lower_case(last_result.name()), job_clocks);
   endtask
 
   // A stuck test port net is forced for two clocks around these tasks, with the design's own
@@ -459,7 +563,20 @@ module tb_selftest;
 
   always @(posedge clk) if (done) last_result <= result;
 
+  task automatic reset_copies();
+    rst_n = 1'b0;
+    clock(2);
+    rst_n = 1'b1;
+    clock(2);
+  endtask
+
   initial begin
+    // exchange pairs of the rows, read from the table as data
+    for (int row = 0; row < 256; row++) begin
+      ref_index = 8'(row);
+      #1;
+      row_pair[row] = ref_health_xchg;
+    end
     clock(3);
     rst_n = 1'b1;
     ref_index = '0;
@@ -479,16 +596,22 @@ module tb_selftest;
     run_job("health, whole table", 2'b10, 8'd0, 8'd0, 4000, 1'b0);
     run_job("both, wrapping", 2'b11, 8'(expect_size - 2), 8'd5, 100, 1'b0);
     run_job("both, first past the end", 2'b11, 8'd200, 8'd3, 100, 1'b0);
-    run_job("budget for one step", 2'b11, 8'd0, 8'd4, StepBudget, 1'b0);
-    run_job("budget one short of two steps", 2'b11, 8'd0, 8'd4, StepBudget + 2, 1'b0);
-    run_job("budget for two steps", 2'b11, 8'd0, 8'd4, StepBudget + 3, 1'b0);
-    run_job("budget exact", 2'b01, 8'd3, 8'd20, StepBudget + 3 * 19, 1'b0);
+    run_job("budget for one step", 2'b11, 8'd0, 8'd4, health_budget(0, 1), 1'b0);
+    run_job("budget one short of two steps", 2'b11, 8'd0, 8'd4, health_budget(0, 2) - 1, 1'b0);
+    run_job("budget for two steps", 2'b11, 8'd0, 8'd4, health_budget(0, 2), 1'b0);
+    run_job("voter budget for one step", 2'b01, 8'd0, 8'd4, VoterStepBudget, 1'b0);
+    run_job("voter budget one short of two steps", 2'b01, 8'd0, 8'd4, VoterStepBudget + 2, 1'b0);
+    run_job("budget exact", 2'b01, 8'd3, 8'd20, VoterStepBudget + 3 * 19, 1'b0);
+    run_job("health budget exact", 2'b10, 8'd3, 8'd20, health_budget(3, 20), 1'b0);
+    run_job("health budget one short", 2'b10, 8'd3, 8'd20, health_budget(3, 20) - 1, 1'b0);
     run_job("budget short of the whole table", 2'b10, 8'd0, 8'd0, 100, 1'b0);
-    run_job("no step fits", 2'b11, 8'd0, 8'd4, StepBudget - 1, 1'b0);
+    run_job("no step fits", 2'b11, 8'd0, 8'd4, health_budget(0, 1) - 1, 1'b0);
+    run_job("no voter step fits", 2'b01, 8'd0, 8'd4, VoterStepBudget - 1, 1'b0);
 
-    // budgets ending at every offset inside the steps, each job from the live state that the
-    // one before left, which a live decision moves on
-    for (int budget = StepBudget; budget < StepBudget + 6 * StepClocks; budget++) begin
+    // budgets ending at every offset inside the steps and pairs, each job from the live state
+    // that the one before left, which a live decision moves on
+    for (int budget = HealthStepBudget;
+         budget < HealthStepBudget + 6 * (StepClocks + PairClocks); budget++) begin
       run_job($sformatf("health stopped by a budget of %0d", budget), 2'b10, 8'(budget), 8'd0,
               budget, 1'b0);
       if (budget % 4 == 0) live_decide();
@@ -497,6 +620,20 @@ module tb_selftest;
 
     live_decide();
     run_job("after a live decision", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
+
+    // Jobs from a live state in which bank bit probation[0][0] of copy A is 0 and from one in
+    // which it is 1. The bank holds that state through each job, and every job must restore
+    // both copies exactly.
+    reset_copies();
+    live_decide();
+    live_decide();
+    if (probation_a[0][0] !== 1'b0) fail("live state for bank bit 0 not reached");
+    run_job("live bank bit 0, whole table", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
+    run_job("live bank bit 0, stopped", 2'b10, 8'd17, 8'd0, 60, 1'b0);
+    live_decide();
+    if (probation_a[0][0] !== 1'b1) fail("live state for bank bit 1 not reached");
+    run_job("live bank bit 1, whole table", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
+    run_job("live bank bit 1, stopped", 2'b10, 8'd17, 8'd0, 60, 1'b0);
 
     // a stuck voting bit in copy B, stored complemented there
     force u_voter_b.word_q[5] = 1'b0;
@@ -529,21 +666,22 @@ module tb_selftest;
 
     run_job("after the faults", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
 
-    // A stuck bit of the save bank of copy B, at either value, shows in the restore because
-    // the bank holds the complement and then the saved value. The wrong value it restores
-    // stays in copy B until a reset. The design's own assertions are off meanwhile, because
-    // the forced bank changes outside a save.
+    // A stuck bank bit of copy B at the value that differs from its stored saved value shows
+    // at the closing exchange at the latest, whatever the table's exchange pairs. The wrong
+    // value it restores stays in copy B until a reset. The design's own assertions are off
+    // meanwhile, because the forced bank changes outside an exchange.
     for (int value = 0; value < 2; value++) begin
+      reset_copies();
+      live_decide();
+      live_decide();
+      if (value == 1) live_decide();
 `ifndef __ICARUS__
       $assertoff(0);
 `endif
-      force u_health_b.bank_q.result.health.voting[1] = 1'(value);
-      run_job($sformatf("save bank B stuck at %0d", value), 2'b10, 8'd0, 8'd4, 100, 1'b1);
-      release u_health_b.bank_q.result.health.voting[1];
-      rst_n = 1'b0;
-      clock(2);
-      rst_n = 1'b1;
-      clock(2);
+      force u_health_b.bank_q.result.probation[0][0] = 1'(value);
+      run_job($sformatf("bank B stuck at %0d", value), 2'b10, 8'd0, 8'd4, 100, 1'b1);
+      release u_health_b.bank_q.result.probation[0][0];
+      reset_copies();
 `ifndef __ICARUS__
       $asserton(0);
 `endif
@@ -568,6 +706,13 @@ module tb_selftest;
     force dut.health_test_state_o.drops[0] = 1'b0;
     release dut.health_test_state_o.drops[0];
     probe_end("health state pattern bit");
+
+    probe_begin("health exchange control");
+    force dut.health_test_xchg_o = 1'b1;
+    probe_check("health exchange control");
+    force dut.health_test_xchg_o = 1'b0;
+    release dut.health_test_xchg_o;
+    probe_end("health exchange control");
 
     probe_begin("voter test enable");
     force dut.voter_test_en_o = 1'b1;
