@@ -149,6 +149,7 @@ module ery_health
   result_t                                           live;
   logic                                              commit;
   logic                                              exchange;
+  bank_t                                             live_stored;
   bank_t                                             bank_d;
   bank_t                                             bank_q;
   result_t                                           live_next;
@@ -370,17 +371,18 @@ module ery_health
 
   // Exchange with the bank. Both sides move in their stored form, so the bank of copy B stays
   // complemented and no bit is inverted on the way.
-  assign exchange    = test_en_i && test_xchg_i;
-  assign bank_d      = exchange ? bank_t'({live_q, events_q}) : bank_q;
-  assign live_next   = exchange ? bank_q.result : result_t'(live_d ^ ResultFlip);
-  assign events_next = exchange ? bank_q.events : events_t'(events_d ^ EventsFlip);
+  assign exchange             = test_en_i && test_xchg_i;
+  assign live_stored          = bank_t'({live_q, events_q});
+  assign bank_d               = exchange ? live_stored : bank_q;
+  assign live_next            = exchange ? bank_q.result : result_t'(live_d ^ ResultFlip);
+  assign events_next          = exchange ? bank_q.events : events_t'(events_d ^ EventsFlip);
 
   // mode record
   assign slot_event[ModeSlot] = make_record(EV_MODE, '0, {26'd0, start_mode, result.health.mode});
   assign event_mask[ModeSlot] = result.health.mode != start_mode;
 
   // one record per clock, lowest slot first
-  assign pending = current.pending;
+  assign pending              = current.pending;
 
   always_comb begin
     pick = '0;
@@ -473,10 +475,8 @@ module ery_health
   `ERY_ASSERT(DonePulse_A, pipe.done |=> !pipe.done, clk_i, rst_ni)
   `ERY_ASSERT(ExchangeOnlyInTest_A, test_xchg_i |-> test_en_i, clk_i, rst_ni)
   `ERY_ASSERT(NoCommitOnExchange_A, !(exchange && commit), clk_i, rst_ni)
-  `ERY_ASSERT(ExchangeSwaps_A,
-              exchange |=> (live_q == $past(bank_q.result)) && (events_q == $past(bank_q.events)) &&
-              (bank_q == $past({live_q, events_q})),
-              clk_i, rst_ni)
+  `ERY_ASSERT(ExchangeSaves_A, exchange |=> bank_q == $past(live_stored), clk_i, rst_ni)
+  `ERY_ASSERT(ExchangeLoads_A, exchange |=> live_stored == $past(bank_q), clk_i, rst_ni)
   `ERY_ASSERT(LiveOnlyAtCommit_A, !$past(commit || exchange) |-> $stable(live_q), clk_i, rst_ni)
   `ERY_ASSERT(BankOnlyOnExchange_A, !$past(exchange) |-> $stable(bank_q), clk_i, rst_ni)
 
@@ -522,7 +522,8 @@ module ery_health
               !test_en_i |-> live.health.trip_no_voter == (live.health.mode == MODE_NONE), clk_i,
               rst_ni)
   `ERY_ASSERT(TimerOnlyIn1oo1_A,
-              !test_en_i && (live.health.mode != MODE_1OO1) |-> (live.remaining == '0), clk_i, rst_ni)
+              !test_en_i && (live.health.mode != MODE_1OO1) |-> (live.remaining == '0), clk_i,
+              rst_ni)
   `ERY_ASSERT_KNOWN(OutputsKnown_A, {health_o, decide_done_o, event_valid_o, next_o}, clk_i, rst_ni)
   `ERY_COVER(EventDropped_C, events.drops != '0, clk_i, rst_ni)
 
@@ -553,8 +554,8 @@ module ery_health
                 rst_ni)
     `ERY_ASSERT(ProbationBound_A, !test_en_i |-> live.probation[c] <= ProbationDone, clk_i, rst_ni)
     `ERY_ASSERT(PersistOnlySuspect_A,
-                !test_en_i && (live.health.state[c] != CH_SUSPECT) |-> (live.persist[c] == '0), clk_i,
-                rst_ni)
+                !test_en_i && (live.health.state[c] != CH_SUSPECT) |-> (live.persist[c] == '0),
+                clk_i, rst_ni)
   end
 
 endmodule

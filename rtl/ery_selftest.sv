@@ -36,7 +36,8 @@ module ery_selftest
   // exchange, the drain and done all fit. The start clock of a health job also needs the
   // opening exchange.
   localparam logic [11:0] VoterStepBudget = 12'(StepClocks + VoterDrainClocks + 1);
-  localparam logic [11:0] HealthStepBudget = 12'(StepClocks + PairClocks + 1 + HealthDrainClocks + 1);
+  localparam logic [11:0] HealthStepBudget =
+      12'(StepClocks + PairClocks + 1 + HealthDrainClocks + 1);
   localparam int unsigned TargetVoter = 0;
   localparam int unsigned TargetHealth = 1;
   localparam int unsigned CountWidth = 9;
@@ -100,16 +101,16 @@ module ery_selftest
   logic                           health_port_fault;
   logic                           test_port_fault_q;
 
-  assign param        = param_t'(entry_i.param);
-  assign step_budget  = health_q ? HealthStepBudget : VoterStepBudget;
+  assign param = param_t'(entry_i.param);
+  assign step_budget = health_q ? HealthStepBudget : VoterStepBudget;
   assign first_budget = entry_i.target[TargetHealth] ? HealthStepBudget + 12'd1 : VoterStepBudget;
-  assign step_fits    = budget_left_i >= step_budget;
-  assign step_end     = (state_q == ST_STEP) && (phase_q == 2'(StepClocks - 1));
-  assign pair_end     = (state_q == ST_PAIR) && (phase_q == 2'(PairClocks - 1));
-  assign drain_end    = (state_q == ST_DRAIN) &&
+  assign step_fits = budget_left_i >= step_budget;
+  assign step_end = (state_q == ST_STEP) && (phase_q == 2'(StepClocks - 1));
+  assign pair_end = (state_q == ST_PAIR) && (phase_q == 2'(PairClocks - 1));
+  assign drain_end = (state_q == ST_DRAIN) &&
       (phase_q == (health_q ? 2'(HealthDrainClocks - 1) : 2'(VoterDrainClocks - 1)));
-  assign decide       = (state_q == ST_STEP) && (phase_q == '0);
-  assign wind_down    = health_q ? ST_CLOSE : ST_DRAIN;
+  assign decide = (state_q == ST_STEP) && (phase_q == '0);
+  assign wind_down = health_q ? ST_CLOSE : ST_DRAIN;
 
   ery_selftest_table u_table (
       .index_i       (index_q),
@@ -328,8 +329,8 @@ module ery_selftest
   `ERY_ASSERT(NoDecideOnExchange_A, health_test_xchg_o |-> !health_test_in_o.decide, clk_i, rst_ni)
   `ERY_ASSERT(JobOpensWithExchange_A, health_test_en_o && !health_tail_q |-> health_test_xchg_o,
               clk_i, rst_ni)
-  `ERY_ASSERT(JobClosesWithExchange_A, !health_test_en_o && health_tail_q |-> $past(
-              health_test_xchg_o), clk_i, rst_ni)
+  `ERY_ASSERT(JobClosesWithExchange_A,
+              health_test_en_o && !health_test_xchg_o |=> health_test_en_o, clk_i, rst_ni)
   `ERY_ASSERT(PairWhole_A, (state_q == ST_PAIR) && (phase_q == '0) |=> health_test_xchg_o, clk_i,
               rst_ni)
   `ERY_ASSERT(StopOnlyBetweenSteps_A, state_q == ST_CLOSE |-> $past(step_end || pair_end), clk_i,
