@@ -94,6 +94,7 @@ module ery_selftest
   state_e                         wind_down;
   logic                           decide;
   logic                           health_step;
+  logic                           exchange_state;
   logic                           job_q;
   logic                           voter_allowed;
   logic                           health_allowed;
@@ -249,12 +250,13 @@ module ery_selftest
   // pattern ports. The health test enable also covers the exchange clocks, which carry no
   // pattern.
   assign health_step = (state_q == ST_STEP) && health_q;
+  assign exchange_state = (state_q == ST_OPEN) || (state_q == ST_PAIR) || (state_q == ST_CLOSE);
 
   always_comb begin
     voter_test_en_o         = (state_q == ST_STEP) && voter_q;
     voter_test_in_o         = voter_test_en_o ? table_vote : '0;
-    health_test_en_o        = health_q && (state_q inside {ST_OPEN, ST_STEP, ST_PAIR, ST_CLOSE});
-    health_test_xchg_o      = health_q && (state_q inside {ST_OPEN, ST_PAIR, ST_CLOSE});
+    health_test_en_o        = health_q && (exchange_state || (state_q == ST_STEP));
+    health_test_xchg_o      = health_q && exchange_state;
     health_test_in_o        = health_step ? table_health_in : '0;
     health_test_in_o.decide = decide && health_q;
     health_test_cfg_o       = health_step ? table_health_cfg : '0;

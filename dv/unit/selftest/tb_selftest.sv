@@ -244,7 +244,8 @@ module tb_selftest;
   int busy_after;
   logic [7:0] expect_first;
   int expect_size;
-  port_clock_e port_trace[$];
+  // health test port clocks of the job, as port_clock_e values
+  int port_trace[$];
 
   // the row of step k is (first + k) modulo the table size
   always @(posedge clk) begin
@@ -273,14 +274,14 @@ module tb_selftest;
         if (health_test_en) begin
           health_clocks <= health_clocks + 1;
           if (health_test_xchg) begin
-            port_trace.push_back(PORT_EXCHANGE);
+            port_trace.push_back(int'(PORT_EXCHANGE));
             if ((health_test_in !== '0) || (health_test_cfg !== '0) || (health_test_state !== '0))
             begin
               fail("health pattern on an exchange clock");
             end
           end else begin
             step_clocks <= step_clocks + 1;
-            port_trace.push_back(health_test_in.decide ? PORT_DECIDE : PORT_STEP);
+            port_trace.push_back(int'(health_test_in.decide ? PORT_DECIDE : PORT_STEP));
             ref_index = 8'((int'(expect_first) + step_clocks / StepClocks) % expect_size);
             #0;
             if ((health_test_state !== ref_health_state) || (health_test_cfg !== ref_health_cfg) ||
@@ -380,6 +381,12 @@ module tb_selftest;
     return lowered;
   endfunction
 
+  function automatic string port_clock_name(int value);
+    port_clock_e port_clock;
+    port_clock = port_clock_e'(value);
+    return port_clock.name();
+  endfunction
+
   // clocks of one step of a health job, with the exchange pair that its row may ask for
   function automatic int step_length(int first, int step);
     return StepClocks + (row_pair[(first + step) % expect_size] ? PairClocks : 0);
@@ -429,7 +436,8 @@ module tb_selftest;
     int busy_clocks;
     live_view_t held;
     saved_t saved;
-    port_clock_e expected_trace[$];
+    saved_t restored;
+    int expected_trace[$];
 
     requested = (count == 0) ? expect_size : int'(count);
     steps = fitting_steps(target, int'(first), requested, budget);
@@ -441,18 +449,18 @@ module tb_selftest;
     pair_steps = 0;
     used = 0;
     if (target[1] && steps > 0) begin
-      expected_trace.push_back(PORT_EXCHANGE);
+      expected_trace.push_back(int'(PORT_EXCHANGE));
       for (int step = 0; step < steps; step++) begin
-        expected_trace.push_back(PORT_DECIDE);
-        expected_trace.push_back(PORT_STEP);
-        expected_trace.push_back(PORT_STEP);
+        expected_trace.push_back(int'(PORT_DECIDE));
+        expected_trace.push_back(int'(PORT_STEP));
+        expected_trace.push_back(int'(PORT_STEP));
         if (row_pair[(int'(first) + step) % expect_size]) begin
-          expected_trace.push_back(PORT_EXCHANGE);
-          expected_trace.push_back(PORT_EXCHANGE);
+          expected_trace.push_back(int'(PORT_EXCHANGE));
+          expected_trace.push_back(int'(PORT_EXCHANGE));
           pair_steps++;
         end
       end
-      expected_trace.push_back(PORT_EXCHANGE);
+      expected_trace.push_back(int'(PORT_EXCHANGE));
     end
     if (steps == 0) latency = 1;
     else if (target[1]) latency = expected_trace.size() + HealthDrainClocks;
@@ -493,7 +501,7 @@ module tb_selftest;
     for (int k = 0; k < expected_trace.size() && k < port_trace.size(); k++) begin
       if (port_trace[k] != expected_trace[k]) begin
         fail($sformatf("%s: health test port clock %0d is %s, expected %s", name, k,
-                       port_trace[k].name(), expected_trace[k].name()));
+                       port_clock_name(port_trace[k]), port_clock_name(expected_trace[k])));
         break;
       end
     end
@@ -507,18 +515,19 @@ module tb_selftest;
     end
     if (chan != '0) fail($sformatf("%s: channel %0d", name, chan));
     if (live_view() != held) fail($sformatf("%s: live health state changed", name));
-    if (!faulty && saved_view().live_a != saved.live_a) begin
-      fail($sformatf("%s: live result of copy A not restored, %h, was %h", name,
-                     saved_view().live_a, saved.live_a));
+    restored = saved_view();
+    if (!faulty && restored.live_a != saved.live_a) begin
+      fail($sformatf("%s: live result of copy A not restored, %h, was %h", name, restored.live_a,
+                     saved.live_a));
     end
-    if (!faulty && saved_view().events_a != saved.events_a) begin
+    if (!faulty && restored.events_a != saved.events_a) begin
       fail($sformatf("%s: records of copy A not restored", name));
     end
-    if (!faulty && saved_view().live_b != saved.live_b) begin
-      fail($sformatf("%s: live result of copy B not restored, %h, was %h", name,
-                     saved_view().live_b, saved.live_b));
+    if (!faulty && restored.live_b != saved.live_b) begin
+      fail($sformatf("%s: live result of copy B not restored, %h, was %h", name, restored.live_b,
+                     saved.live_b));
     end
-    if (!faulty && saved_view().events_b != saved.events_b) begin
+    if (!faulty && restored.events_b != saved.events_b) begin
       fail($sformatf("%s: records of copy B not restored", name));
     end
     if (busy_clocks != (target[1] && steps > 0 ? expected_trace.size() + HealthTail : 0)) begin
