@@ -5,6 +5,7 @@ module ery_health_props
     input logic           rst_ni,
     input health_in_t     in_i,
     input logic           test_en_i,
+    input logic           test_xchg_i,
     input health_in_t     test_in_i,
     input health_cfg_t    test_cfg_i,
     input health_state_t  test_state_i,
@@ -30,30 +31,36 @@ module ery_health_props
   logic                         two_lost;
   logic                         mode_ok;
 
-  // the live registers as stored when the test port came on, and the test port of the last
-  // three clocks
+  // The live registers as stored when the job opened, where they are now, and the test port
+  // of the last three clocks. Every exchange moves the saved state between the live registers
+  // and the bank.
   health_result_t               saved_live_q;
   health_events_t               saved_events_q;
   logic           [        2:0] test_q;
-  logic                         save;
-  logic                         first_restored;
+  logic                         in_bank_q;
+  logic                         exchange;
+  logic                         opening;
   logic                         restored;
+  logic                         passing;
 
-  assign save = test_en_i && !test_q[0];
-  assign first_restored = test_q[1:0] == 2'b10;
-  assign restored = test_q == 3'b100;
+  assign exchange = test_en_i && test_xchg_i;
+  assign opening = test_en_i && !test_q[0];
+  assign restored = !test_en_i && test_q[0];
+  assign passing = test_en_i && test_q[0] && !in_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       saved_live_q   <= '0;
       saved_events_q <= '0;
       test_q         <= '0;
+      in_bank_q      <= 1'b0;
     end else begin
-      if (save) begin
+      if (opening) begin
         saved_live_q   <= live_q;
         saved_events_q <= events_q;
       end
-      test_q <= {test_q[1:0], test_en_i};
+      test_q    <= {test_q[1:0], test_en_i};
+      in_bank_q <= in_bank_q ^ exchange;
     end
   end
 
@@ -127,18 +134,27 @@ module ery_health_props
   end
 
   // One live decision per safety cycle, and self-test jobs in the idle time between them, with
-  // the patterns and spacing of the self-test unit. The patterns are otherwise free.
+  // the patterns, spacing and exchanges of the self-test unit: the saved state never waits in
+  // the live registers, no exchange meets a decision in flight, and the job ends with the
+  // saved state out of the bank. The patterns are otherwise free.
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
     end
     if (!test_en_i) begin
-      assume (test_in_i == '0 && test_cfg_i == '0 && test_state_i == '0);
+      assume (test_in_i == '0 && test_cfg_i == '0 && test_state_i == '0 && !test_xchg_i);
+      assume (!in_bank_q);
+    end
+    if (test_en_i && !in_bank_q) begin
+      assume (test_xchg_i);
+    end
+    if (test_xchg_i) begin
+      assume (!test_in_i.decide && step_q >= 2'd2);
     end
     if (test_in_i.decide) begin
-      assume (started_q && step_q == '1);
+      assume (started_q && step_q == '1 && in_bank_q);
     end
-    if (save) begin
+    if (opening) begin
       assume (quiet_q >= 5'(Spacing) && test_q == '0);
     end
     if (in_i.decide) begin
@@ -148,11 +164,11 @@ module ery_health_props
       RiseInOrder : assert (rise_ok == '1);
       TwoFailuresKeep1oo2 : assert (!two_lost || mode_ok);
     end
-    if (rst_ni && save) begin
-      NoRecordAtSave : assert (!events_valid && !events_pending);
+    if (rst_ni && opening) begin
+      NoRecordAtOpen : assert (!events_valid && !events_pending);
     end
-    if (rst_ni && first_restored) begin
-      ComplementFirst : assert (live_q == ~saved_live_q && events_q == ~saved_events_q);
+    if (rst_ni && passing) begin
+      SavedThroughPair : assert (live_q == saved_live_q && events_q == saved_events_q);
     end
     if (rst_ni && restored) begin
       RestoredExactly : assert (live_q == saved_live_q && events_q == saved_events_q);
@@ -169,10 +185,15 @@ module ery_health_props
       decide_done_o && pending_q && two_lost |-> mode_ok)
   else $error("%m: TwoFailuresKeep1oo2_A failed");
 
-  ComplementFirst_A :
+  NoRecordAtOpen_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_restored |-> live_q == ~saved_live_q && events_q == ~saved_events_q)
-  else $error("%m: ComplementFirst_A failed");
+      opening |-> !events_valid && !events_pending)
+  else $error("%m: NoRecordAtOpen_A failed");
+
+  SavedThroughPair_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      passing |-> live_q == saved_live_q && events_q == saved_events_q)
+  else $error("%m: SavedThroughPair_A failed");
 
   RestoredExactly_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -187,6 +208,7 @@ bind ery_health ery_health_props u_health_props (
     .rst_ni        (rst_ni),
     .in_i          (in_i),
     .test_en_i     (test_en_i),
+    .test_xchg_i   (test_xchg_i),
     .test_in_i     (test_in_i),
     .test_cfg_i    (test_cfg_i),
     .test_state_i  (test_state_i),
