@@ -366,25 +366,45 @@ pattern half of the check.
 
 A test decision of the health manager commits into the live result and
 record registers of its copy, so that every live register and its commit
-and hold paths take both values during a job. Each copy keeps a save
-bank of its own, loaded with the complement of its live registers on the
-first clock of the test enable. On the first clock after the test enable
-falls the live registers load the bank and the bank is complemented
-back, and on the second they load it again. The save and the restore are
-driven from each copy's own register of the test enable, so no shared
-net other than the checked test enable decides them, and a stuck bit in
-either bank shows as a difference at the comparator. Records of test
-decisions reach the copy's record outputs, and the top drops them while
-``health_busy`` is high. A record takes its fields from the decision's
-sample registers, which a test decision reloads, so a test must not
-start while live records are pending. The schedule ensures this,
-because idle time begins hundreds of clocks after the records of a
+and hold paths take both values during a job. Each copy keeps a bank of
+its own, and an exchange control swaps the bank with the live registers
+on one clock, each in the copy's stored form, so the bank of copy B stays
+complemented and nothing is inverted on the way. A health job opens with
+an exchange, which parks the live state in the bank, and closes with
+one, which brings it back. A row of the pattern table can ask for an
+exchange pair after its step. The pair carries the decision's result
+through the bank and back into the live registers, where the comparator
+sees it, while the saved state passes through the live registers for
+one clock and back. Pairs let every bank bit carry both values, so a
+stuck bank bit or a fault on its load path can show whatever the live
+state of the job. A job stops at its budget only between steps, so the
+saved state is always in the bank when the closing exchange runs. Each copy decodes the exchange from the shared
+control and the test enable, and presents its decoded exchange and
+commit controls in its stored form to the comparator as part of its
+next-state vector.
+
+The exchange control is shared, like the patterns. ``ery_selftest``
+checks it with the pattern nets, so it may be high only while the health
+test enable is high. A fault that drops or adds an exchange in both
+copies during a job leaves them equal but restores a test state, for
+instance with every channel ACTIVE in 2oo4 after a 1oo1 state. On the
+clock after the closing exchange ``ery_top`` therefore compares the
+channel states, mode and degraded timer of copy A with the registers
+that have held them since the clock before the job, and a difference is
+a ``TC_DUP`` trip cause and fails the job. Assertions in each copy track
+where the saved state is and check that no commit ever overwrites it.
+
+Records of test decisions reach the copy's record outputs, and the top
+drops them while ``health_busy`` is high. A record takes its fields from
+the decision's sample registers, which a test decision reloads, so a
+test must not start while live records are pending. The schedule ensures
+this, because idle time begins hundreds of clocks after the records of a
 decision have left, and an assertion in ``ery_health`` checks it. The
 top holds the last live result of copy A for the SYNC builder, the
 resync engine, the safe-state cause check and the output controller
-while ``health_busy`` is high, which covers the test, the two restore
-clocks and one more. The voters hold no state, and their results for a
-pattern leave two clocks after the test port is released.
+while ``health_busy`` is high, which covers the test and one clock
+after it. The voters hold no state, and their results for a pattern
+leave two clocks after the test port is released.
 
 ``ery_dup_cmp`` compares every output of both copies on every clock, in
 service and in self-test, including the command acknowledge, the
@@ -397,9 +417,9 @@ merged the two, so none of the 183 registers of copy B was left for the
 comparator (``make synth``). With the attribute, both copies of each
 unit keep all their registers.
 
-While a health test runs, during its two restore clocks and for one
-clock after them, the SYNC builder, the resync engine, the safe-state
-cause check and the output controller read the health result from
+While a health test runs and for one clock after it, the SYNC builder,
+the resync engine, the safe-state cause check and the output controller
+read the health result from
 registers in ``ery_top`` that follow copy A outside tests and hold
 during them, so they keep the result of the last live decision. The
 output controller ignores the voter results until two clocks after a

@@ -5,8 +5,9 @@ The architecture was reviewed before design work by reviewers who had
 only the requirements and the plan, and again later by a second reading
 of the plan against the requirements, and the changes made after the
 second landing were read once more (DR-17 to DR-22). The plan of the safety peer link
-was reviewed in the same way (DR-23 to DR-27). Each finding below is a case that
-failed on the plan, with its fix. The last column names the test that
+was reviewed in the same way (DR-23 to DR-27), and so was the exchange
+of the health manager's bank with its live registers (DR-31). Each
+finding below is a case that failed on the plan, with its fix. The last column names the test that
 shows the case now passes, or says why there is none yet. Tests are in
 ``dv/top/tests*.list`` unless marked as unit tests. Whether each has
 passed is recorded in the known-issues list of the verification
@@ -228,6 +229,20 @@ document.
        telegram counted, and automatic restart at most once per local
        cycle, at the configuration boundary.
      - ``peer_babble``
+   * - DR-31
+     - A glitch of the shared exchange control dropped the second
+       exchange of a pair in both copies. The next test decision
+       overwrote the saved state, the closing exchange restored a test
+       state (four ACTIVE channels in 2oo4 after 1oo1), and the copies
+       still agreed, so isolated channels voted again without resync.
+     - critical
+     - Each copy decodes the exchange and commit controls and presents
+       them to the comparator (copy B complemented). On the clock after
+       the closing exchange the restored channel states, mode and
+       degraded timer of copy A are compared with the results held since
+       the decision, and a difference trips (``TC_DUP``).
+     - ``selftest_restore``, planted fault M067 (the second exchange of
+       every pair dropped in both copies)
    * - R-1
      - Leaving a demand dissenter out of the vote disabled 1oo2-trip
        groups and lost a valid 2oo4 trip (A and B demand output 5, A

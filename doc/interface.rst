@@ -1571,64 +1571,114 @@ Because one pattern source feeds both copies, the self-test unit also
 checks the test port nets on every clock. A pattern bit that is set
 while the test enable of its unit is low, or a test enable that is high
 outside a self-test job with budget left that the scheduler started for
-that unit, is a trip cause (``TC_DUP``) from the next clock on.
+that unit, is a trip cause (``TC_DUP``) from the next clock on, and so
+is the health exchange control while the health test enable is low.
 
 A test decision of the health managers commits into the live result
 and record registers of both copies, as a live decision does, and its
 records are formed and counted as dropped in the same way. Each copy
-therefore saves its live result and record registers (decision result,
-pending records, record valid flag, record and dropped count) in a save
-bank of its own when the test starts, and restores them when it ends.
-The two copies share no register that holds saved state. The save takes
-one clock, the first clock on which the health test enable is high,
-which is also the first clock of the first step. It loads the bank with
-the complement of the registers as the copy stores them. The restore
-takes two clocks and starts on the first clock on which the test enable
-is low again. On the first, the live registers load the bank, which
-holds the complement of the saved state, and the bank is complemented
-back. On the second, the live registers load the bank again, and they
-hold the saved state from the next clock on. Every bit of the bank and
-of the live registers thus takes both values during a job. A restore
-takes precedence over a decision that commits on the same clock. A test
-must not start while records of a live decision are pending or a record
-is presented to the recorder.
+therefore has a bank of its own that can hold its live result and
+record registers (decision result, pending records, record valid flag,
+record and dropped count). The two copies share no register that holds
+saved state. On a clock on which the exchange control of the health
+test port is high, each copy loads its live registers from its bank
+and its bank from its live registers, both in the form in which the
+copy stores them, so the bank of copy B holds the complement. No
+decision commits on an exchange clock. The job opens with an exchange,
+which puts the live state in the bank, and closes with one, which puts
+it back. A row of the pattern table can also ask for an exchange pair,
+two exchanges on consecutive clocks after its step. The pair carries
+the result of the row's decision through the bank and back into the
+live registers, while the saved state passes through the live
+registers and back into the bank. After the opening exchange the live
+registers hold what the bank held, which is the live state of the
+closing exchange of the previous health job (the reset state after a
+reset), and a row whose channel state codes are all 0 starts from
+there. A test must not start while records of a live decision are
+pending, a record is presented to the recorder, or a live decision is
+in flight.
 
-While the test port is on, during the two restore clocks and for one
-clock after them, the SYNC builder, the resync engine, the safe-state
-cause check and the output controller read the health decision from
-registers that hold the last live result, the decision-done pulse is
-suppressed and the recorder receives no health record. The voters hold
-no state, and their results for a pattern are ignored by the output
-controller until two clocks after the test.
+.. list-table:: Health test port over a job
+   :header-rows: 1
+   :widths: 26 14 14 46
 
-The comparator checks every output of both copies and both next-state
+   * - Clocks
+     - Test enable
+     - Exchange
+     - Action
+   * - 1
+     - high
+     - high
+     - opening exchange
+   * - 3 per row
+     - high
+     - low
+     - step: the decision is sampled on the first clock and commits at
+       the end of the third
+   * - 2 after a row with a pair
+     - high
+     - high
+     - exchange pair
+   * - 1
+     - high
+     - high
+     - closing exchange
+   * - 2
+     - low
+     - low
+     - drain: the restored state is compared, then the result and done
+
+While the health test port is on and for one clock after it, the SYNC
+builder, the resync engine, the safe-state cause check and the output
+controller read the health decision from registers that hold the last
+live result, the decision-done pulse is suppressed and the recorder
+receives no health record. The voters hold no state, and their results
+for a pattern are ignored by the output controller until two clocks
+after the test.
+
+The comparator checks every output of both copies, both next-state
 vectors (the decision result and the values that the record registers
-would load) on every clock of the job, the save and the restore
-included, and any difference trips the system (``TC_DUP``). On the
-first restore clock the outputs show the last test decision, on the
-second the complement of the saved state, and from the third the saved
-state. The job fails when the comparator has seen a difference on any
-clock up to the first that shows the saved state.
+would load) and the exchange and commit controls as each copy decodes
+them, on every clock of the job, and any difference trips the system
+(``TC_DUP``). Inside a pair the outputs show the saved state for one
+clock. On the first clock of the drain they show the restored state,
+and the block also compares the channel states, mode and degraded
+timer of copy A with the registers that hold the last live result. A
+difference there, which a fault of the shared exchange control can
+cause in both copies alike, also trips the system (``TC_DUP``) from the
+next clock. The job fails when either check has seen a difference on
+any clock up to the first of the drain.
 
-A step takes 3 clocks. After the last step the job drains for 4
-clocks: the two restore clocks, the clock on which the restored state
-is compared and the clock on which that comparison reaches the job
-result. A job of N steps takes 3N + 4 clocks. The job checks its
-budget on its start clock and on the last clock of each step, and
-starts a step only while at least 8 clocks of budget are left, which
-cover the step, the drain and done. A job stopped at its budget
-therefore completes the restore inside its budget, and the live state
-after it is exactly the state before it. The table holds 256 rows, and
-a job over the whole table takes 772 clocks and needs a budget of at
-least 773.
+A voter job is unchanged by the exchange. A step takes 3 clocks, the
+job drains for 4 clocks after the last step (the voter results stay two
+clocks, one more for the comparison and one for its flag), and a voter
+job of N steps takes 3N + 4 clocks. It starts a step only while at
+least 8 clocks of budget are left on the clock before it. A job that
+tests the health managers, alone or with the voters, takes 3N + 2P + 4
+clocks for N steps of which P end with an exchange pair: the opening
+exchange, the steps, the pairs, the closing exchange and the drain of
+2. Clocks are counted from the clock after the start to done. The job
+checks its budget on its start clock and on the last clock before each
+later step, which is the last clock of the previous step or of its
+pair, and starts a step only while at least 9 clocks of budget are
+left there. These cover the step, a pair, the closing exchange, the
+drain and done. On the start clock 10 are needed, one more for the
+opening exchange. A job stops at its budget only between steps, so the
+saved state is in the bank when the closing exchange runs and the live
+state after the job is exactly the state before it. The table holds 256
+rows. A health job over the whole table takes 772 + 2P clocks and needs
+a budget of at least 775 + 2P', where P' counts the pairs of the first
+255 rows. With a pair after every row that is 1,284 clocks and a budget
+of 1,285.
 
 With the reset timing of the core bank (``PERIOD`` 64,000,
 ``WIN_OPEN`` 2,000, ``WIN_CLOSE`` 48,000), the configuration boundary
 of a 1 ms cycle comes at most about 1,100 clocks after window close,
-which leaves at least 16,900 clocks of idle time. A job over the whole
-table uses 776 of them with the 3 clocks of its dispatch, so it fits
-beside the other 127 jobs of a full table as long as these need 16,100
-clocks together (on average 126 clocks each, budget and dispatch).
+which leaves at least 16,900 clocks of idle time. A health job over the
+whole table uses 776 + 2P of them with its start clock and the 3 clocks
+of its dispatch, at most 1,288, so it fits beside the other 127 jobs of
+a full table as long as these need 15,600 clocks together (on average
+122 clocks each, budget and dispatch).
 
 March. Each run tests the next slice of the target RAM, wrapping at its
 end. A step tests one word: read it, write its complement, read it

@@ -1202,9 +1202,11 @@ apart, and any other difference fails the test.
        result and trip state follow the model (DR-17)
    * - ``selftest_stop``
      - a configuration CRC job, then health self-test jobs in table
-       order: three-row jobs with budgets of 1 to 17 clocks, one-row jobs
-       with budgets of 6 to 9 and jobs over the whole table with budgets
-       of 772 and 773. They run in every cycle of start-up probation, of
+       order: three-row jobs with budgets from 1 clock to 2 above the
+       smallest that runs all three, one-row jobs with budgets of 8 to 11
+       and jobs over the whole table with the smallest budget that runs
+       every row and one less. The budgets follow the exchange pairs of
+       the rows, which the test reads from the table. They run in every cycle of start-up probation, of
        2oo3 with a SUSPECT channel whose persistence count rises and of
        1oo1 with the degraded timer counting. The status registers of the
        decision are read while the CRC job runs, one of them is read
@@ -1217,7 +1219,8 @@ apart, and any other difference fails the test.
        ``EV_CHAN_FAULT`` records and their times follow the model
    * - ``selftest_dr17``
      - as ``dr17_selftest_tick``, with a health job over the whole table
-       and a budget of 1,000. Seed 0 places the tick in the middle of the
+       and a budget of 1,300, enough for an exchange pair after every
+       row. Seed 0 places the tick in the middle of the
        job and confirms the acknowledge after it, seed 1 places the tick
        on the last clocks of the job and confirms before it. The status
        registers of the decision other than the trip fields are read
@@ -1717,14 +1720,15 @@ the behaviour the property is about.
        failed frame, an attributed fault or disagreement, or an isolate
        or resync command ends in 1oo2 or higher
    * -
-     - ``NoRecordAtSave``
+     - ``NoRecordAtOpen``
      - when a self-test starts, no record of a live decision is pending
        or presented
    * -
-     - ``ComplementFirst``, ``RestoredExactly``
-     - after the first restore clock the live result and record
-       registers hold the complement of their values at the save, and
-       after the second they hold those values
+     - ``SavedThroughPair``, ``RestoredExactly``
+     - between the two exchanges of a pair, and on the clock after the
+       test enable falls, the live result and record registers hold their
+       values at the opening exchange, under an environment that follows
+       the exchange rules of the self-test unit
    * - ``ery_safe_state``
      - ``DisableWithin64``
      - after a cause, ``out_enable_o`` is low and ``out_enable_n_o``
@@ -1829,10 +1833,14 @@ Assumptions and cuts
 Results
 ~~~~~~~
 
-The ``health`` proof was run again alone after the save and restore of
-the self-test were added (``dv/formal/run.sh health``, the script of
-``make formal``). With the restore left without its complement back it
-fails ``RestoredExactly`` at step 19. The two ``peer_link`` rows were
+The ``health`` proof was run again alone after the exchange of the bank
+with the live registers replaced the save and restore of the self-test
+(``dv/formal/run.sh health``, the script of ``make formal``). It proves
+its five assertions in 33 s, and its properties also pass as concurrent
+assertions on the ``health`` unit bench in the simulator (``make
+formal-sim``, run for that bench alone). With the records left out of
+the exchange in a copy of the tree, it fails ``RestoredExactly`` at
+step 18. The two ``peer_link`` rows were
 run alone in the same way (``dv/formal/run.sh peer_link
 peer_link_reach``), and ``make formal`` was not run again on this tree.
 The other rows are from the last whole run.
@@ -1856,7 +1864,7 @@ The other rows are from the last whole run.
    * - ``health``
      - unbounded, ``abc pdr``
      - pass
-     - 138 s
+     - 33 s
    * - ``regfile_commit``
      - unbounded, ``abc pdr``
      - pass
@@ -1950,7 +1958,7 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 56 rows. Rows M006, M020, M021, M044 and M052 left it
+The table holds 61 rows. Rows M006, M020, M021, M044 and M052 left it
 because the lines they were drawn on are gone, and M004 was moved to the
 same statement after a change of spacing. M054 plants the fault of M044
 again on the line that now forms the tracker's read data, and M053
@@ -1975,7 +1983,7 @@ steps its budget covers, M054 by the tracker bench check that a write is
 answered with read data 0, and M053 by ``diag_selftest``, where the two
 copies differ during the job and ``TC_DUP`` trips.
 M055 and M056 hold bit 0 of health manager copy B at 1, M055 in the live
-result and record registers and M056 in the save bank. Neither trips
+result and record registers and M056 in the bank. Neither trips
 the system before the first health job. Both are killed by
 ``selftest_stop`` in the first cycle of health jobs, where ``TC_DUP`` is
 latched, 14 jobs fail and an ``EV_TRIP`` record holds ``TC_DUP``. These two rows were run with ``dv/mutants/run.sh health``
@@ -1983,6 +1991,29 @@ on the second simulator of ``tools/README.rst``, where ``a_rx_ready``
 then failed at reset in every top-level run (see Second simulator), so
 the kill was read from the logs. They have not yet run under Verilator in
 ``make mutants-ci``.
+M063 to M067 are planted by hand for the exchange of the health
+manager's bank. M063 and M064 hold bank bit ``probation[0][0]`` of copy
+A at 0 and at 1, and M065 and M066 hold the same stored bit of copy B at
+0 and at 1, all on the line of the bank register. Their test is the
+``selftest`` unit bench, which runs fault-free jobs from a live state in
+which that bit is 0 and from one in which it is 1, checks that every
+job restores the live result and record registers of both copies
+exactly, and names the job in every message. M067 drops the second
+exchange of every pair in both copies, the case of DR-31, and its test
+is ``selftest_restore``.
+On the table as generated, which has no exchange pair yet,
+``dv/mutants/run.sh health selftest`` kills the other twelve rows of the
+two units, M063 to M066 first by the assertion ``ExchangeSaves_A`` of
+the faulty copy. Run again with the simulator's error limit raised, the
+bench's own checks see M064 and M065 in the jobs from both live states,
+and M063 and M066 only from the live state whose bit differs from the
+stuck value, because no decision result passes through the bank without
+pairs. On a copy of the tree whose table asks for a pair after every
+third row (86 rows), the four rows are killed again and the bench sees
+each of them in the jobs from both live states. That copy also passes
+the ``selftest`` bench, ``selftest_stop`` and ``selftest_dr17`` (seed 0)
+fault-free. M067 cannot run until ``selftest_restore`` is in the tree,
+and ``run.sh`` reports it as not run.
 M043 cannot change a result: an overwrite never meets an empty
 read-ahead with a fetch in flight, because a full ring with nothing read
 ahead wants a fetch, which goes before the ring writer. The argument
