@@ -2,24 +2,26 @@
 """Stuck-at coverage of the self-test patterns on a synthesized voter or health manager.
 
 The netlist is simulated with kyupy, clock by clock, through the sequence
-that ery_selftest applies in a job over the whole table: reset, two idle
-clocks, one step of three clocks per row and the drain. The health manager
-saves its live registers on the first step clock and restores them on the
-first two drain clocks, and the netlist does that itself from the test
-enable. A fault counts as detected when it changes an output that the
-duplicate comparator sees (every output and both next-state vectors), on a
-clock whose comparison reaches the job's result: every step clock and the
-three drain clocks up to the first that shows the restored state.
+that ery_selftest applies in a job over the whole table. A health job opens
+with an exchange of the live registers and the saved bank, runs one step of
+three clocks per row, followed by an exchange pair where the row asks for one,
+and closes with an exchange before the drain. A fault counts as detected when
+it changes an output that the duplicate comparator sees (every output and the
+next-state vector with its decoded controls) on a clock whose comparison
+reaches the job's result.
 
-The faults are simulated side by side, one fault per slot of kyupy's
-bit-parallel simulation, each through every clock of the job in sequence.
-The propagation is kyupy's two-valued one on 64-bit words, with a stuck-at
-per slot. With --settle, the faults are instead simulated one at a time with
-every step in its own slot, starting from the state that the step before
-left behind. For a faulty circuit that state is not known in advance, so the
-steps are run again with the end states of the previous run until the start
-states no longer change. Both give the same result, and the second is far
-slower; it is kept to cross-check the first.
+The job is simulated from several start states, each reached from reset
+through the unit's own inputs, and a fault counts only where every one of
+them detects it. The faults are simulated side by side, one fault per slot of
+kyupy's bit-parallel simulation, each through every clock in sequence. The
+propagation is kyupy's two-valued one on 64-bit words, with a stuck-at per
+slot. With --settle, the faults are instead simulated one at a time with
+every segment of the job (each row and the way to the start state) in its own
+slot, starting from the state that the segment before left behind. For a
+faulty circuit that state is not known in advance, so the segments are run
+again with the end states of the previous run until the start states no
+longer change. Both give the same result, and the second is far slower; it
+is kept to cross-check the first.
 
 Faults sit on the stem of every net and on each branch of a net with more
 than one reader, both polarities, clock nets left out. Every one of them is
@@ -27,9 +29,9 @@ in the coverage. Undetected faults are sorted into classes: the live leg of
 the test multiplexers, the test enable, the reset, tied constants, lines
 that reach no compared output, and logic.
 
-With --pair, the fault-free netlists of both copies are run over the table
-and every compared output of copy A is checked against the complement of
-copy B on every clock.
+With --pair, the fault-free netlists of both copies are run from every start
+state and every compared output of copy A is checked against the complement
+of copy B on every clock after reset.
 """
 
 import argparse
@@ -53,6 +55,14 @@ from kyupy.sim import (AND2, AND3, AND4, AO21, AO22, AO211, AOI21, AOI22, AOI211
                        XOR4)
 
 STEP_CLOCKS = 3
+XCHG_CLOCKS = 2
+# clocks after the test port is released: the voter result stays two clocks, a health job
+# has restored its live state with the closing exchange, and the last clock only carries
+# the comparator's flag
+DRAIN_CLOCKS = {'voter': 4, 'health': 2}
+# clocks that the event records of a live decision take to drain, so that the next decision
+# and the job start on an idle unit
+LIVE_GAP = 14
 
 # core bank reset values that reach the health manager
 PERSIST_LIMIT = 3
@@ -74,31 +84,35 @@ COMPARED = {
 
 TIE_CELLS = ('sg13g2_tiehi', 'sg13g2_tielo')
 
+ROW = re.compile(r"8'd(\d+): begin\s+vote_o\s*=\s*vote_in_t'\(\d+'h([0-9a-f_]+)\);"
+                 r"\s+health_in_o\s*=\s*health_in_t'\((\d+)'h([0-9a-f_]+)\);"
+                 r"\s+health_cfg_o\s*=\s*health_cfg_t'\(\d+'h([0-9a-f_]+)\);"
+                 r"\s+health_state_o\s*=\s*health_state_t'\(\d+'h([0-9a-f_]+)\);"
+                 r"(?:\s+health_xchg_o\s*=\s*1'b([01]);)?\s+end")
+
 
 def read_table(path):
-    """Rows of the generated table as (vote, health_in, health_cfg, health_state) integers,
-    and the width of health_in."""
+    """Rows of the generated table as (vote, health_in, health_cfg, health_state, xchg)
+    integers, and the width of health_in."""
     text = open(path).read()
     rows = []
     widths = set()
-    for match in re.finditer(r"8'd(\d+): begin\s+vote_o\s*=\s*vote_in_t'\(\d+'h([0-9a-f_]+)\);"
-                             r"\s+health_in_o\s*=\s*health_in_t'\((\d+)'h([0-9a-f_]+)\);"
-                             r"\s+health_cfg_o\s*=\s*health_cfg_t'\(\d+'h([0-9a-f_]+)\);"
-                             r"\s+health_state_o\s*=\s*health_state_t'\(\d+'h([0-9a-f_]+)\);",
-                             text):
+    for match in ROW.finditer(text):
         assert int(match[1]) == len(rows)
-        rows.append(tuple(int(match[k].replace('_', ''), 16) for k in (2, 4, 5, 6)))
+        values = tuple(int(match[k].replace('_', ''), 16) for k in (2, 4, 5, 6))
+        rows.append(values + (int(match[7] or 0),))
         widths.add(int(match[3]))
-    assert rows and len(widths) == 1, f'no table rows in {path}'
+    cases = len(re.findall(r"8'd\d+: begin", text))
+    assert rows and len(rows) == cases and len(widths) == 1, f'table rows of {path} not read'
     return rows, widths.pop()
 
 
-def split_row(unit, row):
+def split_row(unit, row, xchg=0):
     """A candidate of rtl/gen/selftest_table.py as a table row of this script."""
     if unit == 'voter':
-        return (row[0], 0, 0, 0)
+        return (row[0], 0, 0, 0, 0)
     (health_in, _), (cfg, _), (state, _) = row
-    return (0, health_in, cfg, state)
+    return (0, health_in, cfg, state, xchg)
 
 
 def job_rows(rows, first, count):
@@ -107,33 +121,139 @@ def job_rows(rows, first, count):
     return [rows[(first + i) % size] for i in range(count)]
 
 
-def stimulus(unit, rows, health_in_width=95, drain=True):
-    """Input values per slot and clock: a list of slots, each a list of {port: int}."""
+def pack(fields):
+    word = 0
+    for value, size in fields:
+        assert 0 <= value < (1 << size), (value, size)
+        word = (word << size) | value
+    return word
+
+
+def live_decision(isolate=0, resync=0, demand_attr=0, committed=0, chan=0):
+    """health_in_t of a live decision with four good frames that agree, but for the channels
+    in demand_attr."""
+    good = (1 << 11) | (1 << 10)
+    fields = [(1, 1)] + [(good, 12)] * 4
+    fields += [(0xF, 4), (0, 4), (0xF, 4), (0, 1), (demand_attr, 4), (0xF ^ demand_attr, 4),
+               (0, 4), (0, 4)]
+    fields += [(committed, 1), (0, 1), (chan, 2), (0, 1), (0, 2)]
+    fields += [(isolate, 4), (resync, 4), (0, 1), (0, 1)]
+    return pack(fields)
+
+
+# Start states of the job. Each is reached from reset by the unit's own inputs, so that a
+# fault acts on the way there as well.
+#   reset     the state after reset, with the saved bank at its reset value
+#   degraded  1oo1 on channel 0 with the degraded timer running, the other channels isolated,
+#             in resync and in probation, and the bank holding the result of a one-row job
+#             whose decision counts dropped records. Live decisions alone never drop a
+#             record, because a decision waits until the records of the one before have gone
+#             out, so the bank carries the nonzero drop count.
+#   voting    (voter) the live word of a 2oo4 vote that energizes some outputs
+START_STATES = {'voter': ('reset', 'voting'), 'health': ('reset', 'degraded')}
+
+# start-up probation ends after 16 clean decisions
+HEALTH_DEGRADED = (
+    [live_decision()] * 17
+    + [live_decision(isolate=0xE)]
+    + [live_decision(resync=0x6)]
+    + [live_decision(committed=1, chan=2)]
+    + [live_decision(demand_attr=0x1)] * 2
+)
+
+VOTER_LIVE_WORDS = (
+    pack([(0, 32), (1, 1), (0x15, 5), (0xFFFF_0000, 32), (0xFF00_FF00, 32), (0xF0F0_F0F0, 32),
+          (0xCCCC_CCCC, 32), (1, 1), (0xF, 4), (4, 3), (0, 1), (0, 1)]),
+)
+class Job:
+    """Input values of every clock from reset on, the clocks whose comparison reaches the job's
+    result, and the table row that each clock belongs to (-1 outside a row)."""
+
+    def __init__(self):
+        self.clocks = []
+        self.window = []
+        self.owner = []
+
+    def add(self, values, compared=False, owner=-1):
+        self.clocks.append(values)
+        self.window.append(compared)
+        self.owner.append(owner)
+
+
+def idle_values(unit):
     idle = {'rst_ni': 1, 'test_en_i': 0}
     if unit == 'health':
         idle.update(persist_limit_i=PERSIST_LIMIT, degraded_cycles_i=DEGRADED_CYCLES,
-                    auto_resync_i=AUTO_RESYNC)
-    slots = [[dict(idle, rst_ni=0), dict(idle), dict(idle)]]
-    for vote, health_in, health_cfg, health_state in rows:
-        step = []
+                    auto_resync_i=AUTO_RESYNC, test_xchg_i=0)
+    return idle
+
+
+def test_values(unit, row=None, width=95, decide=False, xchg=False):
+    """Test port values of one clock, the exchange clocks carrying no pattern."""
+    values = dict(idle_values(unit), test_en_i=1)
+    if unit == 'voter':
+        values['test_in_i'] = row[0]
+        return values
+    if xchg:
+        values['test_xchg_i'] = 1
+        return values
+    _, health_in, health_cfg, health_state, _ = row
+    flag = 1 << (width - 1)
+    values['test_in_i'] = (health_in & ~flag) | (flag if decide else 0)
+    values['test_cfg_i'] = health_cfg
+    values['test_state_i'] = health_state
+    return values
+
+
+def add_job(job, unit, rows, width, drain=True, compared=True, base=0):
+    """The clocks of one job over rows, as ery_selftest applies them."""
+    if unit == 'health':
+        job.add(test_values(unit, xchg=True), compared)
+    for index, row in enumerate(rows):
         for clock in range(STEP_CLOCKS):
-            values = dict(idle, test_en_i=1)
-            if unit == 'voter':
-                values['test_in_i'] = vote
-            else:
-                decide = 1 << (health_in_width - 1)
-                values['test_in_i'] = (health_in & ~decide) | (decide if clock == 0 else 0)
-                values['test_cfg_i'] = health_cfg
-                values['test_state_i'] = health_state
-            step.append(values)
-        slots.append(step)
+            job.add(test_values(unit, row, width, decide=clock == 0), compared, base + index)
+        if unit == 'health' and row[4]:
+            for _ in range(XCHG_CLOCKS):
+                job.add(test_values(unit, xchg=True), compared, base + index)
+    if unit == 'health':
+        job.add(test_values(unit, xchg=True), compared)
     if drain:
-        slots.append([dict(idle) for _ in range(STEP_CLOCKS)])
-    # comparisons counted: every step clock and the first three drain clocks, the restore and
-    # the restored state; the fourth drain clock only carries the comparator's flag
-    window = np.zeros((len(slots), STEP_CLOCKS), dtype=bool)
-    window[1:, :] = True
-    return slots, window
+        last = DRAIN_CLOCKS[unit] - 1
+        for clock in range(DRAIN_CLOCKS[unit]):
+            job.add(idle_values(unit), compared and clock < last)
+
+
+def dropping_row(table):
+    """The first row with a loaded state whose decision counts dropped records."""
+    for index, row in enumerate(table):
+        state = row[3]
+        if (state >> 101) != 0 and (state & 0xFF) != 0:
+            return index
+    raise ValueError('no table row loads a nonzero drop count')
+
+
+def stimulus(unit, rows, width=95, start='reset', table=None, drain=True):
+    """The job over rows, from reset through the way to the start state."""
+    job = Job()
+    idle = idle_values(unit)
+    job.add(dict(idle, rst_ni=0))
+    job.add(dict(idle))
+    job.add(dict(idle))
+    if start == 'degraded':
+        for word in HEALTH_DEGRADED:
+            job.add(dict(idle, in_i=word))
+            for _ in range(LIVE_GAP - 1):
+                job.add(dict(idle))
+        add_job(job, unit, [table[dropping_row(table)]], width, compared=False)
+        for _ in range(LIVE_GAP):
+            job.add(dict(idle))
+    elif start == 'voting':
+        for word in VOTER_LIVE_WORDS:
+            job.add(dict(idle, in_i=word))
+    else:
+        assert start == 'reset', start
+    add_job(job, unit, rows, width, drain)
+    return job
 
 
 class Netlist:
@@ -287,79 +407,84 @@ class Netlist:
         return outcomes
 
 
-class JobSim:
-    """One simulation slot per step, all steps of the job side by side."""
+class SegmentSim:
+    """The job cut into segments (the way to the start state, each row, the opening and the
+    closing), every segment in a simulation slot of its own."""
 
-    def __init__(self, netlist, unit, slots, window, complement=False):
+    def __init__(self, netlist, unit, job):
         self.netlist = netlist
-        self.complement = complement
-        self.slots = len(slots)
-        self.window = window
-        self.sim = LogicSim(netlist.circuit, sims=self.slots, m=2)
-        self.nbytes = self.sim.s.shape[-1]
-        ports = netlist.ports
-        self.inputs = []
-        for clock in range(STEP_CLOCKS):
-            locs, planes = [], []
-            names = sorted({name for slot in slots for name in slot[clock]})
-            for name in names:
-                for bit, loc in ports[name].items():
-                    values = np.array([(slot[clock].get(name, 0) >> bit) & 1 for slot in slots],
-                                      dtype=bool)
-                    locs.append(loc)
-                    planes.append(self.pack(values))
-            self.inputs.append((np.array(locs), np.array(planes)))
-        self.unit = unit
-        self.data_locs = np.array([loc for name in COMPARED[unit]
-                                   for _, loc in sorted(ports[name].items())])
+        cuts = [0] + [k for k in range(1, len(job.clocks))
+                      if job.owner[k] != job.owner[k - 1] or job.owner[k] == -1
+                      and job.window[k] != job.window[k - 1]] + [len(job.clocks)]
+        self.segments = [(cuts[k], cuts[k + 1]) for k in range(len(cuts) - 1)]
+        self.window = np.array(job.window)
         self.flops = np.array(netlist.flops)
-
-    def pack(self, values):
-        return np.packbits(values, bitorder='little')[:self.nbytes]
-
-    def unpack(self, planes):
-        return np.unpackbits(planes, axis=-1, bitorder='little')[..., :self.slots].astype(bool)
+        self.data_locs = np.array([loc for name in COMPARED[unit]
+                                   for _, loc in sorted(netlist.ports[name].items())])
+        # segments of one length share a simulation
+        self.groups = []
+        lengths = sorted({end - begin for begin, end in self.segments})
+        for length in lengths:
+            members = [k for k, (b, e) in enumerate(self.segments) if e - b == length]
+            sim = LogicSim(netlist.circuit, sims=len(members), m=2)
+            nbytes = sim.s.shape[-1]
+            inputs = []
+            for clock in range(length):
+                values = [job.clocks[self.segments[k][0] + clock] for k in members]
+                locs, planes = [], []
+                for name in sorted({n for v in values for n in v}):
+                    for bit, loc in netlist.ports[name].items():
+                        bits = np.array([(v.get(name, 0) >> bit) & 1 for v in values], dtype=bool)
+                        locs.append(loc)
+                        planes.append(np.packbits(bits, bitorder='little')[:nbytes])
+                inputs.append((np.array(locs), np.array(planes)))
+            self.groups.append((members, sim, nbytes, inputs))
 
     def run(self, start, fault=None):
-        """Runs every slot from its start state; returns end states and compared outputs."""
-        sim = self.sim
-        sim.s[0, self.flops, 0] = np.packbits(start, axis=-1, bitorder='little')[:, :self.nbytes]
+        """End states of every segment from its start state, and its compared outputs per
+        job clock."""
         line, model = fault if fault else (-1, 2)
-        outputs = []
-        for clock in range(STEP_CLOCKS):
-            locs, planes = self.inputs[clock]
-            sim.s[0, locs, 0] = planes
-            sim.s_to_c()
-            sim.c_prop(fault_line=line, fault_model=model)
-            sim.c_to_s()
-            outputs.append(self.unpack(sim.s[1, self.data_locs, 0]))
-            sim.s_ppo_to_ppi()
-        return self.unpack(sim.s[0, self.flops, 0]), outputs
+        end = np.zeros_like(start)
+        outputs = np.zeros((len(self.window), len(self.data_locs)), dtype=bool)
+        for members, sim, nbytes, inputs in self.groups:
+            count = len(members)
+            sim.s[0, self.flops, 0] = np.packbits(start[:, members], axis=-1,
+                                                  bitorder='little')[:, :nbytes]
+            for clock, (locs, planes) in enumerate(inputs):
+                sim.s[0, locs, 0] = planes
+                sim.s_to_c()
+                sim.c_prop(fault_line=line, fault_model=model)
+                sim.c_to_s()
+                data = np.unpackbits(sim.s[1, self.data_locs, 0], axis=-1,
+                                     bitorder='little')[:, :count].astype(bool)
+                for slot, k in enumerate(members):
+                    outputs[self.segments[k][0] + clock] = data[:, slot]
+                sim.s_ppo_to_ppi()
+            flops = np.unpackbits(sim.s[0, self.flops, 0], axis=-1, bitorder='little')
+            end[:, members] = flops[:, :count].astype(bool)
+        return end, outputs
 
-    def settle(self, start, fault=None, good=None):
-        """Start states of all slots made consistent; returns (detected, rounds, outputs)."""
-        # every round makes at least one more slot exact
-        for rounds in range(1, self.slots + 1):
+    def settle(self, fault=None, good=None, start=None):
+        """Start states of all segments made consistent; returns (detected, rounds, outputs).
+        The first segment starts from zero, which its reset clock overwrites."""
+        count = len(self.segments)
+        if start is None:
+            start = np.zeros((len(self.flops), count), dtype=bool)
+        first = np.array([b for b, _ in self.segments])
+        # every round makes at least one more segment exact
+        for rounds in range(1, count + 1):
             end, outputs = self.run(start, fault)
             carried = np.concatenate([start[:, :1], end[:, :-1]], axis=1)
             consistent = np.all(carried == start, axis=0)
-            exact = int(np.argmin(consistent)) if not consistent.all() else self.slots
+            exact = int(np.argmin(consistent)) if not consistent.all() else count
             if good is not None:
-                seen = self.differs(outputs, good) & self.window
-                hits = np.flatnonzero(seen.any(axis=1))
-                if hits.size and hits[0] < exact:
+                seen = np.flatnonzero(np.any(outputs != good, axis=1) & self.window)
+                if seen.size and np.searchsorted(first, seen[0], side='right') - 1 < exact:
                     return True, rounds, outputs
-            if exact == self.slots:
+            if exact == count:
                 return False, rounds, (outputs, end)
             start = carried
         raise RuntimeError(f'no fixed point for fault {fault}')
-
-    def differs(self, outputs, good):
-        """Slots by clocks where the comparator sees a difference."""
-        seen = np.zeros((self.slots, STEP_CLOCKS), dtype=bool)
-        for clock in range(STEP_CLOCKS):
-            seen[:, clock] = np.any(outputs[clock] != good[clock], axis=0)
-        return seen
 
 
 @numba.njit(inline="always")
@@ -502,17 +627,19 @@ class FaultBatch:
                 force[rows[line], slot // 64] |= bit
         return fault_row, clear, force
 
-    def run(self, faults, start, planes, good=None, window=None, by_clock=False):
+    def run(self, faults, planes, good=None, window=None, by_clock=False, capture=()):
         """Slots (as a bool array) whose compared outputs differ from good on a window
         clock, or with by_clock such an array for every clock; without good, the compared
-        outputs of slot 0 on every clock."""
+        outputs of slot 0 on every clock, and its flop states after each clock in capture.
+        Every run starts from zero, which the job's reset clock overwrites."""
         sim = self.sim
         fault_row, clear, force = self.masks(faults)
-        sim.s[0, self.flops, 0] = np.where(start, 255, 0).astype(np.uint8)[:, None]
+        sim.s[0, self.flops, 0] = 0
         seen = np.zeros(self.nbytes, dtype=np.uint8)
         everyone = np.packbits(np.arange(self.width) < len(faults), bitorder='little')
         outputs = []
         clocks = []
+        states = {}
         for clock, (locs, values) in enumerate(planes):
             if len(locs):
                 sim.s[0, locs, 0] = values
@@ -530,8 +657,10 @@ class FaultBatch:
                 if clock % 16 == 15 and np.array_equal(seen & everyone, everyone):
                     break
             sim.s_ppo_to_ppi()
+            if clock in capture:
+                states[clock] = (sim.s[0, self.flops, 0, 0] & 1).astype(bool)
         if good is None:
-            return outputs
+            return (outputs, states) if capture else outputs
         if by_clock:
             return np.unpackbits(np.array(clocks), axis=1, bitorder='little')[:, :len(faults)]
         return np.unpackbits(seen, bitorder='little')[:len(faults)].astype(bool)
@@ -539,11 +668,6 @@ class FaultBatch:
     def good_planes(self, outputs):
         return [np.repeat(np.where(o, 255, 0).astype(np.uint8)[:, None], self.nbytes, 1)
                 for o in outputs]
-
-
-def job_clocks(slots, window):
-    clocks = [values for slot in slots for values in slot]
-    return clocks, window.reshape(-1)
 
 
 BATCH = {}
@@ -555,9 +679,9 @@ def batch_share(share):
     found = []
     for first in range(share * batch.width, len(BATCH['faults']), BATCH['jobs'] * batch.width):
         faults = BATCH['faults'][first:first + batch.width]
-        hits = batch.run([(line, model) for line, model, _ in faults], BATCH['start'],
-                         BATCH['planes'], BATCH['good'], BATCH['window'])
-        found += [(name, model, bool(hit), 1) for (_, model, name), hit in zip(faults, hits)]
+        hits = batch.run([(line, model) for line, model, _ in faults], BATCH['planes'],
+                         BATCH['good'], BATCH['window'])
+        found += [bool(hit) for hit in hits]
     return found
 
 
@@ -570,61 +694,80 @@ def map_shares(function, jobs):
     return [function(0)]
 
 
-def simulate_job(netlist, unit, slots, window, faults, jobs, expected, width=1024):
-    """Outcomes (site, model, detected, 1) of every fault over the whole job, in sequence.
-
-    The fault-free outputs must match expected, those of the steps side by side."""
+def fault_free(netlist, unit, job, width=64):
+    """Compared outputs of the fault-free netlist on every clock of the job."""
     batch = FaultBatch(netlist, unit, width)
-    clocks, flat_window = job_clocks(slots, window)
-    planes = batch.clock_inputs(clocks)
-    start = np.zeros(len(netlist.flops), dtype=bool)
-    outputs = batch.run([], start, planes)
-    for index, values in enumerate(outputs):
-        if not np.array_equal(values, expected[index % STEP_CLOCKS][:, index // STEP_CLOCKS]):
-            raise RuntimeError(f'fault-free outputs of clock {index} differ between the methods')
-    good = batch.good_planes(outputs)
-    BATCH.update(batch=batch, faults=faults, start=start, planes=planes, good=good,
-                 window=flat_window, jobs=jobs)
-    return [item for share in map_shares(batch_share, jobs) for item in share]
+    return batch.run([], batch.clock_inputs(job.clocks))
+
+
+def simulate_job(netlist, unit, job, faults, jobs, width=1024):
+    """Detected flag of every fault over the whole job, in sequence, and the fault-free
+    outputs."""
+    batch = FaultBatch(netlist, unit, width)
+    planes = batch.clock_inputs(job.clocks)
+    outputs = batch.run([], planes)
+    BATCH.update(batch=batch, faults=faults, planes=planes, good=batch.good_planes(outputs),
+                 window=np.array(job.window), jobs=jobs)
+    # the shares interleave batches of width faults
+    hits = [None] * len(faults)
+    for share, found in enumerate(map_shares(batch_share, jobs)):
+        index = 0
+        for first in range(share * width, len(faults), jobs * width):
+            for k in range(first, min(first + width, len(faults))):
+                hits[k] = found[index]
+                index += 1
+    assert all(hit is not None for hit in hits)
+    return hits, outputs
 
 
 WORK = {}
 
 
 def simulate_share(share):
-    """Outcomes of every jobs-th fault from share on, as (site, model, detected, rounds)."""
-    job = WORK['job']
-    found = []
-    for line, model, name in WORK['faults'][share::WORK['jobs']]:
-        hit, used, _ = job.settle(WORK['start'], (line, model), WORK['good'])
-        found.append((name, model, hit, used))
-    return found
+    """Detected flags of every jobs-th fault from share on."""
+    segments = WORK['segments']
+    return [segments.settle((line, model), WORK['good'])[0]
+            for line, model, _ in WORK['faults'][share::WORK['jobs']]]
+
+
+def settle_job(netlist, unit, job, faults, jobs):
+    """Detected flag of every fault, simulated fault by fault with the segments side by side."""
+    segments = SegmentSim(netlist, unit, job)
+    detected, _, (good, _) = segments.settle()
+    assert not detected
+    WORK.update(segments=segments, faults=faults, good=good, jobs=jobs)
+    hits = [None] * len(faults)
+    for share, found in enumerate(map_shares(simulate_share, jobs)):
+        hits[share::jobs] = found
+    return hits, good
 
 
 def sequence_share(share):
-    """Detection matrix of every jobs-th batch of faults, a row per fault, a column per step."""
+    """Detection per clock of every jobs-th batch of faults, a row per fault."""
     batch = BATCH['batch']
     found = []
     for first in range(share * batch.width, len(BATCH['faults']), BATCH['jobs'] * batch.width):
         faults = BATCH['faults'][first:first + batch.width]
-        seen = batch.run(faults, BATCH['start'], BATCH['planes'], BATCH['good'],
-                         BATCH['window'], by_clock=True)
-        steps = seen.reshape(-1, STEP_CLOCKS, len(faults)).any(axis=1)[1:]
-        found.append((first, steps.T))
+        seen = batch.run(faults, BATCH['planes'], BATCH['good'], BATCH['window'], by_clock=True)
+        owner = BATCH['owner']
+        steps = np.zeros((len(faults), BATCH['rows']), dtype=bool)
+        for row in range(BATCH['rows']):
+            steps[:, row] = seen[owner == row].any(axis=0)
+        found.append((first, steps))
     return found
 
 
 def sequence_detection(unit, netlist, rows, faults, jobs):
     """Bool matrix, a row per fault and a column per candidate row: the candidates run as one
-    job in their order, and a column is set where that row's step shows the fault."""
-    slots, window = stimulus(unit, rows, drain=False)
+    job in their order from reset, and a column is set where that row's clocks show the
+    fault."""
+    job = stimulus(unit, rows, drain=False)
     batch = FaultBatch(netlist, unit)
-    clocks, flat_window = job_clocks(slots, window)
-    planes = batch.clock_inputs(clocks)
-    start = np.zeros(len(netlist.flops), dtype=bool)
-    good = batch.good_planes(batch.run([], start, planes))
-    BATCH.update(batch=batch, faults=faults, start=start, planes=planes, good=good,
-                 window=flat_window, jobs=jobs)
+    planes = batch.clock_inputs(job.clocks)
+    good = batch.good_planes(batch.run([], planes))
+    BATCH.update(batch=batch, faults=faults, planes=planes, good=good,
+                 window=np.array(job.window), jobs=jobs, owner=np.array(job.owner),
+                 rows=len(rows))
     matrix = np.zeros((len(faults), len(rows)), dtype=bool)
     for share in map_shares(sequence_share, jobs):
         for first, steps in share:
@@ -632,24 +775,62 @@ def sequence_detection(unit, netlist, rows, faults, jobs):
     return matrix
 
 
-def outputs_of(netlist, unit, slots, window):
-    job = JobSim(netlist, unit, slots, window)
-    zero = np.zeros((len(netlist.flops), len(slots)), dtype=bool)
-    _, _, (good, _) = job.settle(zero)
-    return good
+def bank_values(netlist, rows):
+    """Fault-free bank contents (stored form) between the two exchanges of a pair after each
+    row, every row taken as an exchange row, as a bool matrix of rows by bank bits."""
+    bank = {}
+    for position, index in enumerate(netlist.flops):
+        match = re.search(r'bank_q\[(\d+)\]', netlist.s_nodes[index].name)
+        if match:
+            bank[int(match[1])] = position
+    assert bank, 'no bank registers found in the netlist'
+    rows = [row[:4] + (1,) for row in rows]
+    job = stimulus('health', rows, drain=False)
+    middle = [k for k in range(1, len(job.clocks))
+              if job.owner[k] >= 0 and job.clocks[k].get('test_xchg_i')
+              and not job.clocks[k - 1].get('test_xchg_i')]
+    assert len(middle) == len(rows)
+    batch = FaultBatch(netlist, 'health', 64)
+    _, states = batch.run([], batch.clock_inputs(job.clocks), capture=set(middle))
+    order = [bank[bit] for bit in sorted(bank)]
+    return np.array([states[k][order] for k in middle])
 
 
-def pair_check(unit, netlist_a, netlist_b, liberty, rows, health_in_width):
-    """Clocks on which copy A differs from the complement of copy B, fault-free."""
-    slots, window = stimulus(unit, rows, health_in_width)
-    good_a = outputs_of(Netlist(netlist_a, liberty), unit, slots, window)
-    good_b = outputs_of(Netlist(netlist_b, liberty), unit, slots, window)
-    differences = 0
-    # the comparator is reset with the copies, so the reset slot is left out
-    for clock in range(STEP_CLOCKS):
-        differ = np.any(good_a[clock] == good_b[clock], axis=0)[1:]
-        differences += int(np.count_nonzero(differ))
-    return differences, (len(slots) - 1) * STEP_CLOCKS
+def pair_check(unit, netlist_a, netlist_b, liberty, rows, width, table):
+    """Per start state, the clocks after reset on which copy A differs from the complement of
+    copy B, fault-free, and the number of those clocks."""
+    copies = (Netlist(netlist_a, liberty), Netlist(netlist_b, liberty))
+    results = {}
+    for start in START_STATES[unit]:
+        job = stimulus(unit, rows, width, start, table)
+        good_a, good_b = (fault_free(copy, unit, job) for copy in copies)
+        # the comparator is reset with the copies, so the reset clock is left out
+        differ = [clock for clock in range(1, len(job.clocks))
+                  if np.any(good_a[clock] == good_b[clock])]
+        results[start] = (differ, len(job.clocks) - 1)
+    return results
+
+
+def describe(netlist, unit, job, outputs, copy):
+    """The fault-free live state that the job starts from, as its outputs show it."""
+    if unit == 'voter':
+        return ''
+    first = job.window.index(True)
+    flip = copy == 'b'
+    values = {}
+    position = 0
+    for name in COMPARED[unit]:
+        width = len(netlist.ports[name])
+        values[name] = sum(int(outputs[first][position + bit] ^ flip) << bit
+                           for bit in range(width))
+        position += width
+    health = values['health_o']
+    states = [(health >> (11 + 3 * c)) & 7 for c in range(4)]
+    names = ['0', 'ACTIVE', 'SUSPECT', 'ISOLATED', 'RESYNC', 'PROBATION', '6', '7']
+    mode = ['NONE', '1oo1', '1oo2', '2oo3', '2oo4', '5', '6', '7'][(health >> 4) & 7]
+    persist = [(values['persist_count_o'] >> (8 * c)) & 0xFF for c in range(4)]
+    return (f"channels {' '.join(names[s] for s in states)}, {mode}, degraded timer "
+            f"{values['degraded_remaining_o']}, persistence counts {persist}")
 
 
 def main():
@@ -664,53 +845,69 @@ def main():
                         help='copy of the netlist, b holding its registers complemented')
     parser.add_argument('--pair', metavar='NETLIST_B',
                         help='check the fault-free copies against each other, copy B given here')
+    parser.add_argument('--start', choices=['reset', 'degraded', 'voting'], action='append',
+                        help='start state of the job, repeated for several (default: all of '
+                             'the unit)')
     parser.add_argument('--jobs', type=int, default=1, help='worker processes')
     parser.add_argument('--settle', action='store_true',
-                        help='simulate fault by fault with the steps side by side (slow), '
+                        help='simulate fault by fault with the segments side by side (slow), '
                              'to cross-check the default of faults side by side')
     parser.add_argument('--json', help='file for the result')
     parser.add_argument('--undetected', help='file for the list of undetected faults')
     args = parser.parse_args()
 
     started = time.time()
-    table, health_in_width = read_table(args.table)
+    table, width = read_table(args.table)
     rows = job_rows(table, args.first, args.count)
+    exchanges = sum(row[4] for row in rows)
     if args.pair:
-        differences, clocks = pair_check(args.unit, args.netlist, args.pair, args.liberty, rows,
-                                         health_in_width)
-        print(f'{args.unit}: copy A against copy B, fault-free, {len(rows)} patterns: '
-              f'{differences} of {clocks} clocks differ')
-        sys.exit(1 if differences else 0)
-    slots, window = stimulus(args.unit, rows, health_in_width)
+        failed = False
+        for start, (differ, clocks) in pair_check(args.unit, args.netlist, args.pair,
+                                                  args.liberty, rows, width, table).items():
+            print(f'{args.unit}: copy A against copy B, fault-free, {len(rows)} patterns from '
+                  f'the {start} state: {len(differ)} of {clocks} clocks differ' +
+                  (f' (first {differ[:8]})' if differ else ''))
+            failed |= bool(differ)
+        sys.exit(1 if failed else 0)
+
     netlist = Netlist(args.netlist, args.liberty)
-    job = JobSim(netlist, args.unit, slots, window, args.copy == 'b')
-
-    zero = np.zeros((len(netlist.flops), len(slots)), dtype=bool)
-    _, rounds, (good, end) = job.settle(zero)
-    # The fault-free start states are only the first guess of each fault's run. The first
-    # slot always starts from zero, so the fixed point is the same from any guess.
-    start = np.concatenate([zero[:, :1], end[:, :-1]], axis=1)
-
     faults = [(line, model, name) for line, name in netlist.sites for model in (0, 1)]
     netlist.observe(COMPARED[args.unit])
     classes = netlist.classify(args.unit)
+    starts = args.start or list(START_STATES[args.unit])
 
-    if args.settle:
-        # workers inherit the prepared simulation
-        WORK.update(job=job, faults=faults, start=start, good=good, jobs=args.jobs)
-        outcomes = [item for share in map_shares(simulate_share, args.jobs) for item in share]
-    else:
-        outcomes = simulate_job(netlist, args.unit, slots, window, faults, args.jobs, good)
-    found = {(name, model): hit for name, model, hit, _ in outcomes}
-    clock = netlist.clock_outcomes(found)
-    outcomes += clock
-    for name, _, _, _ in clock:
-        classes[name] = 'clock'
+    # a fault counts only where every start state detects it
+    every = {}
+    per_start = {}
+    for start in starts:
+        job = stimulus(args.unit, rows, width, start, table)
+        if args.settle:
+            hits, good = settle_job(netlist, args.unit, job, faults, args.jobs)
+        else:
+            hits, good = simulate_job(netlist, args.unit, job, faults, args.jobs)
+        found = {(name, model): hit for (_, model, name), hit in zip(faults, hits)}
+        outcomes = [(name, model, hit) for (_, model, name), hit in zip(faults, hits)]
+        clock = netlist.clock_outcomes(found)
+        outcomes += [(name, model, hit) for name, model, hit, _ in clock]
+        for name, _, _, _ in clock:
+            classes[name] = 'clock'
+        detected = sum(1 for _, _, hit in outcomes if hit)
+        per_start[start] = {'detected': detected, 'faults': len(outcomes),
+                            'coverage': detected / len(outcomes),
+                            'job_clocks': len(job.clocks) - job.window.index(True),
+                            'start_state': describe(netlist, args.unit, job, good, args.copy)}
+        for name, model, hit in outcomes:
+            every[(name, model)] = every.get((name, model), True) and hit
+        print(f"{args.unit} copy {args.copy.upper()} from the {start} state: {detected} of "
+              f"{len(outcomes)} detected, {100 * detected / len(outcomes):.2f} %" +
+              (f" ({per_start[start]['start_state']})" if per_start[start]['start_state'] else ''))
 
-    detected = sum(1 for _, _, hit, _ in outcomes if hit)
-    undetected = sorted(f'{name} stuck-at-{model}' for name, model, hit, _ in outcomes if not hit)
+    total = len(every)
+    detected = sum(every.values())
+    undetected = sorted(f'{name} stuck-at-{model}' for (name, model), hit in every.items()
+                        if not hit)
     missed = {}
-    for name, _, hit, _ in outcomes:
+    for (name, _), hit in every.items():
         if not hit:
             missed[classes[name]] = missed.get(classes[name], 0) + 1
     unreachable = sum(v for k, v in missed.items() if k not in ('logic', 'not compared'))
@@ -720,22 +917,26 @@ def main():
         'copy': args.copy,
         'netlist': os.path.basename(args.netlist),
         'patterns': len(rows),
-        'faults': len(outcomes),
+        'exchange_rows': exchanges,
+        'job_clocks': per_start[starts[0]]['job_clocks'],
+        'start_states': per_start,
+        'faults': total,
         'detected': detected,
-        'coverage': detected / len(outcomes),
+        'coverage': detected / total,
         'undetected_by_class': missed,
-        'coverage_of_reachable': detected / (len(outcomes) - unreachable),
+        'coverage_of_reachable': detected / (total - unreachable),
         'method': 'settle' if args.settle else 'sequence',
         'seconds': round(time.time() - started, 1),
     }
-    print(f"{args.unit} copy {args.copy.upper()}: {detected} of {len(outcomes)} stuck-at faults "
-          f"detected, "
-          f"{100 * result['coverage']:.2f} % ({len(rows)} patterns, {result['seconds']} s)")
+    print(f"{args.unit} copy {args.copy.upper()}: {detected} of {total} stuck-at faults "
+          f"detected from every start state, {100 * result['coverage']:.2f} % ({len(rows)} "
+          f"patterns, {exchanges} exchange rows, {result['job_clocks']} clocks a job, "
+          f"{result['seconds']} s)")
     print(f"{args.unit} copy {args.copy.upper()}: undetected by class " +
           ', '.join(f'{k} {v}' for k, v in sorted(missed.items())))
     print(f"{args.unit} copy {args.copy.upper()}: {100 * result['coverage_of_reachable']:.2f} % "
           f"of the faults outside the live legs, test enable, reset, ties and clock "
-          f"({len(outcomes) - unreachable})")
+          f"({total - unreachable})")
     if args.json:
         with open(args.json, 'w') as handle:
             json.dump(result, handle, indent=2)
