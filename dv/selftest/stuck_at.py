@@ -207,6 +207,9 @@ def test_values(unit, row=None, width=95, decide=False, xchg=False):
 
 def add_job(job, unit, rows, width, drain=True, compared=True, base=0):
     """The clocks of one job over rows, as ery_selftest applies them."""
+    # the comparator flags a clock on the next, so the start clock's comparison is counted too
+    if compared and job.clocks:
+        job.window[-1] = True
     if unit == 'health':
         job.add(test_values(unit, xchg=True), compared)
     for index, row in enumerate(rows):
@@ -859,7 +862,7 @@ def main():
     started = time.time()
     table, width = read_table(args.table)
     rows = job_rows(table, args.first, args.count)
-    exchanges = sum(row[4] for row in rows)
+    exchanges = sum(row[4] for row in rows) if args.unit == 'health' else 0
     if args.pair:
         failed = False
         for start, (differ, clocks) in pair_check(args.unit, args.netlist, args.pair,
@@ -894,7 +897,7 @@ def main():
         detected = sum(1 for _, _, hit in outcomes if hit)
         per_start[start] = {'detected': detected, 'faults': len(outcomes),
                             'coverage': detected / len(outcomes),
-                            'job_clocks': len(job.clocks) - job.window.index(True),
+                            'job_clocks': len(job.clocks) - job.window.index(True) - 1,
                             'start_state': describe(netlist, args.unit, job, good, args.copy)}
         for name, model, hit in outcomes:
             every[(name, model)] = every.get((name, model), True) and hit
@@ -928,10 +931,10 @@ def main():
         'method': 'settle' if args.settle else 'sequence',
         'seconds': round(time.time() - started, 1),
     }
+    pairs = f'{exchanges} exchange rows, ' if args.unit == 'health' else ''
     print(f"{args.unit} copy {args.copy.upper()}: {detected} of {total} stuck-at faults "
           f"detected from every start state, {100 * result['coverage']:.2f} % ({len(rows)} "
-          f"patterns, {exchanges} exchange rows, {result['job_clocks']} clocks a job, "
-          f"{result['seconds']} s)")
+          f"patterns, {pairs}{result['job_clocks']} clocks a job, {result['seconds']} s)")
     print(f"{args.unit} copy {args.copy.upper()}: undetected by class " +
           ', '.join(f'{k} {v}' for k, v in sorted(missed.items())))
     print(f"{args.unit} copy {args.copy.upper()}: {100 * result['coverage_of_reachable']:.2f} % "
