@@ -241,9 +241,10 @@ Every measured target is printed as a line
      - detected faults of all stuck-at faults of the synthesized copy A
        and copy B of the voter and of the health manager, clock nets
        included, by kyupy fault simulation of the pattern table as the
-       hardware applies it, in one whole-table job after reset, with the
-       comparator as the only observer; the fault-free copies must not
-       differ on any clock of the table
+       hardware applies it, in a whole-table job from each start state of
+       ``dv/selftest/stuck_at.py``, with the comparator as the only
+       observer. A fault counts only when every start state detects it.
+       The fault-free copies must not differ on any clock
 
 The scheduler takes in the last entry of a 128-entry sweep 131 clocks
 after the configuration boundary (``sweep_clocks`` 131 against 131,
@@ -2515,63 +2516,68 @@ measured, the checks not yet run and the weaknesses found so far.
        peer model, not by an assertion in the RTL, because the assertion
        macros are disabled while ``rst_ni`` is low
    * - self-test stuck-at coverage
-     - target 90%, missed for the health manager. With the table
-       regenerated for the design that commits test decisions and
-       restores the live registers (``make selftest-table``), the health
-       manager reaches 85.91% of copy A (18,218 of 21,206 faults) and
-       87.01% of copy B (18,311 of 21,044), every fault class counted
-       (``make stuck-at-health-a stuck-at-health-b``). The table before
-       it gave 83.47% (17,701) and 84.51% (17,785) on the same design and
-       targets.
-       Copy A leaves 1,905 faults of logic, 597 of the reset, 331 at
-       gates that read a live input pin or the state port, 146 of the
-       live input pins, 8 not compared and 1 of the test enable, and
-       copy B 1,826, 597, 155, 146, 8 and 1 of the same classes. No clock
-       pin fault is left. Of the logic faults of copy A, 1,109 lie in
-       logic that feeds only the save bank, most of them one polarity
-       of a line whose other polarity is detected. During a job the bank
-       loads only the live state at the job's start, which is the reset
-       state in this measurement, so no table reaches these.
-       Another 335 of logic and 319 at the test multiplexers feed only
-       the sample register. The table was regenerated again when
-       ``vote_in_t`` gained its leading ``peer_trip`` word. The health
-       rows stayed the same, and the health figures above were measured
-       again on it. 156 of the 256 voter rows now inject a peer trip
-       word that is not zero, over groups that the local vote energizes,
-       partly energizes or trips. The voter reaches 91.27% of copy A
-       (4,456 of 4,882) and 92.17% of copy B (5,040 of 5,468) (``make
-       stuck-at-voter-a stuck-at-voter-b``). It leaves the stuck-at-0 of
-       the 176 live input pins, which are all zero while a pattern is
-       injected, 248 reset faults and 2 of the test enable, and copy B
-       also 2 of logic. Every other fault of copy A is detected, those
-       of the peer AND and of the ``local_energize`` registers included.
-       Before the peer AND the voter reached 92.02% (3,804 of 4,134) and
-       92.75% (4,283 of 4,618). The drop comes from the 32 live peer
-       trip pins and 64 more reset faults, which came with the registers
-       of the peer trip and ``local_energize`` words. The table before
-       this one, whose peer trip words are all zero, gives 87.34% of
-       copy A (4,264 of 4,882) on the same netlist, by
-       ``dv/selftest/stuck_at.py --unit voter --copy a --table`` run by
-       hand on the netlist of ``make stuck-at-voter-a``, with copy B not
-       run. Over the 771 compared clocks of a
-       whole-table job the fault-free copies of each unit never differ
-       (``make stuck-at-pair-voter stuck-at-pair-health``). The fault
-       simulation now runs the faults side by side through the whole
-       job, about one minute for each copy. The earlier method, which
-       simulates one fault at a time with the steps side by side, is
-       kept behind ``--settle`` of ``dv/selftest/stuck_at.py``. Both left
-       the same faults on a 12-row health job (``--first 40 --count 12``)
-       and an 8-row voter job (``--count 8``) of the table before, and
-       on the table before this one the new method gives exactly the
-       voter figures that the earlier method had measured. The table
-       keeps 256 rows, so a whole-table job still takes 772 clocks. On
-       the table regenerated for the peer trip word the unit tests
+     - target 90%, missed for the health manager. A health job now
+       exchanges the live registers with the saved bank at its start and
+       end, and after each table row that asks for an exchange pair. The
+       generator marks 20 of the 256 rows, chosen so that every one of
+       the 145 bank bits of copy A holds both values inside a pair
+       (``make selftest-table``, 44 seconds on three cores). A
+       whole-table health job therefore takes 812 clocks, 40 more than a
+       voter job. The fault simulation runs the job from two start
+       states and counts a fault only when both detect it. The first is
+       the reset state. The second is reached from reset through the
+       live inputs and leaves channel 0 SUSPECT and voting alone in 1oo1
+       with the degraded timer at 996, channel 1 in RESYNC, channel 2 in
+       PROBATION and channel 3 ISOLATED. A one-row job before it leaves
+       a result with a nonzero dropped-record count in the bank, because
+       live decisions never drop a record.
+
+       The health manager reaches 88.76% of copy A (17,394 of 19,596
+       faults) and 89.58% of copy B (18,002 of 20,096), every fault class
+       counted (``make stuck-at-health-a stuck-at-health-b``). From the
+       reset state alone the figures are 88.84% and 89.64%, and from the
+       degraded state 89.33% and 90.10%. Copy A leaves 1,084 faults of
+       logic, 593 of the reset, 325 at gates that read a live input pin
+       or the state port, 146 of the live input pins, 45 of a tied-low
+       net, 8 not compared and 1 of the test enable, and copy B 1,175,
+       593, 126, 146, 45, 8 and 1 of the same classes.
+
+       No self-test can reach the reset pins stuck at their inactive
+       value, the test enable stuck at 1, the tied net, the lines without
+       a path to a compared output, and the live and configuration input
+       pins, which are zero or static while a job runs (a stuck live pin
+       of one copy shows at the comparator in live operation instead).
+       Of the logic faults of copy A, 299 (311 of copy B) feed only the
+       bank. They sit on the path that holds the bank, which carries the
+       live state of the job's start during the job and the previous
+       job's last result between jobs, so from the reset state each bank
+       bit holds one value and no table shows the other polarity. Another
+       623 (529) feed only the sample register. Of those of copy A, 362
+       lie in fields that the decision reads only on the clock after
+       sampling (persistence and probation counts, persistence limit and
+       auto-resync bits), 126 of them on the branch that holds such a
+       field, which no pattern can show. These subclasses were found by
+       tracing the netlists from the lists that ``--undetected`` writes.
+
+       More candidate rows do not raise the figure. A table chosen from
+       1,536 candidates (``--candidates 1536`` of the generator, otherwise
+       run as ``make selftest-table`` runs it) gave 88.64% of copy A and
+       89.63% of copy B, so the generator keeps 768. The voter rows are unchanged, and the voter reaches
+       91.27% of copy A (4,456 of 4,882) and 92.17% of copy B (5,040 of
+       5,468) (``make stuck-at-voter-a stuck-at-voter-b``), the same from
+       reset as before. Its second start state follows a live 2oo4 vote
+       word, from which it reaches 91.97% and 92.79%. It leaves the
+       stuck-at-0 of the 176 live input pins, 248 reset faults and 2 of
+       the test enable, and copy B also 2 of logic.
+
+       From each start state the fault-free copies of each unit never
+       differ on any clock after reset (``make stuck-at-pair-voter
+       stuck-at-pair-health``), over 814 and 1,143 clocks for the health
+       manager and 774 and 775 for the voter. The unit tests
        ``selftest`` and ``health`` pass under Verilator at seed 1 (``make
-       run/unit/selftest``, ``make run/unit/health``), and so do the top-level
-       tests ``diag_selftest`` (seed 1), ``selftest_stop``,
-       ``selftest_dr17`` and ``dr17_selftest_tick`` (seed 0), the first
-       seed of each list (``make test-one T=<test> SEED=<seed>``). Their
-       other seeds and the rest of ``make test`` were not run on it
+       run/unit/selftest``, ``make run/unit/health``), and the selftest
+       bench's whole-table health job also takes 812 clocks with 20
+       exchange pairs. The top-level tests were not run on this table.
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on
