@@ -341,7 +341,57 @@ def health_directed(rng):
         rows.append(d)
     # decisions from the live state
     rows += [health_live(rng) for _ in range(32)]
-    rows += persist_edges(rng) + probation_edges(rng) + live_runs(rng)
+    rows += persist_edges(rng) + probation_edges(rng) + live_runs(rng) + live_counts(rng)
+    return rows
+
+
+def live_counts(rng):
+    """A decision that leaves one channel's persistence or probation count at a chosen value,
+    then a decision from the live state that uses that count."""
+    rows = []
+    for chan in range(NUM_CHAN):
+        others = [ACTIVE] * NUM_CHAN
+        # the live persistence limit is the reset value of 3
+        for count in (0, 1, 2, 4, 8, 16, 32, 64, 128):
+            d = Decision(rng)
+            d.state = list(others)
+            d.persist_limit = 255
+            if count == 0:
+                # a suspect channel that agrees keeps no count
+                d.state[chan] = SUSPECT
+                d.persist[chan] = rng.randrange(1, 256)
+            else:
+                d.demand_attr = 1 << chan
+                d.demand_major = 0xF ^ (1 << chan)
+            if count > 1:
+                d.state[chan] = SUSPECT
+                d.persist[chan] = count - 1
+            live = health_live(rng)
+            live.rx = [(1 << 11) | (1 << 10)] * NUM_CHAN
+            live.hash_attr = 0
+            live.isolate = live.resync = live.restart = 0
+            live.demand_attr = 1 << chan
+            live.demand_major = 0xF ^ (1 << chan)
+            live.input_attr = live.analog_attr = 0
+            rows += [d, live]
+        # without a majority a probation count is kept as it is
+        for count in (0, 1, 2, 4, 5, 8, 10, 15):
+            d = Decision(rng)
+            d.state = list(others)
+            if count:
+                d.state[chan] = PROBATION
+                d.probation[chan] = count - 1
+            else:
+                d.state[chan] = RESYNC
+                d.committed = 1
+                d.resync_chan = chan
+            live = health_live(rng)
+            live.rx = [(1 << 11) | (1 << 10)] * NUM_CHAN
+            live.hash_attr = live.demand_attr = live.input_attr = live.analog_attr = 0
+            live.isolate = live.resync = live.restart = 0
+            live.demand_major = 0xF
+            live.hash_major = 0xF if count in (1, 2, 4, 8) else 1 << chan
+            rows += [d, live]
     return rows
 
 
@@ -450,7 +500,7 @@ def select(unit, netlist, liberty, rows, jobs):
     # in the table than in the candidate run.
     wanted = np.where(found.any(axis=1), COVER, 0)
     kept = []
-    while len(kept) < MAX_ROWS:
+    while len(kept) < len(rows):
         gains = found[wanted > 0].sum(axis=0)
         gains[kept] = 0
         best = int(np.argmax(gains))
@@ -458,11 +508,26 @@ def select(unit, netlist, liberty, rows, jobs):
             break
         kept.append(best)
         wanted -= found[:, best] & (wanted > 0)
+    if unit == 'health':
+        kept = with_predecessors(kept, [row[3] >> 101 == 0 for row in table])
+    kept = kept[:MAX_ROWS]
     print(f'{unit}: {len(rows)} candidates show {int(found.any(axis=1).sum())} of '
           f'{len(faults)} faults, {len(kept)} rows kept', file=sys.stderr)
     if unit == 'health':
         kept = bank_rows(net, table, kept)
     return kept
+
+
+def with_predecessors(kept, live):
+    """kept with the rows before each row from the live state, back to the decision that
+    left that state, each ahead of the row that needs it."""
+    closed = []
+    for index in kept:
+        chain = [index]
+        while chain[-1] > 0 and live[chain[-1]]:
+            chain.append(chain[-1] - 1)
+        closed += [i for i in reversed(chain) if i not in closed]
+    return closed
 
 
 def bank_pairs(values):
@@ -495,8 +560,9 @@ def bank_rows(net, table, kept):
 
 
 def exchange_rows(netlist, liberty, table):
-    """Table rows that end with an exchange pair, so that every bank value that occurs in the
-    table is carried in some pair."""
+    """Table rows that end with an exchange pair, so that every bank bit carries both values
+    in some pair."""
+    import numpy as np
     import stuck_at  # noqa: E402
 
     net = stuck_at.Netlist(netlist, liberty)
@@ -510,9 +576,11 @@ def exchange_rows(netlist, liberty, table):
         chosen.append(best)
         lacking &= ~pairs[best]
     bits = pairs.shape[1] // 2
-    both = int((pairs[:, :bits].any(axis=0) & pairs[:, bits:].any(axis=0)).sum())
-    print(f'health: {len(chosen)} exchange rows, {both} of {bits} bank bits take both values '
-          f'in the table', file=sys.stderr)
+    both = pairs[:, :bits].any(axis=0) & pairs[:, bits:].any(axis=0)
+    print(f'health: {len(chosen)} exchange rows, {int(both.sum())} of {bits} bank bits take '
+          f'both values in the table', file=sys.stderr)
+    if not both.all():
+        sys.exit(f'bank bits {list(np.flatnonzero(~both))} hold one value in every table row')
     return sorted(chosen)
 
 
