@@ -2521,7 +2521,7 @@ measured, the checks not yet run and the weaknesses found so far.
        end, and after each table row that asks for an exchange pair. The
        generator marks 20 of the 256 rows, chosen so that every one of
        the 145 bank bits of copy A holds both values inside a pair
-       (``make selftest-table``, 44 seconds on three cores). A
+       (``make selftest-table``, 47 seconds on three cores). A
        whole-table health job therefore takes 812 clocks, 40 more than a
        voter job. The fault simulation runs the job from two start
        states and counts a fault only when both detect it. The first is
@@ -2532,43 +2532,49 @@ measured, the checks not yet run and the weaknesses found so far.
        a result with a nonzero dropped-record count in the bank, because
        live decisions never drop a record.
 
-       The health manager reaches 88.76% of copy A (17,394 of 19,596
-       faults) and 89.58% of copy B (18,002 of 20,096), every fault class
+       The health manager reaches 88.96% of copy A (17,432 of 19,596
+       faults) and 89.52% of copy B (17,989 of 20,096), every fault class
        counted (``make stuck-at-health-a stuck-at-health-b``). From the
-       reset state alone the figures are 88.84% and 89.64%, and from the
-       degraded state 89.33% and 90.10%. Copy A leaves 1,084 faults of
-       logic, 593 of the reset, 325 at gates that read a live input pin
-       or the state port, 146 of the live input pins, 45 of a tied-low
-       net, 8 not compared and 1 of the test enable, and copy B 1,175,
-       593, 126, 146, 45, 8 and 1 of the same classes.
+       reset state alone the figures are 89.06% and 89.60%, and from the
+       degraded state 89.45% and 89.94%. Copy A leaves 1,066 faults of
+       logic, 593 of the reset, 306 at gates that read a live input pin
+       or the state port, 145 of the live input pins, 45 of a tied-low
+       net, 8 not compared and 1 of the test enable, and copy B 1,199,
+       593, 116, 145, 45, 8 and 1 of the same classes.
 
        No self-test can reach the reset pins stuck at their inactive
        value, the test enable stuck at 1, the tied net, the lines without
        a path to a compared output, and the live and configuration input
        pins, which are zero or static while a job runs (a stuck live pin
        of one copy shows at the comparator in live operation instead).
-       Of the logic faults of copy A, 299 (311 of copy B) feed only the
-       bank. They sit on the path that holds the bank, which carries the
-       live state of the job's start during the job and the previous
-       job's last result between jobs, so from the reset state each bank
-       bit holds one value and no table shows the other polarity. Another
-       623 (529) feed only the sample register. Of those of copy A, 362
-       lie in fields that the decision reads only on the clock after
-       sampling (persistence and probation counts, persistence limit and
-       auto-resync bits), 126 of them on the branch that holds such a
-       field, which no pattern can show. These subclasses were found by
-       tracing the netlists from the lists that ``--undetected`` writes.
+       Of the logic faults, 303 of copy A and 315 of copy B feed only the
+       bank. For copy A, 267 of them sit on the inputs that hold a bank
+       bit between exchanges. Those inputs carry the live state of the
+       job's start during a job and the previous job's last result
+       between jobs, so from the reset state each bank bit holds one value
+       and no table shows the other polarity. Another 521 faults of copy
+       A and 477 of copy B feed only the sample register. Of those of
+       copy A, 292 lie in fields that the decision reads only on the
+       clock after sampling (persistence and probation counts,
+       persistence limit and auto-resync bits), 126 of them on the branch
+       that holds such a field, which no pattern can show. These
+       subclasses were found by tracing the netlists from the lists that
+       ``--undetected`` writes.
 
-       More candidate rows do not raise the figure. A table chosen from
-       1,536 candidates (``--candidates 1536`` of the generator, otherwise
-       run as ``make selftest-table`` runs it) gave 88.64% of copy A and
-       89.63% of copy B, so the generator keeps 768. The voter rows are unchanged, and the voter reaches
-       91.27% of copy A (4,456 of 4,882) and 92.17% of copy B (5,040 of
-       5,468) (``make stuck-at-voter-a stuck-at-voter-b``), the same from
-       reset as before. Its second start state follows a live 2oo4 vote
-       word, from which it reaches 91.97% and 92.79%. It leaves the
-       stuck-at-0 of the 176 live input pins, 248 reset faults and 2 of
-       the test enable, and copy B also 2 of logic.
+       Two further attempts were made on the table. Decisions that run
+       from a live persistence or probation count, each kept with the
+       decision that leaves that count, raised copy A from 88.76% to the
+       figure above and lowered copy B from 89.58%. A table chosen from
+       1,536 candidates instead of 768 (``--candidates 1536`` of the
+       generator, otherwise as ``make selftest-table`` runs it) gave
+       88.64% and 89.63% before those decisions were added, so the
+       generator keeps 768. The voter rows are unchanged, and the voter
+       reaches 91.27% of copy A (4,456 of 4,882) and 92.17% of copy B
+       (5,040 of 5,468) (``make stuck-at-voter-a stuck-at-voter-b``), the
+       same from reset as before. Its second start state follows a live
+       2oo4 vote word, from which it reaches 91.97% and 92.79%. It leaves
+       the stuck-at-0 of the 176 live input pins, 248 reset faults and 2
+       of the test enable, and copy B also 2 of logic.
 
        From each start state the fault-free copies of each unit never
        differ on any clock after reset (``make stuck-at-pair-voter
