@@ -424,6 +424,8 @@ class SegmentSim:
         self.flops = np.array(netlist.flops)
         self.data_locs = np.array([loc for name in COMPARED[unit]
                                    for _, loc in sorted(netlist.ports[name].items())])
+        # every clock drives every input, so that no value is left over from a clock before
+        names = sorted({name for values in job.clocks for name in values})
         # segments of one length share a simulation
         self.groups = []
         lengths = sorted({end - begin for begin, end in self.segments})
@@ -435,7 +437,7 @@ class SegmentSim:
             for clock in range(length):
                 values = [job.clocks[self.segments[k][0] + clock] for k in members]
                 locs, planes = [], []
-                for name in sorted({n for v in values for n in v}):
+                for name in names:
                     for bit, loc in netlist.ports[name].items():
                         bits = np.array([(v.get(name, 0) >> bit) & 1 for v in values], dtype=bool)
                         locs.append(loc)
