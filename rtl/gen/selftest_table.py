@@ -16,7 +16,9 @@ netlist of copy A of each unit (dv/selftest/stuck_at.py, in its own venv), with
 the comparator as the only point of observation, and the rows whose step shows
 each fault are noted. Rows are then kept greedily until every fault shown is
 shown by COVER kept rows or the table is full, and the table is filled to its
-256 rows with the other candidates. The rows stay in candidate order.
+256 rows with the other candidates. A row from the live state is kept with the
+rows before it back to the decision that leaves its state. The rows stay in
+candidate order.
 
 A row can end its step with an exchange pair, which carries its result through the
 health manager's saved bank and back. The bank contents of every table row are
@@ -395,7 +397,6 @@ def live_counts(rng):
     return rows
 
 
-
 def persist_edges(rng):
     """Each channel against the persistence limit, with the compare decided at each bit."""
     rows = []
@@ -510,11 +511,11 @@ def select(unit, netlist, liberty, rows, jobs):
         wanted -= found[:, best] & (wanted > 0)
     if unit == 'health':
         kept = with_predecessors(kept, [row[3] >> 101 == 0 for row in table])
+        extra = bank_rows(net, table, kept[:MAX_ROWS])
+        kept = [i for i in kept if i not in extra][:MAX_ROWS - len(extra)] + extra
     kept = kept[:MAX_ROWS]
     print(f'{unit}: {len(rows)} candidates show {int(found.any(axis=1).sum())} of '
           f'{len(faults)} faults, {len(kept)} rows kept', file=sys.stderr)
-    if unit == 'health':
-        kept = bank_rows(net, table, kept)
     return kept
 
 
@@ -537,26 +538,21 @@ def bank_pairs(values):
 
 
 def bank_rows(net, table, kept):
-    """kept, followed by candidates that give the bank values that kept lacks."""
+    """Candidates that give the bank values that the kept rows lack."""
     import stuck_at  # noqa: E402
 
     pairs = bank_pairs(stuck_at.bank_values(net, table))
-    kept = list(kept)
     lacking = ~pairs[kept].any(axis=0) & pairs.any(axis=0)
-    added = 0
-    while lacking.any() and len(kept) < MAX_ROWS:
+    extra = []
+    while lacking.any():
         gains = pairs[:, lacking].sum(axis=1)
-        gains[kept] = 0
         best = int(gains.argmax())
-        if gains[best] == 0:
-            break
-        kept.append(best)
+        extra.append(best)
         lacking &= ~pairs[best]
-        added += 1
-    print(f'health: {added} more rows kept for bank values, '
+    print(f'health: {len(extra)} more rows kept for bank values, '
           f'{int(pairs.any(axis=0).sum())} of {pairs.shape[1]} bank values occur in the '
           f'candidates', file=sys.stderr)
-    return kept
+    return extra
 
 
 def exchange_rows(netlist, liberty, table):
