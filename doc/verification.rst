@@ -2521,7 +2521,7 @@ measured, the checks not yet run and the weaknesses found so far.
        end, and after each table row that asks for an exchange pair. The
        generator marks 20 of the 256 rows, chosen so that every one of
        the 145 bank bits of copy A holds both values inside a pair
-       (``make selftest-table``, 47 seconds on three cores). A
+       (``make selftest-table``, 24 seconds on three cores). A
        whole-table health job therefore takes 812 clocks, 40 more than a
        voter job. The fault simulation runs the job from two start
        states and counts a fault only when both detect it. The first is
@@ -2584,6 +2584,11 @@ measured, the checks not yet run and the weaknesses found so far.
        run/unit/selftest``, ``make run/unit/health``), and the selftest
        bench's whole-table health job also takes 812 clocks with 20
        exchange pairs. The top-level tests were not run on this table.
+       The slower method behind ``--settle`` of
+       ``dv/selftest/stuck_at.py``, which simulates one fault at a time
+       with the rows side by side, left the same faults of copy A as the
+       default method on a six-row job with two exchange pairs from the
+       reset state (``--first 59 --count 6 --start reset``).
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on
