@@ -16,7 +16,15 @@ netlist of copy A of each unit (dv/selftest/stuck_at.py, in its own venv), with
 the comparator as the only point of observation, and the rows whose step shows
 each fault are noted. Rows are then kept greedily until every fault shown is
 shown by COVER kept rows or the table is full, and the table is filled to its
-256 rows with the other candidates. The rows stay in candidate order.
+256 rows with the other candidates. A row from the live state is kept with the
+rows before it back to the decision that leaves its state. The rows stay in
+candidate order.
+
+A row can end its step with an exchange pair, which carries its result through the
+health manager's saved bank and back. The bank contents of every table row are
+taken from a fault-free run of the table on the same netlist, and exchange rows
+are chosen greedily until every bank bit holds both values in some pair. Candidate
+rows are kept ahead of the fill for bank values that the kept rows lack.
 """
 
 import argparse
@@ -30,6 +38,8 @@ SEED = 0x5E1F
 CANDIDATES = 768
 MAX_ROWS = 256
 COVER = 3
+# exchange rows of a table made without the netlists
+XCHG_EVERY = 8
 
 ACTIVE, SUSPECT, ISOLATED, RESYNC, PROBATION = 1, 2, 3, 4, 5
 STATES = (ACTIVE, SUSPECT, ISOLATED, RESYNC, PROBATION)
@@ -333,7 +343,57 @@ def health_directed(rng):
         rows.append(d)
     # decisions from the live state
     rows += [health_live(rng) for _ in range(32)]
-    rows += persist_edges(rng) + probation_edges(rng) + live_runs(rng)
+    rows += persist_edges(rng) + probation_edges(rng) + live_runs(rng) + live_counts(rng)
+    return rows
+
+
+def live_counts(rng):
+    """A decision that leaves one channel's persistence or probation count at a chosen value,
+    then a decision from the live state that uses that count."""
+    rows = []
+    for chan in range(NUM_CHAN):
+        others = [ACTIVE] * NUM_CHAN
+        # the live persistence limit is the reset value of 3
+        for count in (0, 1, 2, 4, 8, 16, 32, 64, 128):
+            d = Decision(rng)
+            d.state = list(others)
+            d.persist_limit = 255
+            if count == 0:
+                # a suspect channel that agrees keeps no count
+                d.state[chan] = SUSPECT
+                d.persist[chan] = rng.randrange(1, 256)
+            else:
+                d.demand_attr = 1 << chan
+                d.demand_major = 0xF ^ (1 << chan)
+            if count > 1:
+                d.state[chan] = SUSPECT
+                d.persist[chan] = count - 1
+            live = health_live(rng)
+            live.rx = [(1 << 11) | (1 << 10)] * NUM_CHAN
+            live.hash_attr = 0
+            live.isolate = live.resync = live.restart = 0
+            live.demand_attr = 1 << chan
+            live.demand_major = 0xF ^ (1 << chan)
+            live.input_attr = live.analog_attr = 0
+            rows += [d, live]
+        # without a majority a probation count is kept as it is
+        for count in (0, 1, 2, 4, 5, 8, 10, 15):
+            d = Decision(rng)
+            d.state = list(others)
+            if count:
+                d.state[chan] = PROBATION
+                d.probation[chan] = count - 1
+            else:
+                d.state[chan] = RESYNC
+                d.committed = 1
+                d.resync_chan = chan
+            live = health_live(rng)
+            live.rx = [(1 << 11) | (1 << 10)] * NUM_CHAN
+            live.hash_attr = live.demand_attr = live.input_attr = live.analog_attr = 0
+            live.isolate = live.resync = live.restart = 0
+            live.demand_major = 0xF
+            live.hash_major = 0xF if count in (1, 2, 4, 8) else 1 << chan
+            rows += [d, live]
     return rows
 
 
@@ -441,7 +501,7 @@ def select(unit, netlist, liberty, rows, jobs):
     # in the table than in the candidate run.
     wanted = np.where(found.any(axis=1), COVER, 0)
     kept = []
-    while len(kept) < MAX_ROWS:
+    while len(kept) < len(rows):
         gains = found[wanted > 0].sum(axis=0)
         gains[kept] = 0
         best = int(np.argmax(gains))
@@ -449,9 +509,75 @@ def select(unit, netlist, liberty, rows, jobs):
             break
         kept.append(best)
         wanted -= found[:, best] & (wanted > 0)
+    if unit == 'health':
+        kept = with_predecessors(kept, [row[3] >> 101 == 0 for row in table])
+        extra = bank_rows(net, table, kept[:MAX_ROWS])
+        kept = [i for i in kept if i not in extra][:MAX_ROWS - len(extra)] + extra
+    kept = kept[:MAX_ROWS]
     print(f'{unit}: {len(rows)} candidates show {int(found.any(axis=1).sum())} of '
           f'{len(faults)} faults, {len(kept)} rows kept', file=sys.stderr)
     return kept
+
+
+def with_predecessors(kept, live):
+    """kept with the rows before each row from the live state, back to the decision that
+    left that state, each ahead of the row that needs it."""
+    closed = []
+    for index in kept:
+        chain = [index]
+        while chain[-1] > 0 and live[chain[-1]]:
+            chain.append(chain[-1] - 1)
+        closed += [i for i in reversed(chain) if i not in closed]
+    return closed
+
+
+def bank_pairs(values):
+    """Rows by (bank bit, value) pairs, the pair set where the row's bank holds that value."""
+    import numpy as np
+    return np.concatenate([~values, values], axis=1)
+
+
+def bank_rows(net, table, kept):
+    """Candidates that give the bank values that the kept rows lack."""
+    import stuck_at  # noqa: E402
+
+    pairs = bank_pairs(stuck_at.bank_values(net, table))
+    lacking = ~pairs[kept].any(axis=0) & pairs.any(axis=0)
+    extra = []
+    while lacking.any():
+        gains = pairs[:, lacking].sum(axis=1)
+        best = int(gains.argmax())
+        extra.append(best)
+        lacking &= ~pairs[best]
+    print(f'health: {len(extra)} more rows kept for bank values, '
+          f'{int(pairs.any(axis=0).sum())} of {pairs.shape[1]} bank values occur in the '
+          f'candidates', file=sys.stderr)
+    return extra
+
+
+def exchange_rows(netlist, liberty, table):
+    """Table rows that end with an exchange pair, so that every bank bit carries both values
+    in some pair."""
+    import numpy as np
+    import stuck_at  # noqa: E402
+
+    net = stuck_at.Netlist(netlist, liberty)
+    rows = [(0, health_in, cfg, state, 0) for _, (health_in, _), (cfg, _), (state, _) in table]
+    pairs = bank_pairs(stuck_at.bank_values(net, rows))
+    lacking = pairs.any(axis=0)
+    chosen = []
+    while lacking.any():
+        gains = pairs[:, lacking].sum(axis=1)
+        best = int(gains.argmax())
+        chosen.append(best)
+        lacking &= ~pairs[best]
+    bits = pairs.shape[1] // 2
+    both = pairs[:, :bits].any(axis=0) & pairs[:, bits:].any(axis=0)
+    print(f'health: {len(chosen)} exchange rows, {int(both.sum())} of {bits} bank bits take '
+          f'both values in the table', file=sys.stderr)
+    if not both.all():
+        sys.exit(f'bank bits {list(np.flatnonzero(~both))} hold one value in every table row')
+    return sorted(chosen)
 
 
 def power_of_two(count):
@@ -476,10 +602,12 @@ def assemble(votes, healths, vote_kept, health_kept, size):
     return [(v,) + h for v, h in zip(vote_rows, health_rows)]
 
 
-def render(table, selected):
+def render(table, exchanges, selected):
     last = len(table) - 1
-    how = ('rows chosen by fault simulation of the synthesized copies A (make selftest-table)'
-           if selected else 'rows in candidate order, without fault simulation')
+    how = ('rows and exchange pairs chosen by fault simulation of the synthesized copies A '
+           '(make selftest-table)' if selected else
+           f'rows in candidate order, without fault simulation, an exchange pair every '
+           f'{XCHG_EVERY} rows')
     lines = [
         '// generated by rtl/gen/selftest_table.py, do not edit',
         f'// {how}',
@@ -493,7 +621,8 @@ def render(table, selected):
         '    output vote_in_t            vote_o,',
         '    output health_in_t          health_in_o,',
         '    output health_cfg_t         health_cfg_o,',
-        '    output health_state_t       health_state_o',
+        '    output health_state_t       health_state_o,',
+        '    output logic                health_xchg_o',
         ');',
         '',
         f"  assign last_o = 8'd{last};",
@@ -503,6 +632,7 @@ def render(table, selected):
         "    health_in_o    = '0;",
         "    health_cfg_o   = '0;",
         "    health_state_o = '0;",
+        "    health_xchg_o  = 1'b0;",
         '    case (index_i)',
     ]
     for index, row in enumerate(table):
@@ -513,6 +643,10 @@ def render(table, selected):
             f"        health_in_o    = health_in_t'({values[1]});",
             f"        health_cfg_o   = health_cfg_t'({values[2]});",
             f"        health_state_o = health_state_t'({values[3]});",
+        ]
+        if index in exchanges:
+            lines.append("        health_xchg_o  = 1'b1;")
+        lines += [
             '      end',
         ]
     lines += [
@@ -551,10 +685,13 @@ def main():
     else:
         vote_kept = list(range(64))
         health_kept = list(range(64))
-    size = args.rows
+    table = assemble(votes, healths, vote_kept, health_kept, args.rows)
+    if args.select:
+        exchanges = exchange_rows(args.select[1], args.liberty, table)
+    else:
+        exchanges = list(range(XCHG_EVERY - 1, len(table), XCHG_EVERY))
     with open(args.output, 'w') as handle:
-        handle.write(render(assemble(votes, healths, vote_kept, health_kept, size),
-                            bool(args.select)))
+        handle.write(render(table, set(exchanges), bool(args.select)))
 
 
 if __name__ == '__main__':
