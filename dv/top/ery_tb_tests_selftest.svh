@@ -637,5 +637,172 @@
     expect_no_trip("after the acknowledge");
   endtask
 
+  // health jobs with exchange rows between live decisions
+  localparam int unsigned RestoreJobs = 5;
+  localparam int unsigned RestoreWholeBudget = 2000;
+  localparam int unsigned RestoreShortBudget = 200;
+
+  int unsigned restore_first[RestoreJobs];
+  int unsigned restore_count[RestoreJobs];
+  int unsigned restore_target[RestoreJobs];
+
+  // Budgets cover every row even if every row carried an exchange pair, so every job passes.
+  task automatic write_restore_jobs();
+    restore_first[0] = 0;
+    restore_count[0] = 0;
+    restore_target[0] = SelftestHealth;
+    for (int j = 1; j < RestoreJobs; j++) begin
+      restore_count[j] = 4 + 5 * j;
+      restore_first[j] = (seed * 37 + 61 * j) % (SelftestRows - restore_count[j]);
+      restore_target[j] = (j == RestoreJobs - 1) ? 3 : SelftestHealth;
+    end
+    for (int j = 0; j < RestoreJobs; j++) begin
+      write_job(j, job_word0(JOB_SELFTEST, restore_target[j],
+                             {8'(restore_count[j]), 8'(restore_first[j])}),
+                job_word1(1, (j == 0) ? RestoreWholeBudget : RestoreShortBudget, 1));
+    end
+  endtask
+
+  // the live registers against the model while the jobs of this boundary run, and after them
+  task automatic wait_restore_jobs(int unsigned cycle, diag_totals_t earlier);
+    diag_totals_t later;
+    logic [31:0] status;
+    logic [31:0] data;
+    logic [31:0] expected;
+    longint unsigned deadline;
+    int unsigned differences;
+    bit done;
+
+    expected = '0;
+    for (int c = 0; c < NumChan; c++) expected[4*c+:3] = u_model.state[c];
+    deadline = tick_clock(cycle + 1) + cfg_win_open;
+    differences = 0;
+    done = 1'b0;
+    while (!done && clk_count < deadline) begin
+      reg_read(RegChanState, data);
+      if (data !== expected) begin
+        differences++;
+        if (differences <= 4) begin
+          tb_fail($sformatf("cycle %0d: CHAN_STATE read %08h during the jobs, model %08h", cycle,
+                            data, expected));
+        end
+      end
+      reg_read(RegDegraded, data);
+      if (data !== u_model.degraded_remaining) begin
+        differences++;
+        if (differences <= 4) begin
+          tb_fail($sformatf("cycle %0d: DEGRADED read %0d during the jobs, model %0d", cycle, data,
+                            u_model.degraded_remaining));
+        end
+      end
+      reg_read(RegDiagStatus, status);
+      reg_read(RegDiagRuns, data);
+      done = !status[0] && data - earlier.runs >= RestoreJobs;
+    end
+    if (!done) begin
+      tb_fail($sformatf("cycle %0d: health jobs not finished before the next window", cycle));
+      return;
+    end
+
+    read_totals(later);
+    expect_count("DIAG_RUNS", earlier.runs, later.runs, RestoreJobs, RestoreJobs);
+    expect_count("DIAG_PASS", earlier.pass, later.pass, RestoreJobs, RestoreJobs);
+    expect_count("DIAG_OVERRUN", earlier.overrun, later.overrun, 0, 0);
+    expect_count("DIAG_FAIL", earlier.fail, later.fail, 0, 0);
+    expect_count("DIAG_NOT_RUN", earlier.not_run, later.not_run, 0, 0);
+
+    // restored state before the next decision
+    check_status();
+  endtask
+
+  // one decision and the jobs after it
+  task automatic restore_round();
+    diag_totals_t earlier;
+    int unsigned cycle;
+    save_prior();
+    read_totals(earlier);
+    next_cycle(cycle);
+    $display("cycle %0d: mode %0d, states %0d %0d %0d %0d, degraded %0d", cycle, u_model.mode,
+             u_model.state[0], u_model.state[1], u_model.state[2], u_model.state[3],
+             u_model.degraded_remaining);
+    wait_restore_jobs(cycle, earlier);
+    check_round_records(cycle, 0);
+  endtask
+
+  task automatic test_selftest_restore();
+    int unsigned cycle;
+    int unsigned rounds;
+    int unsigned rejoining;
+    int unsigned suspect;
+    int unsigned survivor;
+    logic [31:0] data;
+
+    rejoining = rotate(0);
+    suspect = rotate(1);
+    survivor = rotate(3);
+    write_restore_jobs();
+    load_jobs();
+    ring_read_batch();
+    while (u_model.eval_cycle < u_model.job_commit_cycle) next_cycle(cycle);
+
+    // start-up probation, tripped from reset
+    rounds = 0;
+    while (voting_count() == 0 && rounds < ProbationCycles + 4) begin
+      restore_round();
+      rounds++;
+    end
+    if (voting_count() == 0) begin
+      tb_fail("no channel left start-up probation");
+      return;
+    end
+    acknowledge(0);
+
+    // 2oo4
+    repeat (2) restore_round();
+    if (u_model.mode != MODE_2OO4) tb_fail("the model is not in 2oo4");
+
+    // 2oo3 with one channel isolated
+    chan_cmd(4'(1 << rejoining), CMD_ISOLATE);
+    scramble_state[rejoining] = 1'b1;
+    repeat (2) restore_round();
+    expect_state(rejoining, CH_ISOLATED, "isolate command");
+    if (u_model.mode != MODE_2OO3) tb_fail("the model is not in 2oo3");
+
+    // a rejoining channel through resync into probation, and a SUSPECT channel
+    set_core(CorePersistLimit, 200);
+    demand_flip_word[suspect] = 5;
+    demand_flip_mask[suspect] = 32'h0010_0000;
+    chan_cmd(4'(1 << rejoining), CMD_RESYNC);
+    rounds = 0;
+    while (u_model.state[rejoining] != CH_PROBATION && rounds < 8) begin
+      restore_round();
+      rounds++;
+    end
+    expect_state(rejoining, CH_PROBATION, "resync");
+    repeat (3) restore_round();
+    expect_state(rejoining, CH_PROBATION, "probation");
+    expect_state(suspect, CH_SUSPECT, "demand dissent");
+    if (u_model.probation[rejoining] == 0) tb_fail("the probation count did not rise");
+
+    // 1oo1 with the degraded timer near its end
+    demand_flip_mask[suspect] = '0;
+    set_core(CoreDegradedCycles, 4);
+    restore_round();
+    chan_cmd(~4'(1 << survivor), CMD_ISOLATE);
+    rounds = 0;
+    do begin
+      restore_round();
+      rounds++;
+    end while (u_model.degraded_remaining > 1 && rounds < 6);
+    if (u_model.mode != MODE_1OO1) tb_fail("the model did not reach 1oo1");
+    if (u_model.degraded_remaining != 1) begin
+      tb_fail($sformatf("degraded timer at %0d, expected 1", u_model.degraded_remaining));
+    end
+    reg_read(RegTripCause, data);
+    if (data[TC_DUP]) tb_fail("TC_DUP latched during the health jobs");
+    expect_no_trip("health jobs in 1oo1");
+  endtask
+
   `ERY_TB_TEST("selftest_stop", begin cycle_limit = 70; test_selftest_stop(); end)
   `ERY_TB_TEST("selftest_dr17", test_selftest_dr17())
+  `ERY_TB_TEST("selftest_restore", begin cycle_limit = 80; test_selftest_restore(); end)
