@@ -1,8 +1,32 @@
   // health self-test timing
   localparam int unsigned SelftestStepClocks = 3;
-  localparam int unsigned SelftestStepBudget = 8;
+  localparam int unsigned SelftestPairClocks = 2;
+  localparam int unsigned SelftestStepBudget = 9;
   localparam int unsigned SelftestRows = 256;
   localparam int unsigned SelftestHealth = 2;
+
+  // the rows that end with an exchange pair, read from the pattern table as data
+  logic [7:0] pair_row;
+  logic pair_flag;
+  bit selftest_pair[SelftestRows];
+
+  ery_selftest_table u_pair_table (
+      .index_i       (pair_row),
+      .last_o        (),
+      .vote_o        (),
+      .health_in_o   (),
+      .health_cfg_o  (),
+      .health_state_o(),
+      .health_xchg_o (pair_flag)
+  );
+
+  initial begin
+    for (int r = 0; r < SelftestRows; r++) begin
+      pair_row = 8'(r);
+      #1ps;
+      selftest_pair[r] = pair_flag;
+    end
+  end
 
   // status registers of the latest evaluation, read over APB
   typedef struct packed {
@@ -104,18 +128,42 @@
     totals.not_run &= 32'hFFFF;
   endtask
 
-  // steps of a health job within its budget
-  function automatic int unsigned selftest_steps(int unsigned count, int unsigned budget);
+  // Steps of a health job within its budget. A step starts only while the clock before it has
+  // at least SelftestStepBudget clocks of budget left, and the first of these clocks is the
+  // opening exchange, one after the start.
+  function automatic int unsigned selftest_steps(int unsigned first, int unsigned count,
+                                                 int unsigned budget);
     int unsigned rows;
     int unsigned steps;
+    int unsigned used;
     rows = (count == 0) ? SelftestRows : count;
-    if (budget < SelftestStepBudget) return 0;
-    steps = (budget - SelftestStepBudget) / SelftestStepClocks + 1;
-    return (steps < rows) ? steps : rows;
+    if (budget < SelftestStepBudget + 1) return 0;
+    used = 1;
+    steps = 0;
+    while (steps < rows && budget - used >= SelftestStepBudget) begin
+      used += SelftestStepClocks;
+      if (selftest_pair[(first + steps) % SelftestRows]) used += SelftestPairClocks;
+      steps++;
+    end
+    return steps;
   endfunction
 
-  function automatic bit selftest_passes(int unsigned count, int unsigned budget);
-    return selftest_steps(count, budget) == ((count == 0) ? SelftestRows : count);
+  function automatic bit selftest_passes(int unsigned first, int unsigned count,
+                                         int unsigned budget);
+    return selftest_steps(first, count, budget) == ((count == 0) ? SelftestRows : count);
+  endfunction
+
+  // the smallest budget that runs every row of a health job
+  function automatic int unsigned selftest_budget(int unsigned first, int unsigned count);
+    int unsigned rows;
+    int unsigned used;
+    rows = (count == 0) ? SelftestRows : count;
+    used = 1;
+    for (int unsigned r = 0; r + 1 < rows; r++) begin
+      used += SelftestStepClocks;
+      if (selftest_pair[(first + r) % SelftestRows]) used += SelftestPairClocks;
+    end
+    return used + SelftestStepBudget;
   endfunction
 
   // unread records of the ring, oldest first
@@ -152,7 +200,7 @@
   endfunction
 
   // The CRC job goes first so that the state can be read before the health jobs start.
-  localparam int unsigned StopJobsMax = 32;
+  localparam int unsigned StopJobsMax = 64;
   localparam int unsigned StopFillerBudget = 4000;
   localparam int unsigned StopSweepRows = 3;
 
@@ -161,26 +209,90 @@
   int unsigned stop_budget[StopJobsMax];
   int unsigned stop_first[StopJobsMax];
 
+  function automatic int unsigned pair_rows(int unsigned first, int unsigned count);
+    int unsigned pairs;
+    pairs = 0;
+    for (int unsigned r = 0; r < ((count == 0) ? SelftestRows : count); r++) begin
+      if (selftest_pair[(first + r) % SelftestRows]) pairs++;
+    end
+    return pairs;
+  endfunction
+
+  // A window of two pair rows and a plain one is preferred, so that stops fall after a pair and
+  // after a plain step in the same job.
+  function automatic int unsigned pair_window(int unsigned start);
+    int unsigned best;
+    int unsigned best_score;
+    int unsigned score;
+    int unsigned row;
+    best = start % (SelftestRows - StopSweepRows);
+    best_score = 0;
+    for (int unsigned i = 0; i < SelftestRows - StopSweepRows; i++) begin
+      row = (start + i) % (SelftestRows - StopSweepRows);
+      case (pair_rows(row, StopSweepRows))
+        1: score = 1;
+        2: score = 3;
+        3: score = 2;
+        default: score = 0;
+      endcase
+      if (score > best_score) begin
+        best = row;
+        best_score = score;
+      end
+    end
+    return best;
+  endfunction
+
+  // health jobs stopped at every clock of a window with exchange pairs, and one-row jobs on a
+  // pair row around the smallest budget
+  function automatic void plan_pair_jobs(int unsigned first);
+    int unsigned window;
+    int unsigned row;
+    if (pair_rows(0, 0) == 0) begin
+      $display("the pattern table has no exchange row, so no job stops after a pair");
+      return;
+    end
+    window = pair_window(first + 29);
+    for (int b = 1; b <= selftest_budget(window, StopSweepRows) + 2; b++) begin
+      stop_count[stop_jobs] = StopSweepRows;
+      stop_budget[stop_jobs] = b;
+      stop_first[stop_jobs] = window;
+      stop_jobs++;
+    end
+    row = (first + 131) % SelftestRows;
+    while (!selftest_pair[row]) row = (row + 1) % SelftestRows;
+    for (int b = SelftestStepBudget - 1; b <= SelftestStepBudget + 2; b++) begin
+      stop_count[stop_jobs] = 1;
+      stop_budget[stop_jobs] = b;
+      stop_first[stop_jobs] = row;
+      stop_jobs++;
+    end
+    $display("the pattern table has %0d exchange rows; pair window from row %0d with %0d, pair row %0d",
+             pair_rows(0, 0), window, pair_rows(window, StopSweepRows), row);
+  endfunction
+
   function automatic void plan_stop_jobs(int unsigned first);
     stop_count[0] = 0;
     stop_budget[0] = StopFillerBudget;
     stop_first[0] = 0;
     stop_jobs = 1;
-    for (int b = 1; b <= SelftestStepClocks * StopSweepRows + SelftestStepBudget; b++) begin
+    for (int b = 1; b <= selftest_budget(first % (SelftestRows - StopSweepRows), StopSweepRows) + 2;
+         b++) begin
       stop_count[stop_jobs] = StopSweepRows;
       stop_budget[stop_jobs] = b;
       stop_first[stop_jobs] = first % (SelftestRows - StopSweepRows);
       stop_jobs++;
     end
-    for (int b = SelftestStepBudget - 2; b <= SelftestStepBudget + 1; b++) begin
+    for (int b = SelftestStepBudget - 1; b <= SelftestStepBudget + 2; b++) begin
       stop_count[stop_jobs] = 1;
       stop_budget[stop_jobs] = b;
       stop_first[stop_jobs] = (first + 97 + b) % SelftestRows;
       stop_jobs++;
     end
+    plan_pair_jobs(first);
     for (int b = 0; b < 2; b++) begin
       stop_count[stop_jobs] = 0;
-      stop_budget[stop_jobs] = SelftestStepClocks * (SelftestRows - 1) + SelftestStepBudget - 1 + b;
+      stop_budget[stop_jobs] = selftest_budget(0, 0) - 1 + b;
       stop_first[stop_jobs] = 0;
       stop_jobs++;
     end
@@ -271,7 +383,8 @@
         EV_DIAG_FAIL: begin
           job = record[6:0];
           if (record[57:52] != 2 || record[11:8] != JOB_SELFTEST || job == 0 || job >= stop_jobs ||
-              selftest_passes(stop_count[job], stop_budget[job]) || overrun_seen[job]) begin
+              selftest_passes(stop_first[job], stop_count[job], stop_budget[job]) ||
+              overrun_seen[job]) begin
             tb_fail($sformatf("cycle %0d: unexpected %s", cycle, u_rec.record_text(record)));
           end else begin
             overrun_seen[job] = 1'b1;
@@ -325,7 +438,7 @@
     overruns = 0;
     last_overrun = 0;
     for (int j = 1; j < stop_jobs; j++) begin
-      if (selftest_passes(stop_count[j], stop_budget[j])) passes++;
+      if (selftest_passes(stop_first[j], stop_count[j], stop_budget[j])) passes++;
       else begin
         overruns++;
         last_overrun = j;
@@ -409,6 +522,10 @@
     spare = rotate(1);
     survivor = rotate(3);
     plan_stop_jobs((seed * 53) % SelftestRows);
+    if (stop_jobs > StopJobsMax) begin
+      tb_fail($sformatf("%0d health jobs planned, room for %0d", stop_jobs, StopJobsMax));
+      return;
+    end
     write_stop_jobs();
     load_jobs();
     ring_read_batch();
@@ -523,7 +640,7 @@
 
   // health job across the tick (DR-17)
   task automatic test_selftest_dr17();
-    localparam int unsigned Budget = 1000;
+    localparam int unsigned Budget = 1300;
     localparam int unsigned FillerBudget = 3000;
     localparam int unsigned WinClose = 62_000;
     localparam int unsigned EndSlack = 12;
@@ -735,12 +852,18 @@
     int unsigned rejoining;
     int unsigned suspect;
     int unsigned survivor;
+    int unsigned pairs;
     logic [31:0] data;
 
     rejoining = rotate(0);
     suspect = rotate(1);
     survivor = rotate(3);
     write_restore_jobs();
+    pairs = 0;
+    for (int j = 0; j < RestoreJobs; j++) pairs += pair_rows(restore_first[j], restore_count[j]);
+    $display("the pattern table has %0d exchange rows, the jobs of a boundary step through %0d",
+             pair_rows(0, 0), pairs);
+    if (pair_rows(0, 0) != 0 && pairs == 0) tb_fail("no exchange row in the health jobs");
     load_jobs();
     ring_read_batch();
     while (u_model.eval_cycle < u_model.job_commit_cycle) next_cycle(cycle);
