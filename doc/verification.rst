@@ -1215,7 +1215,14 @@ apart, and any other difference fails the test.
        follow the step rule of the specification, no job fails,
        ``IRQ_STATUS`` shows no trip, mode or channel-state change, and
        the next decision, its ``EV_CHAN_STATE``, ``EV_MODE`` and
-       ``EV_CHAN_FAULT`` records and their times follow the model
+       ``EV_CHAN_FAULT`` records and their times follow the model.
+       When the table has exchange rows, a second three-row window that
+       holds at least one pair row, two if the table has such a window,
+       is swept the same way, and one-row jobs on a pair row take budgets
+       of 8 to 11, so that jobs stop after a pair as well as after a
+       plain step. With the table of 20 exchange rows seeds 0 and 1 pass
+       (``make run/top/selftest_stop:0``, ``make run/top/selftest_stop:1``),
+       and with the table without exchange rows seed 0 passes
    * - ``selftest_dr17``
      - as ``dr17_selftest_tick``, with a health job over the whole table
        and a budget of 1,000. Seed 0 places the tick in the middle of the
@@ -1223,6 +1230,22 @@ apart, and any other difference fails the test.
        on the last clocks of the job and confirms before it. The status
        registers of the decision other than the trip fields are read
        during the job and may not change
+   * - ``selftest_restore``
+     - a health job over the whole table and three shorter jobs, the
+       last with the voters, after every decision, with budgets that
+       cover a pair after every row so that every job passes. The
+       decisions run through start-up probation, 2oo4, 2oo3 with one
+       channel isolated, a channel rejoining through resync and probation
+       beside a SUSPECT channel, and 1oo1 with the degraded timer counting
+       down to 1. Channel states and the degraded timer are read while
+       the jobs run, every status register is checked against the model
+       after them and at the next decision with its records, and any
+       trip, overrun or failed job fails the test, which therefore catches
+       a dropped second exchange of every pair (DR-31). With the table of
+       20 exchange rows, of which the jobs of one boundary step through 25
+       or more, seeds 0 and 1 pass (``make run/top/selftest_restore:0``,
+       ``make run/top/selftest_restore:1``), and with the table without
+       exchange rows both seeds pass as well
    * - ``perf_jobs``
      - output latency with a full 128-job table
    * - ``trip_dup``
