@@ -503,9 +503,13 @@ module ery_health
 
   `ERY_ASSERT(OpenWithExchange_A, opening |-> exchange, clk_i, rst_ni)
   `ERY_ASSERT(CloseWithExchange_A, !test_en_i && test_q |-> exchange_q, clk_i, rst_ni)
-  // the saved state is never committed over and never stays in the live registers in a test
+  // The saved state is never committed over. In a test it waits in the live registers only
+  // for the held clock between the two exchanges of a pair.
   `ERY_ASSERT(CommitOverBank_A, test_en_i && commit |-> saved_in_bank_q, clk_i, rst_ni)
-  `ERY_ASSERT(SavedStateMoves_A, test_en_i && !saved_in_bank_q |-> exchange, clk_i, rst_ni)
+  `ERY_ASSERT(SavedStateMoves_A, test_en_i && !saved_in_bank_q && !exchange |-> exchange_q, clk_i,
+              rst_ni)
+  `ERY_ASSERT(SavedStateReturns_A, test_en_i && !saved_in_bank_q && !exchange |=> exchange, clk_i,
+              rst_ni)
   `ERY_ASSERT(JobEndsRestored_A, !test_en_i |-> !saved_in_bank_q, clk_i, rst_ni)
   // Records take their fields from the sample, which a test decision replaces. The top compares
   // the restored state with its copy of the live state of the clock before the job.

@@ -26,7 +26,10 @@ module ery_selftest
 
   // a health decision takes three clocks before the next may be sampled
   localparam int unsigned StepClocks = 3;
-  localparam int unsigned PairClocks = 2;
+  // The pair holds for one clock between its exchanges, so that the bank holds a decision's
+  // result while the live registers hold the saved state.
+  localparam int unsigned PairClocks = 3;
+  localparam logic [1:0] PairHoldPhase = 2'd1;
   // A voter result stays two clocks after the test port is released and the comparator flags
   // it one clock later. A health job has restored its live state by the end of the closing
   // exchange, so its drain is the clock that compares that state and the clock of the flag.
@@ -90,6 +93,7 @@ module ery_selftest
   logic                           step_fits;
   logic                           step_end;
   logic                           pair_end;
+  logic                           pair_hold;
   logic                           drain_end;
   state_e                         wind_down;
   logic                           decide;
@@ -108,6 +112,7 @@ module ery_selftest
   assign step_fits = budget_left_i >= step_budget;
   assign step_end = (state_q == ST_STEP) && (phase_q == 2'(StepClocks - 1));
   assign pair_end = (state_q == ST_PAIR) && (phase_q == 2'(PairClocks - 1));
+  assign pair_hold = (state_q == ST_PAIR) && (phase_q == PairHoldPhase);
   assign drain_end = (state_q == ST_DRAIN) &&
       (phase_q == (health_q ? 2'(HealthDrainClocks - 1) : 2'(VoterDrainClocks - 1)));
   assign decide = (state_q == ST_STEP) && (phase_q == '0);
@@ -246,16 +251,16 @@ module ery_selftest
   end
 
   // Test ports of both copies. The copies OR a pattern into their live inputs, so every
-  // pattern port is held at zero outside a test of its unit.
-  // pattern ports. The health test enable also covers the exchange clocks, which carry no
-  // pattern.
+  // pattern port is held at zero outside a test of its unit. The health test enable also
+  // covers the exchange clocks and the held clock of a pair, which carry no pattern.
   assign health_step = (state_q == ST_STEP) && health_q;
-  assign exchange_state = (state_q == ST_OPEN) || (state_q == ST_PAIR) || (state_q == ST_CLOSE);
+  assign exchange_state = (state_q == ST_OPEN) || ((state_q == ST_PAIR) && !pair_hold) ||
+      (state_q == ST_CLOSE);
 
   always_comb begin
     voter_test_en_o         = (state_q == ST_STEP) && voter_q;
     voter_test_in_o         = voter_test_en_o ? table_vote : '0;
-    health_test_en_o        = health_q && (exchange_state || (state_q == ST_STEP));
+    health_test_en_o        = health_q && (exchange_state || pair_hold || (state_q == ST_STEP));
     health_test_xchg_o      = health_q && exchange_state;
     health_test_in_o        = health_step ? table_health_in : '0;
     health_test_in_o.decide = decide && health_q;
@@ -313,7 +318,9 @@ module ery_selftest
 
   // checks
   logic running;
-  assign running = state_q != ST_IDLE;
+  logic pair_open;
+  assign running   = state_q != ST_IDLE;
+  assign pair_open = (state_q == ST_PAIR) && (phase_q == '0);
 
   `ERY_ASSERT(StartWhenIdle_A, start_i |-> !running, clk_i, rst_ni)
   `ERY_ASSERT(TestOnlyInJob_A, voter_test_en_o || health_test_en_o |-> running, clk_i, rst_ni)
@@ -333,8 +340,9 @@ module ery_selftest
               clk_i, rst_ni)
   `ERY_ASSERT(JobClosesWithExchange_A,
               health_test_en_o && !health_test_xchg_o |=> health_test_en_o, clk_i, rst_ni)
-  `ERY_ASSERT(PairWhole_A, (state_q == ST_PAIR) && (phase_q == '0) |=> health_test_xchg_o, clk_i,
-              rst_ni)
+  `ERY_ASSERT(PairWhole_A, pair_open |-> health_test_xchg_o ##1 pair_hold ##1 health_test_xchg_o,
+              clk_i, rst_ni)
+  `ERY_ASSERT(PairHoldQuiet_A, pair_hold |-> health_test_en_o && !health_test_xchg_o, clk_i, rst_ni)
   `ERY_ASSERT(StopOnlyBetweenSteps_A, state_q == ST_CLOSE |-> $past(step_end || pair_end), clk_i,
               rst_ni)
   `ERY_ASSERT(ReleasedAtDone_A, done_o |-> !voter_test_en_o && !health_test_en_o, clk_i, rst_ni)
