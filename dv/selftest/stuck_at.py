@@ -4,8 +4,9 @@
 The netlist is simulated with kyupy, clock by clock, through the sequence
 that ery_selftest applies in a job over the whole table. A health job opens
 with an exchange of the live registers and the saved bank, runs one step of
-three clocks per row, followed by an exchange pair where the row asks for one,
-and closes with an exchange before the drain. A fault counts as detected when
+three clocks per row, followed by an exchange pair where the row asks for one
+(an exchange, a held clock and an exchange), and closes with an exchange before
+the drain. A fault counts as detected when
 it changes an output that the duplicate comparator sees (every output and the
 next-state vector with its decoded controls) on a clock whose comparison
 reaches the job's result.
@@ -55,7 +56,8 @@ from kyupy.sim import (AND2, AND3, AND4, AO21, AO22, AO211, AOI21, AOI22, AOI211
                        XOR4)
 
 STEP_CLOCKS = 3
-XCHG_CLOCKS = 2
+# exchange, held clock, exchange
+PAIR_EXCHANGES = (True, False, True)
 # clocks after the test port is released: the voter result stays two clocks, a health job
 # has restored its live state with the closing exchange, and the last clock only carries
 # the comparator's flag
@@ -189,13 +191,14 @@ def idle_values(unit):
 
 
 def test_values(unit, row=None, width=95, decide=False, xchg=False):
-    """Test port values of one clock, the exchange clocks carrying no pattern."""
+    """Test port values of one clock. A clock without a row is an exchange or the held clock
+    of a pair, and carries no pattern."""
     values = dict(idle_values(unit), test_en_i=1)
     if unit == 'voter':
         values['test_in_i'] = row[0]
         return values
-    if xchg:
-        values['test_xchg_i'] = 1
+    if row is None:
+        values['test_xchg_i'] = int(xchg)
         return values
     _, health_in, health_cfg, health_state, _ = row
     flag = 1 << (width - 1)
@@ -216,8 +219,8 @@ def add_job(job, unit, rows, width, drain=True, compared=True, base=0):
         for clock in range(STEP_CLOCKS):
             job.add(test_values(unit, row, width, decide=clock == 0), compared, base + index)
         if unit == 'health' and row[4]:
-            for _ in range(XCHG_CLOCKS):
-                job.add(test_values(unit, xchg=True), compared, base + index)
+            for xchg in PAIR_EXCHANGES:
+                job.add(test_values(unit, xchg=xchg), compared, base + index)
     if unit == 'health':
         job.add(test_values(unit, xchg=True), compared)
     if drain:
@@ -781,8 +784,8 @@ def sequence_detection(unit, netlist, rows, faults, jobs):
 
 
 def bank_values(netlist, rows):
-    """Fault-free bank contents (stored form) between the two exchanges of a pair after each
-    row, every row taken as an exchange row, as a bool matrix of rows by bank bits."""
+    """Fault-free bank contents (stored form) on the held clock of a pair after each row, every
+    row taken as an exchange row, as a bool matrix of rows by bank bits."""
     bank = {}
     for position, index in enumerate(netlist.flops):
         match = re.search(r'bank_q\[(\d+)\]', netlist.s_nodes[index].name)
@@ -791,14 +794,15 @@ def bank_values(netlist, rows):
     assert bank, 'no bank registers found in the netlist'
     rows = [row[:4] + (1,) for row in rows]
     job = stimulus('health', rows, drain=False)
-    middle = [k for k in range(1, len(job.clocks))
-              if job.owner[k] >= 0 and job.clocks[k].get('test_xchg_i')
-              and not job.clocks[k - 1].get('test_xchg_i')]
-    assert len(middle) == len(rows)
+    # the first exchange of each pair follows a step clock, and the held clock sees its state
+    first = [k for k in range(1, len(job.clocks))
+             if job.owner[k] >= 0 and job.clocks[k].get('test_xchg_i')
+             and 'test_in_i' in job.clocks[k - 1]]
+    assert len(first) == len(rows)
     batch = FaultBatch(netlist, 'health', 64)
-    _, states = batch.run([], batch.clock_inputs(job.clocks), capture=set(middle))
+    _, states = batch.run([], batch.clock_inputs(job.clocks), capture=set(first))
     order = [bank[bit] for bit in sorted(bank)]
-    return np.array([states[k][order] for k in middle])
+    return np.array([states[k][order] for k in first])
 
 
 def pair_check(unit, netlist_a, netlist_b, liberty, rows, width, table):

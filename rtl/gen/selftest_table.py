@@ -21,10 +21,12 @@ rows before it back to the decision that leaves its state. The rows stay in
 candidate order.
 
 A row can end its step with an exchange pair, which carries its result through the
-health manager's saved bank and back. The bank contents of every table row are
-taken from a fault-free run of the table on the same netlist, and exchange rows
-are chosen greedily until every bank bit holds both values in some pair. Candidate
-rows are kept ahead of the fill for bank values that the kept rows lack.
+health manager's saved bank and back. The bank holds that result over the held
+clock between the two exchanges of the pair, where the bank's hold path carries
+it. The bank contents of every table row on that clock are taken from a
+fault-free run of the table on the same netlist, and exchange rows are chosen
+greedily until every bank bit holds both values in some pair. Candidate rows are
+kept ahead of the fill for bank values that the kept rows lack.
 """
 
 import argparse
@@ -556,8 +558,8 @@ def bank_rows(net, table, kept):
 
 
 def exchange_rows(netlist, liberty, table):
-    """Table rows that end with an exchange pair, so that every bank bit carries both values
-    in some pair."""
+    """Table rows that end with an exchange pair, so that every bank bit holds both values
+    on the held clock of some pair."""
     import numpy as np
     import stuck_at  # noqa: E402
 
