@@ -2013,7 +2013,13 @@ third row (86 rows), the four rows are killed again and the bench sees
 each of them in the jobs from both live states. That copy also passes
 the ``selftest`` bench, ``selftest_stop`` and ``selftest_dr17`` (seed 0)
 fault-free. M067 cannot run until ``selftest_restore`` is in the tree,
-and ``run.sh`` reports it as not run.
+and ``run.sh`` reports it as not run. On the copy with pairs and with
+``selftest_stop`` (seed 0) as its test, M067 is killed, first by the
+assertion ``SavedStateMoves_A`` of the copies. Run again with the error
+limit raised, the same test sees ``TC_DUP`` latched and an ``EV_TRIP``
+record with ``TC_DUP`` in the first cycle of health jobs, with four jobs
+failed, while the comparator cannot see the fault, because it acts on
+both copies alike. The trip therefore comes from the restore check.
 M043 cannot change a result: an overwrite never meets an empty
 read-ahead with a fetch in flight, because a full ring with nothing read
 ahead wants a fetch, which goes before the ring writer. The argument
