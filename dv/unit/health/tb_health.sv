@@ -740,14 +740,43 @@ module tb_health;
     return state;
   endfunction
 
-  // An exchange pair after a test decision: the saved state passes through the live registers
-  // for one clock and the decision comes back.
+  // The held clock of a pair, with the test port on and neither an exchange nor a pattern.
+  // Both sides of both copies must keep what they hold.
+  task automatic hold_clock(input string what);
+    saved_t live_before_a;
+    saved_t bank_before_a;
+    saved_t live_before_b;
+    saved_t bank_before_b;
+    live_before_a = saved_a();
+    bank_before_a = bank_a();
+    live_before_b = saved_b();
+    bank_before_b = bank_b();
+    in = '0;
+    test_en = 1'b1;
+    test_xchg = 1'b0;
+    test_state = '0;
+    test_cfg = '0;
+    test_in = '0;
+    @(negedge clk);
+    #1;
+    check(saved_a() === live_before_a && bank_a() === bank_before_a, $sformatf(
+          "%s: copy A live %h bank %h changed on the held clock", what, saved_a(), bank_a()));
+    check(saved_b() === live_before_b && bank_b() === bank_before_b, $sformatf(
+          "%s: copy B changed on the held clock", what));
+  endtask
+
+  // An exchange pair after a test decision: the saved state passes through the live registers,
+  // where it stays over the held clock while the bank holds the decision, and the decision
+  // comes back.
   task automatic exchange_pair(input saved_t saved, input string what);
     saved_t decided;
     decided = saved_a();
     exchange($sformatf("%s, first of the pair", what));
     check(saved_a() === saved, $sformatf("%s: live registers %h inside the pair, saved %h", what,
                                          saved_a(), saved));
+    hold_clock($sformatf("%s, held clock", what));
+    check(saved_a() === saved && bank_a() === decided, $sformatf(
+          "%s: bank %h on the held clock, decision %h", what, bank_a(), decided));
     exchange($sformatf("%s, second of the pair", what));
     check(saved_a() === decided && bank_a() === saved, $sformatf(
           "%s: decision not back after the pair", what));

@@ -2,11 +2,11 @@ module tb_selftest;
   import ery_pkg::*;
 
   localparam int unsigned StepClocks = 3;
-  localparam int unsigned PairClocks = 2;
+  localparam int unsigned PairClocks = 3;
   localparam int unsigned VoterDrainClocks = 4;
   localparam int unsigned HealthDrainClocks = 2;
   localparam int unsigned VoterStepBudget = 8;
-  localparam int unsigned HealthStepBudget = 9;
+  localparam int unsigned HealthStepBudget = 10;
   localparam int unsigned HealthTail = 1;
   localparam int unsigned WatchdogClocks = 200_000;
 
@@ -14,7 +14,8 @@ module tb_selftest;
   typedef enum int {
     PORT_STEP,
     PORT_DECIDE,
-    PORT_EXCHANGE
+    PORT_EXCHANGE,
+    PORT_HOLD
   } port_clock_e;
 
   logic clk = 1'b0;
@@ -246,6 +247,19 @@ module tb_selftest;
   int expect_size;
   // health test port clocks of the job, as port_clock_e values
   int port_trace[$];
+  logic pattern_idle;
+
+  assign pattern_idle = (health_test_in === '0) && (health_test_cfg === '0) &&
+      (health_test_state === '0);
+
+  // A clock without an exchange or a pattern after the first exchange of a pair is its held
+  // clock. Any other clock without an exchange is a step clock and is checked as one.
+  function automatic bit after_pair_exchange();
+    int size;
+    size = port_trace.size();
+    if (size < 2) return 1'b0;
+    return (port_trace[size-1] == int'(PORT_EXCHANGE)) && (port_trace[size-2] == int'(PORT_STEP));
+  endfunction
 
   // the row of step k is (first + k) modulo the table size
   always @(posedge clk) begin
@@ -279,6 +293,8 @@ module tb_selftest;
             begin
               fail("health pattern on an exchange clock");
             end
+          end else if (after_pair_exchange() && pattern_idle) begin
+            port_trace.push_back(int'(PORT_HOLD));
           end else begin
             step_clocks <= step_clocks + 1;
             port_trace.push_back(int'(health_test_in.decide ? PORT_DECIDE : PORT_STEP));
@@ -422,9 +438,10 @@ module tb_selftest;
 
   // Runs one job and checks it against the rules of the job: the steps that fit the budget,
   // the health test port clock by clock (an opening exchange, three clocks a step, an exchange
-  // pair after each step whose row asks for one, a closing exchange), the drain and done. Both
-  // health copies must end with their live registers as they were, and copy A must show its
-  // live state whenever the health consumers read it directly. Every message names the job.
+  // pair with its held clock after each step whose row asks for one, a closing exchange), the
+  // drain and done. Both health copies must end with their live registers as they were, and
+  // copy A must show its live state whenever the health consumers read it directly. Every
+  // message names the job.
   task automatic run_job(string name, logic [1:0] target, logic [7:0] first, logic [7:0] count,
                          int budget, bit faulty);
     int requested;
@@ -456,6 +473,7 @@ module tb_selftest;
         expected_trace.push_back(int'(PORT_STEP));
         if (row_pair[(int'(first) + step) % expect_size]) begin
           expected_trace.push_back(int'(PORT_EXCHANGE));
+          expected_trace.push_back(int'(PORT_HOLD));
           expected_trace.push_back(int'(PORT_EXCHANGE));
           pair_steps++;
         end
