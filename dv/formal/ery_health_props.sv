@@ -33,20 +33,24 @@ module ery_health_props
 
   // The live registers as stored when the job opened, where they are now, and the test port
   // of the last three clocks. Every exchange moves the saved state between the live registers
-  // and the bank.
+  // and the bank, and the held clock of a pair keeps it in the live registers.
   health_result_t               saved_live_q;
   health_events_t               saved_events_q;
   logic           [        2:0] test_q;
   logic                         in_bank_q;
+  logic                         exchange_q;
+  logic                         held_q;
   logic                         exchange;
   logic                         opening;
   logic                         restored;
   logic                         passing;
+  logic                         held;
 
   assign exchange = test_en_i && test_xchg_i;
   assign opening = test_en_i && !test_q[0];
   assign restored = !test_en_i && test_q[0];
   assign passing = test_en_i && test_q[0] && !in_bank_q;
+  assign held = passing && !exchange;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -54,13 +58,17 @@ module ery_health_props
       saved_events_q <= '0;
       test_q         <= '0;
       in_bank_q      <= 1'b0;
+      exchange_q     <= 1'b0;
+      held_q         <= 1'b0;
     end else begin
       if (opening) begin
         saved_live_q   <= live_q;
         saved_events_q <= events_q;
       end
-      test_q    <= {test_q[1:0], test_en_i};
-      in_bank_q <= in_bank_q ^ exchange;
+      test_q     <= {test_q[1:0], test_en_i};
+      in_bank_q  <= in_bank_q ^ exchange;
+      exchange_q <= exchange;
+      held_q     <= held;
     end
   end
 
@@ -134,9 +142,10 @@ module ery_health_props
   end
 
   // One live decision per safety cycle, and self-test jobs in the idle time between them, with
-  // the patterns, spacing and exchanges of the self-test unit: the saved state never waits in
-  // the live registers, no exchange meets a decision in flight, and the job ends with the
-  // saved state out of the bank. The patterns are otherwise free.
+  // the patterns, spacing and exchanges of the self-test unit: the saved state waits in the
+  // live registers only for the held clock of a pair, which carries no pattern, no exchange
+  // meets a decision in flight, and the job ends with the saved state out of the bank. The
+  // patterns are otherwise free.
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
@@ -145,8 +154,12 @@ module ery_health_props
       assume (test_in_i == '0 && test_cfg_i == '0 && test_state_i == '0 && !test_xchg_i);
       assume (!in_bank_q);
     end
-    if (test_en_i && !in_bank_q) begin
-      assume (test_xchg_i);
+    if (test_en_i && !in_bank_q && !test_xchg_i) begin
+      assume (test_q[0] && exchange_q && !held_q);
+      assume (test_in_i == '0 && test_cfg_i == '0 && test_state_i == '0);
+    end
+    if (held_q) begin
+      assume (test_en_i && test_xchg_i);
     end
     if (test_xchg_i) begin
       assume (!test_in_i.decide && step_q >= 2'd2);
