@@ -372,12 +372,14 @@ on one clock, each in the copy's stored form, so the bank of copy B stays
 complemented and nothing is inverted on the way. A health job opens with
 an exchange, which parks the live state in the bank, and closes with
 one, which brings it back. A row of the pattern table can ask for an
-exchange pair after its step. The pair carries the decision's result
-through the bank and back into the live registers, where the comparator
-sees it, while the saved state passes through the live registers for
-one clock and back. Pairs let every bank bit carry both values, so a
-stuck bank bit or a fault on its load path can show whatever the live
-state of the job. A job stops at its budget only between steps, so the
+exchange pair after its step: an exchange, a held clock and a second
+exchange. The pair carries the decision's result through the bank and
+back into the live registers, where the comparator sees it, while the
+saved state passes through the live registers for two clocks and back.
+On the held clock the bank keeps the result through its hold path, which
+would otherwise only ever carry saved states. Pairs let every bank bit
+carry both values, so a stuck bank bit or a fault on its load or hold
+path can show whatever the live state of the job. A job stops at its budget only between steps, so the
 saved state is always in the bank when the closing exchange runs. Each copy decodes the exchange from the shared
 control and the test enable, and presents its decoded exchange and
 commit controls in its stored form to the comparator as part of its

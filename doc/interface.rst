@@ -1586,11 +1586,14 @@ and its bank from its live registers, both in the form in which the
 copy stores them, so the bank of copy B holds the complement. No
 decision commits on an exchange clock. The job opens with an exchange,
 which puts the live state in the bank, and closes with one, which puts
-it back. A row of the pattern table can also ask for an exchange pair,
-two exchanges on consecutive clocks after its step. The pair carries
-the result of the row's decision through the bank and back into the
-live registers, while the saved state passes through the live
-registers and back into the bank. After the opening exchange the live
+it back. A row of the pattern table can also ask for an exchange pair
+after its step: an exchange, a held clock without an exchange and a
+second exchange. The pair carries the result of the row's decision
+through the bank and back into the live registers, while the saved
+state passes through the live registers and back into the bank. On the
+held clock the bank keeps the decision's result through its hold path,
+which therefore carries test results as well as saved states and can be
+tested with both values of every bit. After the opening exchange the live
 registers hold what the bank held, which is the live state of the
 closing exchange of the previous health job (the reset state after a
 reset), and a row whose channel state codes are all 0 starts from
@@ -1615,10 +1618,10 @@ in flight.
      - low
      - step: the decision is sampled on the first clock and commits at
        the end of the third
-   * - 2 after a row with a pair
+   * - 3 after a row with a pair
      - high
-     - high
-     - exchange pair
+     - high, low, high
+     - exchange pair: exchange, held clock, exchange
    * - 1
      - high
      - high
@@ -1640,8 +1643,8 @@ The comparator checks every output of both copies, both next-state
 vectors (the decision result and the values that the record registers
 would load) and the exchange and commit controls as each copy decodes
 them, on every clock of the job, and any difference trips the system
-(``TC_DUP``). Inside a pair the outputs show the saved state for one
-clock. On the first clock of the drain they show the restored state,
+(``TC_DUP``). Inside a pair the outputs show the saved state for two
+clocks. On the first clock of the drain they show the restored state,
 and the block also compares the channel states, mode and degraded
 timer of copy A with the registers that hold the last live result. A
 difference there, which a fault of the shared exchange control can
@@ -1654,31 +1657,31 @@ job drains for 4 clocks after the last step (the voter results stay two
 clocks, one more for the comparison and one for its flag), and a voter
 job of N steps takes 3N + 4 clocks. It starts a step only while at
 least 8 clocks of budget are left on the clock before it. A job that
-tests the health managers, alone or with the voters, takes 3N + 2P + 4
+tests the health managers, alone or with the voters, takes 3N + 3P + 4
 clocks for N steps of which P end with an exchange pair: the opening
 exchange, the steps, the pairs, the closing exchange and the drain of
 2. Clocks are counted from the clock after the start to done. The job
 checks its budget on its start clock and on the last clock before each
 later step, which is the last clock of the previous step or of its
-pair, and starts a step only while at least 9 clocks of budget are
+pair, and starts a step only while at least 10 clocks of budget are
 left there. These cover the step, a pair, the closing exchange, the
-drain and done. On the start clock 10 are needed, one more for the
+drain and done. On the start clock 11 are needed, one more for the
 opening exchange. A job stops at its budget only between steps, so the
 saved state is in the bank when the closing exchange runs and the live
 state after the job is exactly the state before it. The table holds 256
-rows. A health job over the whole table takes 772 + 2P clocks and needs
-a budget of at least 775 + 2P', where P' counts the pairs of the first
-255 rows. With a pair after every row that is 1,284 clocks and a budget
-of 1,285.
+rows. A health job over the whole table takes 772 + 3P clocks and needs
+a budget of at least 776 + 3P', where P' counts the pairs of the first
+255 rows. With a pair after every row that is 1,540 clocks and a budget
+of 1,541.
 
 With the reset timing of the core bank (``PERIOD`` 64,000,
 ``WIN_OPEN`` 2,000, ``WIN_CLOSE`` 48,000), the configuration boundary
 of a 1 ms cycle comes at most about 1,100 clocks after window close,
 which leaves at least 16,900 clocks of idle time. A health job over the
-whole table uses 776 + 2P of them with its start clock and the 3 clocks
-of its dispatch, at most 1,288, so it fits beside the other 127 jobs of
-a full table as long as these need 15,600 clocks together (on average
-122 clocks each, budget and dispatch).
+whole table uses 776 + 3P of them with its start clock and the 3 clocks
+of its dispatch, at most 1,544, so it fits beside the other 127 jobs of
+a full table as long as these need 15,350 clocks together (on average
+120 clocks each, budget and dispatch).
 
 March. Each run tests the next slice of the target RAM, wrapping at its
 end. A step tests one word: read it, write its complement, read it
