@@ -1,7 +1,7 @@
   // health self-test timing
   localparam int unsigned SelftestStepClocks = 3;
-  localparam int unsigned SelftestPairClocks = 2;
-  localparam int unsigned SelftestStepBudget = 9;
+  localparam int unsigned SelftestPairClocks = 3;
+  localparam int unsigned SelftestStepBudget = 10;
   localparam int unsigned SelftestRows = 256;
   localparam int unsigned SelftestHealth = 2;
 
@@ -640,7 +640,9 @@
 
   // health job across the tick (DR-17)
   task automatic test_selftest_dr17();
-    localparam int unsigned Budget = 1300;
+    // enough for an exchange pair after every row
+    localparam int unsigned Budget = SelftestStepBudget + 1 +
+        (SelftestRows - 1) * (SelftestStepClocks + SelftestPairClocks);
     localparam int unsigned FillerBudget = 3000;
     localparam int unsigned WinClose = 62_000;
     localparam int unsigned EndSlack = 12;
