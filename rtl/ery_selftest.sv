@@ -116,7 +116,14 @@ module ery_selftest
   assign drain_end = (state_q == ST_DRAIN) &&
       (phase_q == (health_q ? 2'(HealthDrainClocks - 1) : 2'(VoterDrainClocks - 1)));
   assign decide = (state_q == ST_STEP) && (phase_q == '0);
-  assign wind_down = health_q ? ST_CLOSE : ST_DRAIN;
+
+  // Icarus Verilog refuses an enum from a conditional operator, cast or not
+  always_comb begin
+    wind_down = ST_DRAIN;
+    if (health_q) begin
+      wind_down = ST_CLOSE;
+    end
+  end
 
   ery_selftest_table u_table (
       .index_i       (index_q),

@@ -245,8 +245,11 @@ module tb_selftest;
   int busy_after;
   logic [7:0] expect_first;
   int expect_size;
-  // health test port clocks of the job, as port_clock_e values
+  // Health test port clocks of the job, as port_clock_e values, and those that the job
+  // should show. Both queues are static, because Icarus Verilog fails on the size of a queue
+  // that is local to a task.
   int port_trace[$];
+  int expected_trace[$];
   logic pattern_idle;
 
   assign pattern_idle = (health_test_in === '0) && (health_test_cfg === '0) &&
@@ -454,7 +457,6 @@ module tb_selftest;
     live_view_t held;
     saved_t saved;
     saved_t restored;
-    int expected_trace[$];
 
     requested = (count == 0) ? expect_size : int'(count);
     steps = fitting_steps(target, int'(first), requested, budget);
