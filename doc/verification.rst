@@ -974,6 +974,82 @@ and 5), which is over the hour with three cores.
 With a core for each seed the longest seed, 23 minutes here, would set
 the time, but that was not measured.
 
+The self-test patterns reach the stuck-at target of 90% in every copy
+of both units (``make stuck-at``). Each exchange pair of a health job
+holds for one clock between its two exchanges, so the bank keeps the
+result of the row's decision on its hold path while the live registers
+hold the saved state. The generator marks 20 of the 256 rows, chosen so
+that every one of the 145 bank bits of copy A holds both values on the
+held clock of some pair (``make selftest-table``, 25 s on three cores).
+The table it writes is the one it wrote for pairs without the held
+clock, because the bank holds the same values between the exchanges in
+both. A whole-table health job takes 832 clocks, 60 more than a voter
+job.
+
+A fault counts only when both start states of
+``dv/selftest/stuck_at.py`` detect it. The first is the reset state.
+The health manager's second start state is reached from reset through
+the live inputs and leaves channel 0 SUSPECT and voting alone in 1oo1
+with the degraded timer at 996, channel 1 in RESYNC, channel 2 in
+PROBATION and channel 3 ISOLATED. A one-row job before it leaves a
+result with a nonzero dropped-record count in the bank, because live
+decisions never drop a record. The voter's second start state follows
+a live 2oo4 vote word.
+
+.. list-table:: Self-test stuck-at coverage
+   :header-rows: 1
+   :widths: 24 12 22 20 22
+
+   * - Copy
+     - Faults
+     - Detected from both start states
+     - From the reset state
+     - From the second start state
+   * - health manager A (``make stuck-at-health-a``)
+     - 19,596
+     - 17,848 (91.08%)
+     - 17,860 (91.14%)
+     - 17,863 (91.16%)
+   * - health manager B (``make stuck-at-health-b``)
+     - 20,096
+     - 18,336 (91.24%)
+     - 18,345 (91.29%)
+     - 18,353 (91.33%)
+   * - voter A (``make stuck-at-voter-a``)
+     - 4,882
+     - 4,456 (91.27%)
+     - 4,456 (91.27%)
+     - 4,490 (91.97%)
+   * - voter B (``make stuck-at-voter-b``)
+     - 5,468
+     - 5,040 (92.17%)
+     - 5,040 (92.17%)
+     - 5,074 (92.79%)
+
+With two exchanges on consecutive clocks the health manager reached
+88.96% of copy A (17,432 faults) and 89.52% of copy B (17,989), because
+the bank's hold path then only carried saved states. Copy A now leaves
+650 faults of logic, 593 of the reset, 306 at gates that read a live
+input pin or the state port, 145 of the live input pins, 45 of a
+tied-low net, 8 not compared and 1 of the test enable, and copy B 852,
+593, 116, 145, 45, 8 and 1 of the same classes. No self-test can reach
+the reset pins stuck at their inactive value, the test enable stuck at
+1, the tied net, the lines without a path to a compared output, and the
+live and configuration input pins, which are zero or static while a job
+runs (a stuck live pin of one copy shows at the comparator in live
+operation instead). The table detects 96.44% of the other faults of
+copy A and 95.52% of those of copy B. Traced forward through logic to
+the next registers and outputs from the lists that ``--undetected``
+writes, no undetected logic fault of either copy reaches only bank
+registers, and 227 of copy A and 373 of copy B reach only the sample
+register. The voter leaves the stuck-at-0 of the 176 live input pins,
+248 reset faults and 2 of the test enable, and copy B also 2 of logic.
+
+From each start state the fault-free copies of each unit never differ
+on any clock after reset (``make stuck-at-pair-voter
+stuck-at-pair-health``), over 834 and 1,163 clocks for the health
+manager and 774 and 775 for the voter.
+
 Tests
 -----
 
@@ -1204,7 +1280,7 @@ apart, and any other difference fails the test.
    * - ``selftest_stop``
      - a configuration CRC job, then health self-test jobs in table
        order: three-row jobs with budgets from 1 clock to 2 above the
-       smallest that runs all three, one-row jobs with budgets of 8 to 11
+       smallest that runs all three, one-row jobs with budgets of 9 to 12
        and jobs over the whole table with the smallest budget that runs
        every row and one less. The budgets follow the exchange pairs of
        the rows, which the test reads from the table. They run in every cycle of start-up probation, of
@@ -1221,18 +1297,21 @@ apart, and any other difference fails the test.
        When the table has exchange rows, a second three-row window that
        holds at least one pair row, two if the table has such a window,
        is swept the same way, and one-row jobs on a pair row take budgets
-       of 8 to 11, so that jobs stop after a pair as well as after a
-       plain step. With the table of 20 exchange rows seeds 0 and 1 pass
-       (``make run/top/selftest_stop:0``, ``make run/top/selftest_stop:1``),
-       and with the table without exchange rows seed 0 passes
+       of 9 to 12, so that jobs stop after a pair as well as after a
+       plain step. With the table of 20 exchange rows and a held clock in
+       every pair seeds 0 and 1 pass (``make run/top/selftest_stop:0``,
+       ``make run/top/selftest_stop:1``). Before the held clock the table
+       without exchange rows passed at seed 0 as well
    * - ``selftest_dr17``
      - as ``dr17_selftest_tick``, with a health job over the whole table
-       and a budget of 1,300, enough for an exchange pair after every
+       and a budget of 1,541, enough for an exchange pair after every
        row. Seed 0 places the tick in the middle of the
        job and confirms the acknowledge after it, seed 1 places the tick
        on the last clocks of the job and confirms before it. The status
        registers of the decision other than the trip fields are read
-       during the job and may not change
+       during the job and may not change. With the held clock in every
+       pair the job takes 832 clocks, and seeds 0 and 1 pass (``make
+       run/top/selftest_dr17:0``, ``make run/top/selftest_dr17:1``)
    * - ``selftest_restore``
      - a health job over the whole table and three shorter jobs, the
        last with the voters, after every decision, with budgets that
@@ -1247,8 +1326,9 @@ apart, and any other difference fails the test.
        a dropped second exchange of every pair (DR-31). With the table of
        20 exchange rows, of which the jobs of one boundary step through 25
        or more, seeds 0 and 1 pass (``make run/top/selftest_restore:0``,
-       ``make run/top/selftest_restore:1``), and with the table without
-       exchange rows both seeds pass as well
+       ``make run/top/selftest_restore:1``), also with the held clock in
+       every pair. Before the held clock the table without exchange rows
+       passed at both seeds as well
    * - ``perf_jobs``
      - output latency with a full 128-job table
    * - ``trip_dup``
@@ -1749,10 +1829,10 @@ the behaviour the property is about.
        or presented
    * -
      - ``SavedThroughPair``, ``RestoredExactly``
-     - between the two exchanges of a pair, and on the clock after the
-       test enable falls, the live result and record registers hold their
-       values at the opening exchange, under an environment that follows
-       the exchange rules of the self-test unit
+     - on the held clock and the second exchange of a pair, and on the
+       clock after the test enable falls, the live result and record
+       registers hold their values at the opening exchange, under an
+       environment that follows the exchange rules of the self-test unit
    * - ``ery_safe_state``
      - ``DisableWithin64``
      - after a cause, ``out_enable_o`` is low and ``out_enable_n_o``
@@ -1822,8 +1902,10 @@ Assumptions and cuts
   16 clocks after a live decision and three clocks after the previous
   job, holds every pattern at zero while the test enable is low, and
   spaces its test decisions by three clocks as the self-test unit does.
-  The patterns are otherwise free, and the test enable may fall on any
-  clock.
+  The saved state may stay in the live registers only for one held clock
+  after an exchange, which carries no pattern and is followed by an
+  exchange. The patterns are otherwise free, and the test enable may
+  fall on any clock.
 * ``ery_safe_state`` and ``ery_dup_cmp`` are proved whole. The timing of
   ``ACK_WINDOW`` is not part of ``TripHeldUntilAck``.
 * ``ery_regfile_commit`` is proved alone. It holds the core shadow bank
@@ -1857,12 +1939,11 @@ Assumptions and cuts
 Results
 ~~~~~~~
 
-The ``health`` proof was run again alone after the exchange of the bank
-with the live registers replaced the save and restore of the self-test
-(``dv/formal/run.sh health``, the script of ``make formal``). It proves
-its five assertions in 33 s, and its properties also pass as concurrent
-assertions on the ``health`` unit bench in the simulator (``make
-formal-sim``, run for that bench alone). With the records left out of
+The ``health`` proof was run again alone after the exchange pair was
+given its held clock (``dv/formal/run.sh health``, the script of ``make
+formal``). It proves its five assertions in 23 s, and its properties
+also pass as concurrent assertions on the ``health`` unit bench in the
+simulator (``make formal-sim``, run for that bench alone at seed 1). With the records left out of
 the exchange in a copy of the tree, it fails ``RestoredExactly`` at
 step 18. The two ``peer_link`` rows were
 run alone in the same way (``dv/formal/run.sh peer_link
@@ -1888,7 +1969,7 @@ The other rows are from the last whole run.
    * - ``health``
      - unbounded, ``abc pdr``
      - pass
-     - 33 s
+     - 23 s
    * - ``regfile_commit``
      - unbounded, ``abc pdr``
      - pass
@@ -2575,80 +2656,6 @@ measured, the checks not yet run and the weaknesses found so far.
        reset is checked on every clock by the unit test and the top-level
        peer model, not by an assertion in the RTL, because the assertion
        macros are disabled while ``rst_ni`` is low
-   * - self-test stuck-at coverage
-     - target 90%, missed for the health manager. A health job now
-       exchanges the live registers with the saved bank at its start and
-       end, and after each table row that asks for an exchange pair. The
-       generator marks 20 of the 256 rows, chosen so that every one of
-       the 145 bank bits of copy A holds both values inside a pair
-       (``make selftest-table``, 24 seconds on three cores). A
-       whole-table health job therefore takes 812 clocks, 40 more than a
-       voter job. The fault simulation runs the job from two start
-       states and counts a fault only when both detect it. The first is
-       the reset state. The second is reached from reset through the
-       live inputs and leaves channel 0 SUSPECT and voting alone in 1oo1
-       with the degraded timer at 996, channel 1 in RESYNC, channel 2 in
-       PROBATION and channel 3 ISOLATED. A one-row job before it leaves
-       a result with a nonzero dropped-record count in the bank, because
-       live decisions never drop a record.
-
-       The health manager reaches 88.96% of copy A (17,432 of 19,596
-       faults) and 89.52% of copy B (17,989 of 20,096), every fault class
-       counted (``make stuck-at-health-a stuck-at-health-b``). From the
-       reset state alone the figures are 89.06% and 89.60%, and from the
-       degraded state 89.45% and 89.94%. Copy A leaves 1,066 faults of
-       logic, 593 of the reset, 306 at gates that read a live input pin
-       or the state port, 145 of the live input pins, 45 of a tied-low
-       net, 8 not compared and 1 of the test enable, and copy B 1,199,
-       593, 116, 145, 45, 8 and 1 of the same classes.
-
-       No self-test can reach the reset pins stuck at their inactive
-       value, the test enable stuck at 1, the tied net, the lines without
-       a path to a compared output, and the live and configuration input
-       pins, which are zero or static while a job runs (a stuck live pin
-       of one copy shows at the comparator in live operation instead).
-       Of the logic faults, 303 of copy A and 315 of copy B feed only the
-       bank. For copy A, 267 of them sit on the inputs that hold a bank
-       bit between exchanges. Those inputs carry the live state of the
-       job's start during a job and the previous job's last result
-       between jobs, so from the reset state each bank bit holds one value
-       and no table shows the other polarity. Another 521 faults of copy
-       A and 477 of copy B feed only the sample register. Of those of
-       copy A, 292 lie in fields that the decision reads only on the
-       clock after sampling (persistence and probation counts,
-       persistence limit and auto-resync bits), 126 of them on the branch
-       that holds such a field, which no pattern can show. These
-       subclasses were found by tracing the netlists from the lists that
-       ``--undetected`` writes.
-
-       Two further attempts were made on the table. Decisions that run
-       from a live persistence or probation count, each kept with the
-       decision that leaves that count, raised copy A from 88.76% to the
-       figure above and lowered copy B from 89.58%. A table chosen from
-       1,536 candidates instead of 768 (``--candidates 1536`` of the
-       generator, otherwise as ``make selftest-table`` runs it) gave
-       88.64% and 89.63% before those decisions were added, so the
-       generator keeps 768. The voter rows are unchanged, and the voter
-       reaches 91.27% of copy A (4,456 of 4,882) and 92.17% of copy B
-       (5,040 of 5,468) (``make stuck-at-voter-a stuck-at-voter-b``), the
-       same from reset as before. Its second start state follows a live
-       2oo4 vote word, from which it reaches 91.97% and 92.79%. It leaves
-       the stuck-at-0 of the 176 live input pins, 248 reset faults and 2
-       of the test enable, and copy B also 2 of logic.
-
-       From each start state the fault-free copies of each unit never
-       differ on any clock after reset (``make stuck-at-pair-voter
-       stuck-at-pair-health``), over 814 and 1,143 clocks for the health
-       manager and 774 and 775 for the voter. The unit tests
-       ``selftest`` and ``health`` pass under Verilator at seed 1 (``make
-       run/unit/selftest``, ``make run/unit/health``), and the selftest
-       bench's whole-table health job also takes 812 clocks with 20
-       exchange pairs. The top-level tests were not run on this table.
-       The slower method behind ``--settle`` of
-       ``dv/selftest/stuck_at.py``, which simulates one fault at a time
-       with the rows side by side, left the same faults of copy A as the
-       default method on a six-row job with two exchange pairs from the
-       reset state (``--first 59 --count 6 --start reset``).
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on

@@ -119,7 +119,7 @@ lists.
 | voted outputs against the fault-free vote | none changed | none changed in the same runs (0 voted and 0 independent output mismatches) | `make test-long` |
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
 | safety peer link faults at the top level | each transport fault detected, DR-23 to DR-27 shown | all 24 runs of the 17 peer tests pass (corruption, misrouting both ways, repetition, deletion, insertion, reordering, a delaying queue, short and long telegrams, babbling across a trip, mutual mapping with trip and acknowledge on each side, a one-peer-cycle demand, a silent peer, a cut, sequence wrap, commits, reset); under the delaying queue the oldest applied telegram was at most 85,910, 188,656 and 1,350,481 clocks old (seeds 1, 2, 3) against bounds of 281,600, 419,968 and 2,815,744 | `make test`, `make run/top/<test>:<seed>` for the list `dv/top/tests_peer.list` |
-| self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A), 92.17% (copy B); health manager 88.96% (copy A), 89.52% (copy B) with the exchange pairs, a fault counted only when it is detected from both start states, **missed** (known issue) | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
+| self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 91.08% (copy A, 17,848 of 19,596), 91.24% (copy B, 18,336 of 20,096) with an exchange pair of exchange, held clock and exchange, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
 | line and branch coverage of `rtl/` | 90% each | CI set on this tree: 98.8% of lines (6,297 of 6,373), 98.7% of branches (1,535 of 1,556) over its 114 passing runs, the peer link units at 100%; the whole suite was last measured on the release 1.0 tree, 98.7% and 98.4% over 138 runs | `make coverage-ci`, `make coverage` |
 | test-plan cover points | every point hit | CI set on this tree: 63 of 69, `ResyncChunkCrc_C` included; the other six are resync result codes reached only by seeds that the regression runs, listed in `dv/coverage/regress_points.txt`; `make regress` and `make coverage` were not run on this tree | `make coverage-ci` |
 | synthesis estimate | 15.625 ns | 238,543 cells, 0.38 ns slack, with the peer link | `make synth` |
