@@ -1232,7 +1232,10 @@ apart, and any other difference fails the test.
        job and confirms the acknowledge after it, seed 1 places the tick
        on the last clocks of the job and confirms before it. The status
        registers of the decision other than the trip fields are read
-       during the job and may not change
+       during the job and may not change. With the table of 20 exchange
+       rows seeds 0 and 1 pass (``make run/top/selftest_dr17:0``, ``make
+       run/top/selftest_dr17:1``), as do ``dr17_selftest_tick`` (seed 0)
+       and ``diag_selftest`` (seed 1)
    * - ``selftest_restore``
      - a health job over the whole table and three shorter jobs, the
        last with the voters, after every decision, with budgets that
@@ -2036,8 +2039,15 @@ pairs. On a copy of the tree whose table asks for a pair after every
 third row (86 rows), the four rows are killed again and the bench sees
 each of them in the jobs from both live states. That copy also passes
 the ``selftest`` bench, ``selftest_stop`` and ``selftest_dr17`` (seed 0)
-fault-free. M067 cannot run until ``selftest_restore`` is in the tree,
-and ``run.sh`` reports it as not run. On the copy with pairs and with
+fault-free. On the table of 20 exchange rows, ``dv/mutants/run.sh
+selftest`` with ``MUTANTS_TABLE`` naming a table of that row alone
+kills M067 with ``selftest_restore`` (seed 0), first by the assertion
+``SavedStateMoves_A`` of both copies. Run again with the error limit
+raised, the test's own checks fail at the first boundary with health
+jobs. ``TRIP_CAUSE`` holds ``TC_DUP``, the channel states read after
+the jobs are those of a test decision instead of start-up probation,
+four of the five jobs fail, and records of the test decision and an
+``EV_TRIP`` reach the recorder. On the copy with pairs and with
 ``selftest_stop`` (seed 0) as its test, M067 is killed, first by the
 assertion ``SavedStateMoves_A`` of the copies. Run again with the error
 limit raised, the same test sees ``TC_DUP`` latched and an ``EV_TRIP``
