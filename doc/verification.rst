@@ -1050,6 +1050,20 @@ on any clock after reset (``make stuck-at-pair-voter
 stuck-at-pair-health``), over 834 and 1,163 clocks for the health
 manager and 774 and 775 for the voter.
 
+The ``selftest`` and ``health`` unit benches pass at seed 1 under
+Verilator (``make run/unit/selftest``, ``make run/unit/health``). The
+``selftest`` bench checks the held clock of every pair on the test
+port, and its whole-table health jobs take 832 clocks with 20 exchange
+pairs. The ``health`` bench checks that both copies keep their live
+registers and bank on the held clock and that the bank then holds the
+test decision. This tree does not build under Icarus Verilog, because
+the package's peer map function indexes a member of a packed struct,
+which Icarus Verilog 13 refuses, and the change that builds those
+fields in plain vectors is not in this tree. On a copy with that
+function replaced, both benches pass at seed 1 there (``make SIM=icarus
+run/unit/selftest``, ``make SIM=icarus run/unit/health``). The
+cross-check of ``--settle`` was not run again with the held clock.
+
 Tests
 -----
 
@@ -2134,6 +2148,16 @@ limit raised, the same test sees ``TC_DUP`` latched and an ``EV_TRIP``
 record with ``TC_DUP`` in the first cycle of health jobs, with four jobs
 failed, while the comparator cannot see the fault, because it acts on
 both copies alike. The trip therefore comes from the restore check.
+With a held clock in every pair, M048, M050 and M067 stand on lines 184,
+158 and 271 of ``rtl/ery_selftest.sv`` with their text unchanged, and no
+row left the table. ``dv/mutants/run.sh health selftest`` kills all 13
+rows of the two units. M053 and M055 are killed by their tests' own
+checks (``DIAG_FAIL`` rises and ``EV_DIAG_FAIL`` records arrive), M056 by
+the assertion ``ExchangeSaves_A`` of copy B in the first health job,
+M067 by ``SavedStateMoves_A`` of copy B on the second clock without an
+exchange, M063 and M066 by ``ExchangeSaves_A`` and M064 and M065 by
+``BankOnlyOnExchange_A`` of the faulty copy, and the other rows by the
+unit benches' own checks.
 M043 cannot change a result: an overwrite never meets an empty
 read-ahead with a fetch in flight, because a full ring with nothing read
 ahead wants a fetch, which goes before the ring writer. The argument
