@@ -1061,8 +1061,13 @@ the package's peer map function indexes a member of a packed struct,
 which Icarus Verilog 13 refuses, and the change that builds those
 fields in plain vectors is not in this tree. On a copy with that
 function replaced, both benches pass at seed 1 there (``make SIM=icarus
-run/unit/selftest``, ``make SIM=icarus run/unit/health``). The
-cross-check of ``--settle`` was not run again with the held clock.
+run/unit/selftest``, ``make SIM=icarus run/unit/health``). The slower
+method behind ``--settle`` of ``dv/selftest/stuck_at.py``, which
+simulates one fault at a time with the rows side by side, leaves the
+same 13,932 faults of copy A as the default method on a six-row job with
+two exchange pairs of three clocks each from the reset state
+(``--first 59 --count 6 --start reset``, 28 clocks, 321 s on three
+cores).
 
 Tests
 -----
