@@ -241,9 +241,10 @@ Every measured target is printed as a line
      - detected faults of all stuck-at faults of the synthesized copy A
        and copy B of the voter and of the health manager, clock nets
        included, by kyupy fault simulation of the pattern table as the
-       hardware applies it, in one whole-table job after reset, with the
-       comparator as the only observer; the fault-free copies must not
-       differ on any clock of the table
+       hardware applies it, in a whole-table job from each start state of
+       ``dv/selftest/stuck_at.py``, with the comparator as the only
+       observer. A fault counts only when every start state detects it.
+       The fault-free copies must not differ on any clock
 
 The scheduler takes in the last entry of a 128-entry sweep 131 clocks
 after the configuration boundary (``sweep_clocks`` 131 against 131,
@@ -990,6 +991,101 @@ and 5), which is over the hour with three cores.
 With a core for each seed the longest seed, 23 minutes here, would set
 the time, but that was not measured.
 
+The self-test patterns reach the stuck-at target of 90% in every copy
+of both units (``make stuck-at``). Each exchange pair of a health job
+holds for one clock between its two exchanges, so the bank keeps the
+result of the row's decision on its hold path while the live registers
+hold the saved state. The generator marks 20 of the 256 rows, chosen so
+that every one of the 145 bank bits of copy A holds both values on the
+held clock of some pair (``make selftest-table``, 25 s on three cores).
+The table it writes is the one it wrote for pairs without the held
+clock, because the bank holds the same values between the exchanges in
+both. A whole-table health job takes 832 clocks, 60 more than a voter
+job.
+
+A fault counts only when both start states of
+``dv/selftest/stuck_at.py`` detect it. The first is the reset state.
+The health manager's second start state is reached from reset through
+the live inputs and leaves channel 0 SUSPECT and voting alone in 1oo1
+with the degraded timer at 996, channel 1 in RESYNC, channel 2 in
+PROBATION and channel 3 ISOLATED. A one-row job before it leaves a
+result with a nonzero dropped-record count in the bank, because live
+decisions never drop a record. The voter's second start state follows
+a live 2oo4 vote word.
+
+.. list-table:: Self-test stuck-at coverage
+   :header-rows: 1
+   :widths: 24 12 22 20 22
+
+   * - Copy
+     - Faults
+     - Detected from both start states
+     - From the reset state
+     - From the second start state
+   * - health manager A (``make stuck-at-health-a``)
+     - 19,596
+     - 17,848 (91.08%)
+     - 17,860 (91.14%)
+     - 17,863 (91.16%)
+   * - health manager B (``make stuck-at-health-b``)
+     - 20,096
+     - 18,336 (91.24%)
+     - 18,345 (91.29%)
+     - 18,353 (91.33%)
+   * - voter A (``make stuck-at-voter-a``)
+     - 4,882
+     - 4,456 (91.27%)
+     - 4,456 (91.27%)
+     - 4,490 (91.97%)
+   * - voter B (``make stuck-at-voter-b``)
+     - 5,468
+     - 5,040 (92.17%)
+     - 5,040 (92.17%)
+     - 5,074 (92.79%)
+
+With two exchanges on consecutive clocks the health manager reached
+88.96% of copy A (17,432 faults) and 89.52% of copy B (17,989), because
+the bank's hold path then only carried saved states. Copy A now leaves
+650 faults of logic, 593 of the reset, 306 at gates that read a live
+input pin or the state port, 145 of the live input pins, 45 of a
+tied-low net, 8 not compared and 1 of the test enable, and copy B 852,
+593, 116, 145, 45, 8 and 1 of the same classes. No self-test can reach
+the reset pins stuck at their inactive value, the test enable stuck at
+1, the tied net, the lines without a path to a compared output, and the
+live and configuration input pins, which are zero or static while a job
+runs (a stuck live pin of one copy shows at the comparator in live
+operation instead). The table detects 96.44% of the other faults of
+copy A and 95.52% of those of copy B. Traced forward through logic to
+the next registers and outputs from the lists that ``--undetected``
+writes, no undetected logic fault of either copy reaches only bank
+registers, and 227 of copy A and 373 of copy B reach only the sample
+register. The voter leaves the stuck-at-0 of the 176 live input pins,
+248 reset faults and 2 of the test enable, and copy B also 2 of logic.
+
+From each start state the fault-free copies of each unit never differ
+on any clock after reset (``make stuck-at-pair-voter
+stuck-at-pair-health``), over 834 and 1,163 clocks for the health
+manager and 774 and 775 for the voter.
+
+The ``selftest`` and ``health`` unit benches pass at seed 1 under
+Verilator (``make run/unit/selftest``, ``make run/unit/health``). The
+``selftest`` bench checks the held clock of every pair on the test
+port, and its whole-table health jobs take 832 clocks with 20 exchange
+pairs. The ``health`` bench checks that both copies keep their live
+registers and bank on the held clock and that the bank then holds the
+test decision. This tree does not build under Icarus Verilog, because
+the package's peer map function indexes a member of a packed struct,
+which Icarus Verilog 13 refuses, and the change that builds those
+fields in plain vectors is not in this tree. On a copy with that
+function replaced, both benches pass at seed 1 there (``make SIM=icarus
+run/unit/selftest``, ``make SIM=icarus run/unit/health``). The slower
+method behind ``--settle`` of ``dv/selftest/stuck_at.py``, which
+simulates one fault at a time with the rows side by side, leaves the
+same 13,932 faults of copy A as the default method on a six-row job with
+two exchange pairs of three clocks each from the reset state
+(``--first 59 --count 6 --start reset``, 28 clocks, 321 s on three
+cores).
+
 Tests
 -----
 
@@ -1219,9 +1315,11 @@ apart, and any other difference fails the test.
        result and trip state follow the model (DR-17)
    * - ``selftest_stop``
      - a configuration CRC job, then health self-test jobs in table
-       order: three-row jobs with budgets of 1 to 17 clocks, one-row jobs
-       with budgets of 6 to 9 and jobs over the whole table with budgets
-       of 772 and 773. They run in every cycle of start-up probation, of
+       order: three-row jobs with budgets from 1 clock to 2 above the
+       smallest that runs all three, one-row jobs with budgets of 9 to 12
+       and jobs over the whole table with the smallest budget that runs
+       every row and one less. The budgets follow the exchange pairs of
+       the rows, which the test reads from the table. They run in every cycle of start-up probation, of
        2oo3 with a SUSPECT channel whose persistence count rises and of
        1oo1 with the degraded timer counting. The status registers of the
        decision are read while the CRC job runs, one of them is read
@@ -1231,14 +1329,44 @@ apart, and any other difference fails the test.
        follow the step rule of the specification, no job fails,
        ``IRQ_STATUS`` shows no trip, mode or channel-state change, and
        the next decision, its ``EV_CHAN_STATE``, ``EV_MODE`` and
-       ``EV_CHAN_FAULT`` records and their times follow the model
+       ``EV_CHAN_FAULT`` records and their times follow the model.
+       When the table has exchange rows, a second three-row window that
+       holds at least one pair row, two if the table has such a window,
+       is swept the same way, and one-row jobs on a pair row take budgets
+       of 9 to 12, so that jobs stop after a pair as well as after a
+       plain step. With the table of 20 exchange rows and a held clock in
+       every pair seeds 0 and 1 pass (``make run/top/selftest_stop:0``,
+       ``make run/top/selftest_stop:1``). Before the held clock the table
+       without exchange rows passed at seed 0 as well
    * - ``selftest_dr17``
      - as ``dr17_selftest_tick``, with a health job over the whole table
-       and a budget of 1,000. Seed 0 places the tick in the middle of the
+       and a budget of 1,541, enough for an exchange pair after every
+       row. Seed 0 places the tick in the middle of the
        job and confirms the acknowledge after it, seed 1 places the tick
        on the last clocks of the job and confirms before it. The status
        registers of the decision other than the trip fields are read
-       during the job and may not change
+       during the job and may not change. With the table of 20 exchange
+       rows and a held clock in every pair the job takes 832 clocks, and
+       seeds 0 and 1 pass (``make run/top/selftest_dr17:0``, ``make
+       run/top/selftest_dr17:1``), as do ``dr17_selftest_tick`` (seeds 0
+       and 1) and ``diag_selftest`` (seed 1)
+   * - ``selftest_restore``
+     - a health job over the whole table and three shorter jobs, the
+       last with the voters, after every decision, with budgets that
+       cover a pair after every row so that every job passes. The
+       decisions run through start-up probation, 2oo4, 2oo3 with one
+       channel isolated, a channel rejoining through resync and probation
+       beside a SUSPECT channel, and 1oo1 with the degraded timer counting
+       down to 1. Channel states and the degraded timer are read while
+       the jobs run, every status register is checked against the model
+       after them and at the next decision with its records, and any
+       trip, overrun or failed job fails the test, which therefore catches
+       a dropped second exchange of every pair (DR-31). With the table of
+       20 exchange rows, of which the jobs of one boundary step through 25
+       or more, seeds 0 and 1 pass (``make run/top/selftest_restore:0``,
+       ``make run/top/selftest_restore:1``), also with the held clock in
+       every pair. Before the held clock the table without exchange rows
+       passed at both seeds as well
    * - ``perf_jobs``
      - output latency with a full 128-job table
    * - ``trip_dup``
@@ -1833,14 +1961,15 @@ the behaviour the property is about.
        failed frame, an attributed fault or disagreement, or an isolate
        or resync command ends in 1oo2 or higher
    * -
-     - ``NoRecordAtSave``
+     - ``NoRecordAtOpen``
      - when a self-test starts, no record of a live decision is pending
        or presented
    * -
-     - ``ComplementFirst``, ``RestoredExactly``
-     - after the first restore clock the live result and record
-       registers hold the complement of their values at the save, and
-       after the second they hold those values
+     - ``SavedThroughPair``, ``RestoredExactly``
+     - on the held clock and the second exchange of a pair, and on the
+       clock after the test enable falls, the live result and record
+       registers hold their values at the opening exchange, under an
+       environment that follows the exchange rules of the self-test unit
    * - ``ery_safe_state``
      - ``DisableWithin64``
      - after a cause, ``out_enable_o`` is low and ``out_enable_n_o``
@@ -1926,8 +2055,10 @@ Assumptions and cuts
   16 clocks after a live decision and three clocks after the previous
   job, holds every pattern at zero while the test enable is low, and
   spaces its test decisions by three clocks as the self-test unit does.
-  The patterns are otherwise free, and the test enable may fall on any
-  clock.
+  The saved state may stay in the live registers only for one held clock
+  after an exchange, which carries no pattern and is followed by an
+  exchange. The patterns are otherwise free, and the test enable may
+  fall on any clock.
 * ``ery_safe_state`` and ``ery_dup_cmp`` are proved whole. The timing of
   ``ACK_WINDOW`` is not part of ``TripHeldUntilAck``.
 * ``ery_regfile_commit`` is proved alone. It holds the core shadow bank
@@ -1988,10 +2119,13 @@ depth 6) fails its induction step on ``SequenceWrapsToZero`` with the
 saturating counter, but it fails it on the correct unit too, so that
 run decides nothing and is not part of the flow.
 
-The ``health`` proof was run again alone after the save and restore of
-the self-test were added (``dv/formal/run.sh health``, the script of
-``make formal``). With the restore left without its complement back it
-fails ``RestoredExactly`` at step 19. The two ``peer_link`` rows were
+The ``health`` proof was run again alone after the exchange pair was
+given its held clock (``dv/formal/run.sh health``, the script of ``make
+formal``). It proves its five assertions in 23 s, and its properties
+also pass as concurrent assertions on the ``health`` unit bench in the
+simulator (``make formal-sim``, run for that bench alone at seed 1). With the records left out of
+the exchange in a copy of the tree, it fails ``RestoredExactly`` at
+step 18. The two ``peer_link`` rows were
 run alone in the same way (``dv/formal/run.sh peer_link
 peer_link_reach``), and ``make formal`` was not run again on this tree.
 The other rows are from the last whole run.
@@ -2015,7 +2149,7 @@ The other rows are from the last whole run.
    * - ``health``
      - unbounded, ``abc pdr``
      - pass
-     - 138 s
+     - 23 s
    * - ``regfile_commit``
      - unbounded, ``abc pdr``
      - pass
@@ -2117,7 +2251,7 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 56 rows. Rows M006, M020, M021, M044 and M052 left it
+The table holds 61 rows. Rows M006, M020, M021, M044 and M052 left it
 because the lines they were drawn on are gone, and M004 was moved to the
 same statement after a change of spacing. M054 plants the fault of M044
 again on the line that now forms the tracker's read data, and M053
@@ -2150,7 +2284,7 @@ steps its budget covers, M054 by the tracker bench check that a write is
 answered with read data 0, and M053 by ``diag_selftest``, where the two
 copies differ during the job and ``TC_DUP`` trips.
 M055 and M056 hold bit 0 of health manager copy B at 1, M055 in the live
-result and record registers and M056 in the save bank. Neither trips
+result and record registers and M056 in the bank. Neither trips
 the system before the first health job. Both are killed by
 ``selftest_stop`` in the first cycle of health jobs, where ``TC_DUP`` is
 latched, 14 jobs fail and an ``EV_TRIP`` record holds ``TC_DUP``. These two rows were run with ``dv/mutants/run.sh health``
@@ -2158,6 +2292,52 @@ on the second simulator of ``tools/README.rst``, where ``a_rx_ready``
 then failed at reset in every top-level run (see Second simulator), so
 the kill was read from the logs. They have not yet run under Verilator in
 ``make mutants-ci``.
+M063 to M067 are planted by hand for the exchange of the health
+manager's bank. M063 and M064 hold bank bit ``probation[0][0]`` of copy
+A at 0 and at 1, and M065 and M066 hold the same stored bit of copy B at
+0 and at 1, all on the line of the bank register. Their test is the
+``selftest`` unit bench, which runs fault-free jobs from a live state in
+which that bit is 0 and from one in which it is 1, checks that every
+job restores the live result and record registers of both copies
+exactly, and names the job in every message. M067 drops the second
+exchange of every pair in both copies, the case of DR-31, and its test
+is ``selftest_restore``.
+On the table as generated, which has no exchange pair yet,
+``dv/mutants/run.sh health selftest`` kills the other twelve rows of the
+two units, M063 to M066 first by the assertion ``ExchangeSaves_A`` of
+the faulty copy. Run again with the simulator's error limit raised, the
+bench's own checks see M064 and M065 in the jobs from both live states,
+and M063 and M066 only from the live state whose bit differs from the
+stuck value, because no decision result passes through the bank without
+pairs. On a copy of the tree whose table asks for a pair after every
+third row (86 rows), the four rows are killed again and the bench sees
+each of them in the jobs from both live states. That copy also passes
+the ``selftest`` bench, ``selftest_stop`` and ``selftest_dr17`` (seed 0)
+fault-free. On the table of 20 exchange rows, ``dv/mutants/run.sh
+selftest`` with ``MUTANTS_TABLE`` naming a table of that row alone
+kills M067 with ``selftest_restore`` (seed 0), first by the assertion
+``SavedStateMoves_A`` of both copies. Run again with the error limit
+raised, the test's own checks fail at the first boundary with health
+jobs. ``TRIP_CAUSE`` holds ``TC_DUP``, the channel states read after
+the jobs are those of a test decision instead of start-up probation,
+four of the five jobs fail, and records of the test decision and an
+``EV_TRIP`` reach the recorder. On the copy with pairs and with
+``selftest_stop`` (seed 0) as its test, M067 is killed, first by the
+assertion ``SavedStateMoves_A`` of the copies. Run again with the error
+limit raised, the same test sees ``TC_DUP`` latched and an ``EV_TRIP``
+record with ``TC_DUP`` in the first cycle of health jobs, with four jobs
+failed, while the comparator cannot see the fault, because it acts on
+both copies alike. The trip therefore comes from the restore check.
+With a held clock in every pair, M048, M050 and M067 stand on lines 184,
+158 and 271 of ``rtl/ery_selftest.sv`` with their text unchanged, and no
+row left the table. ``dv/mutants/run.sh health selftest`` kills all 13
+rows of the two units. M053 and M055 are killed by their tests' own
+checks (``DIAG_FAIL`` rises and ``EV_DIAG_FAIL`` records arrive), M056 by
+the assertion ``ExchangeSaves_A`` of copy B in the first health job,
+M067 by ``SavedStateMoves_A`` of copy B on the second clock without an
+exchange, M063 and M066 by ``ExchangeSaves_A`` and M064 and M065 by
+``BankOnlyOnExchange_A`` of the faulty copy, and the other rows by the
+unit benches' own checks.
 M043 cannot change a result: an overwrite never meets an empty
 read-ahead with a fetch in flight, because a full ring with nothing read
 ahead wants a fetch, which goes before the ring writer. The argument
@@ -2721,64 +2901,6 @@ measured, the checks not yet run and the weaknesses found so far.
      - the ``peer_link`` unit bench drives no window counter to
        saturation, and the bound on the age of the applied words is
        checked only at the top level (``peer_delay_queue``)
-   * - self-test stuck-at coverage
-     - target 90%, missed for the health manager. With the table
-       regenerated for the design that commits test decisions and
-       restores the live registers (``make selftest-table``), the health
-       manager reaches 85.91% of copy A (18,218 of 21,206 faults) and
-       87.01% of copy B (18,311 of 21,044), every fault class counted
-       (``make stuck-at-health-a stuck-at-health-b``). The table before
-       it gave 83.47% (17,701) and 84.51% (17,785) on the same design and
-       targets.
-       Copy A leaves 1,905 faults of logic, 597 of the reset, 331 at
-       gates that read a live input pin or the state port, 146 of the
-       live input pins, 8 not compared and 1 of the test enable, and
-       copy B 1,826, 597, 155, 146, 8 and 1 of the same classes. No clock
-       pin fault is left. Of the logic faults of copy A, 1,109 lie in
-       logic that feeds only the save bank, most of them one polarity
-       of a line whose other polarity is detected. During a job the bank
-       loads only the live state at the job's start, which is the reset
-       state in this measurement, so no table reaches these.
-       Another 335 of logic and 319 at the test multiplexers feed only
-       the sample register. The table was regenerated again when
-       ``vote_in_t`` gained its leading ``peer_trip`` word. The health
-       rows stayed the same, and the health figures above were measured
-       again on it. 156 of the 256 voter rows now inject a peer trip
-       word that is not zero, over groups that the local vote energizes,
-       partly energizes or trips. The voter reaches 91.27% of copy A
-       (4,456 of 4,882) and 92.17% of copy B (5,040 of 5,468) (``make
-       stuck-at-voter-a stuck-at-voter-b``). It leaves the stuck-at-0 of
-       the 176 live input pins, which are all zero while a pattern is
-       injected, 248 reset faults and 2 of the test enable, and copy B
-       also 2 of logic. Every other fault of copy A is detected, those
-       of the peer AND and of the ``local_energize`` registers included.
-       Before the peer AND the voter reached 92.02% (3,804 of 4,134) and
-       92.75% (4,283 of 4,618). The drop comes from the 32 live peer
-       trip pins and 64 more reset faults, which came with the registers
-       of the peer trip and ``local_energize`` words. The table before
-       this one, whose peer trip words are all zero, gives 87.34% of
-       copy A (4,264 of 4,882) on the same netlist, by
-       ``dv/selftest/stuck_at.py --unit voter --copy a --table`` run by
-       hand on the netlist of ``make stuck-at-voter-a``, with copy B not
-       run. Over the 771 compared clocks of a
-       whole-table job the fault-free copies of each unit never differ
-       (``make stuck-at-pair-voter stuck-at-pair-health``). The fault
-       simulation now runs the faults side by side through the whole
-       job, about one minute for each copy. The earlier method, which
-       simulates one fault at a time with the steps side by side, is
-       kept behind ``--settle`` of ``dv/selftest/stuck_at.py``. Both left
-       the same faults on a 12-row health job (``--first 40 --count 12``)
-       and an 8-row voter job (``--count 8``) of the table before, and
-       on the table before this one the new method gives exactly the
-       voter figures that the earlier method had measured. The table
-       keeps 256 rows, so a whole-table job still takes 772 clocks. On
-       the table regenerated for the peer trip word the unit tests
-       ``selftest`` and ``health`` pass under Verilator at seed 1 (``make
-       run/unit/selftest``, ``make run/unit/health``), and so do the top-level
-       tests ``diag_selftest`` (seed 1), ``selftest_stop``,
-       ``selftest_dr17`` and ``dr17_selftest_tick`` (seed 0), the first
-       seed of each list (``make test-one T=<test> SEED=<seed>``). Their
-       other seeds and the rest of ``make test`` were not run on it
    * - long campaign time
      - ``make test-long`` should take less than an hour with its seeds run
        in parallel. Every seed passes, but with three seeds at a time on
