@@ -214,14 +214,15 @@ GLS_DIR = $(BUILD)/gls
 
 # The flat netlist keeps only the macro instances of the RTL hierarchy, under escaped
 # names. The testbench's references to a macro model are renamed to them, and its cover
-# points, which probe RTL signals, are replaced by an empty module.
+# points, which probe RTL signals, are replaced by an empty module. The self-test tests read
+# the pattern table, which the netlist flattens, so its RTL is read beside the packages.
 gls: | pdk-root
 	@test -f $(BUILD)/synth/$(TOP).v || { echo "no netlist in $(BUILD)/synth, run make synth first"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	@sed 's/u_dut\.\(u_[A-Za-z0-9_.]*\[[^ ]*\.u_macro\)\.u_model/u_dut.\\\1 .u_model/g' \
 	  dv/top/tb_top.sv > $(GLS_DIR)/tb_top.sv
 	@{ echo "+incdir+rtl"; echo "+incdir+dv/top"; echo "+define+ERY_GLS"; \
-	  grep -E 'pkg\.sv$$' $(TOP_FILES); \
+	  grep -E '(pkg|selftest_table)\.sv$$' $(TOP_FILES); \
 	  echo $(CELL_MODELS) $(SRAM_MODELS) $(BUILD)/synth/$(TOP).v dv/gls/ery_gls_known.sv | tr ' ' '\n'; \
 	  grep -vE '^(-f|\+incdir)|\.vlt$$' dv/top/tb.f | \
 	    sed 's|^dv/top/ery_tb_cover\.sv$$|dv/gls/ery_gls_cover.sv|; s|^dv/top/tb_top\.sv$$|$(GLS_DIR)/tb_top.sv|'; \
