@@ -24,9 +24,9 @@ export ADDITIONAL_FAST_LIBS += $(foreach m,$(UNIT_MACROS),$(SRAM_DIR)/lib/$(m)_f
 export CORE_MARGIN = 20
 ifeq ($(UNIT),ery_dup_cmp)
 # The comparator alone would give a core under the 100 um that the power ring needs,
-# so its die is fixed.
-export DIE_AREA = 0 0 160 160
-export CORE_AREA = 20 20 140 140
+# so its die is fixed, with an edge long enough for the 795 pins of both compared copies.
+export DIE_AREA = 0 0 200 200
+export CORE_AREA = 20 20 180 180
 export PLACE_DENSITY ?= 0.65
 else ifeq ($(UNIT_MACROS),)
 export CORE_UTILIZATION ?= 45
