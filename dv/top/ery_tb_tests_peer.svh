@@ -142,11 +142,11 @@
   task automatic peer_check_irq(string why);
     logic [31:0] data;
     reg_read(RegIrqStatus, data);
-    if (data[IrqPeer] != u_peer_ref.irq_pending) begin
-      tb_fail($sformatf("%s: IRQ_STATUS peer bit %0b, expected %0b", why, data[IrqPeer],
+    if (data[ery_tb_peer_pkg::IrqPeer] != u_peer_ref.irq_pending) begin
+      tb_fail($sformatf("%s: IRQ_STATUS peer bit %0b, expected %0b", why, data[ery_tb_peer_pkg::IrqPeer],
                         u_peer_ref.irq_pending));
     end
-    reg_write(RegIrqStatus, 32'h1 << IrqPeer);
+    reg_write(RegIrqStatus, 32'h1 << ery_tb_peer_pkg::IrqPeer);
     u_peer_ref.irq_pending = 1'b0;
   endtask
 
