@@ -2124,10 +2124,10 @@ again on the line that now forms the tracker's read data, and M053
 plants a stuck-at in health manager copy B again, on the start state
 that only a self-test pattern selects. M017 names
 ``ery_out_readback.sv``, because the readback receiver it was drawn in
-now lives there, on the same statement. Three rows are waived (M002,
-M039 and M068, ``dv/mutants/waived.txt``), one more than the two
-allowed (see Known issues), and two are proved equivalent (M005 and
-M043, ``dv/mutants/equivalent.txt``). Every unit with rows is listed in
+now lives there, on the same statement. Two rows are waived (M002 and
+M039, ``dv/mutants/waived.txt``), within the two allowed, and three are
+proved equivalent (M005, M043 and M068, ``dv/mutants/equivalent.txt``).
+Every unit with rows is listed in
 ``dv/mutants/ci_units.txt``, so ``make mutants-ci`` runs the whole table.
 
 The peer link rows are M059 to M061 and M068 to M073, drawn with the
@@ -2141,9 +2141,14 @@ bench (unit ``safety``). M070 changes the loop over the types after the
 first, which the single type of the peer link leaves without an
 iteration, so its catching test is the safety layer bench, with three
 types. Of these, M059 to M061 and M069 to M076 are killed
-(``dv/mutants/run.sh peer_link safety``). M068 is waived. It resets the
-known-type flag to 1, which no output can show, and its equivalence
-proof did not finish.
+(``dv/mutants/run.sh peer_link safety``). M068 survives and is proved
+equivalent. It resets the known-type flag to 1, which the verdict reads
+only once the CRC flag is set on a beat after the header, and the header
+has then written the flag. The proof runs eqy on ``ery_safety_rx`` alone.
+The beat count is amended into the verdict partition, where abc pdr
+bounds it as in the design, and the CRC register partition is proved by
+k-induction (smtbmc with Bitwuzla), on which abc pdr did not finish.
+``dv/mutants/prove.sh M068`` passes in under 2 minutes on one core.
 
 M040 is killed by the march bench check that a job takes exactly the
 steps its budget covers, M054 by the tracker bench check that a write is
