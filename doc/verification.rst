@@ -587,6 +587,14 @@ bench whose RAM requests depend on registers gives reset a falling edge
 before the first clock. A ``wait`` on an array word named by more than
 one automatic task is described below.
 
+The peer map fields of ``ery_pkg`` were first taken apart with a
+variable index into a struct member, so after the peer link was merged
+no bench built under Icarus. They are now built in plain vectors, and
+every one of the 31 unit benches passes under Icarus on this tree
+(``make run/unit/<bench> SIM=icarus``, seed 1). The four top-level tests
+of ``make test-icarus-top`` last passed on the tree before the health
+manager's exchange and the safety layer units and were not run again.
+
 ``resync`` ran under Icarus until its watchdog expired, because its first
 test never returned from the wait for the 64th forwarded chunk. The
 rejoiner link handshake, the donor credits and the side stream
@@ -2356,11 +2364,14 @@ mutants-prove``).
 Layout and gate level
 ---------------------
 
-The block synthesizes to 238,543 cells (40,294 registers) with the
-safety peer link and meets the 64 MHz clock with 0.38 ns to spare by
-the estimate of synthesis (``make synth``, on this tree), the latest
-path running from the read data of the proof-test tracker's entry RAM
-into its work register. Before the peer link it gave 228,849 cells
+The block synthesizes to 237,923 cells (39,812 registers) and meets
+the 64 MHz clock with 0.35 ns to spare by the estimate of synthesis
+(``make synth``, on this tree), the latest path running from
+``om_tx_tready_i`` into the output frame CRC. With the peer link, before
+the health manager's exchange and the safety layer units, it gave
+238,543 cells (40,294 registers) and 0.38 ns, the latest path running
+from the read data of the proof-test tracker's entry RAM into its work
+register. Before the peer link it gave 228,849 cells
 (38,673 registers) and 0.49 ns on the same path. On the release 1.0
 tree it gave 226,079 cells and 0.25 ns, with the latest path from
 ``om_tx_tready_i`` into the output frame CRC. That is
@@ -2444,34 +2455,45 @@ Their rows were printed by ``make pnr-table PNR_UNITS="voter
 peer_link"``. ``selftest`` was laid out again with the regenerated
 pattern table, which it holds as a constant ROM (``make pnr/selftest``).
 
-Six units changed after their rows and have not been laid out again on
-this tree:
+Six more units changed after their rows and were laid out again on
+this tree, one at a time on two or three threads (``make pnr/<unit>``),
+and all six pass at both corners and are proved equal to their RTL.
+Their rows were printed by ``make pnr-table PNR_UNITS="health selftest
+dup_cmp peer_link"`` and ``make pnr-table PNR_UNITS="safe_state soe"``.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 80
 
    * - Unit
-     - Change after its row
+     - Change after its previous row
    * - ``health``
-     - save and restore of the live registers
+     - exchange of the live registers with the saved bank
    * - ``selftest``
-     - pattern table regenerated for the peer trip word
+     - health job with opening, paired and closing exchanges, pattern
+       table regenerated with 20 exchange rows
    * - ``peer_link``
-     - telegram words taken from ``local_energize`` of ``vote_out_t``
+     - safety layer taken out into ``ery_safety_rx``, ``ery_safety_tx``
+       and ``ery_safety_state``, which are laid out with it, and telegram
+       words taken from ``local_energize``
    * - ``dup_cmp``
-     - ``local_energize`` added to ``vote_out_t``, which it compares
+     - ``local_energize`` in ``vote_out_t`` and the exchange and commit
+       controls in ``health_next_t``, which it compares. Its fixed die
+       grew from 160 um to 200 um a side for the 795 pins
    * - ``safe_state``
      - tenth trip cause (``TC_PEER``)
    * - ``soe``
      - seventh event source (``ES_PEER``) and tenth trip cause
 
-The worst setup slack of the table is 0.680 ns (``agreed_store``, slow
-corner) and the worst hold slack 0.134 ns (``agreed_store``, fast
-corner), both in rows of the release 1.0 layout. ``make pnr`` over all 25 units
-was not run on this tree, so ``make pnr-table`` over all of them prints
-the seven rows above and fails at the missing reports of the other 18,
-whose rows are from the trees named above.
+With these, every unit whose RTL changed since release 1.0 has been laid
+out again on this tree.
+
+The worst setup slack of the table is 0.533 ns (``soe``, slow corner,
+laid out on this tree) and the worst hold slack 0.134 ns
+(``agreed_store``, fast corner, a row of the release 1.0 layout). ``make pnr`` over all 25 units
+was not run in one place on this tree, so ``make pnr-table`` over all of
+them in one build folder fails at the missing reports of the units laid
+out elsewhere, whose rows are from the runs and trees named above.
 
 Cells count every instance but fill cells, including taps and the
 buffers added by the flow, and the area is that of these cells and the
@@ -2493,14 +2515,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - Unrouted
      - Equivalent
    * - ``dup_cmp``
-     - 498
+     - 1,331
      - 0
-     - 4,928
-     - 0.35
-     - 8.928
-     - 0.807
-     - 9.976
-     - 0.239
+     - 13,073
+     - 0.53
+     - 8.472
+     - 0.796
+     - 9.798
+     - 0.194
      - 0
      - 0
      - yes
@@ -2517,14 +2539,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``safe_state``
-     - 1,246
+     - 1,287
      - 0
-     - 17,656
+     - 17,981
      - 0.60
-     - 5.579
-     - 0.409
-     - 5.820
-     - 0.205
+     - 5.609
+     - 0.316
+     - 5.834
+     - 0.195
      - 0
      - 0
      - yes
@@ -2601,14 +2623,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``selftest``
-     - 12,903
+     - 13,935
      - 0
-     - 112,525
-     - 0.49
-     - 1.260
-     - 0.672
-     - 5.722
-     - 0.208
+     - 120,333
+     - 0.48
+     - 1.633
+     - 0.699
+     - 5.714
+     - 0.205
      - 0
      - 0
      - yes
@@ -2625,14 +2647,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``health``
-     - 3,948
+     - 4,870
      - 0
-     - 54,998
-     - 0.61
-     - 1.533
-     - 0.395
-     - 4.184
-     - 0.196
+     - 69,352
+     - 0.62
+     - 1.762
+     - 0.397
+     - 4.253
+     - 0.191
      - 0
      - 0
      - yes
@@ -2757,14 +2779,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``soe``
-     - 33,922
+     - 34,946
      - 3
-     - 1,648,580
+     - 1,658,520
      - 0.32
-     - 0.870
-     - 0.207
-     - 4.487
-     - 0.199
+     - 0.533
+     - 0.310
+     - 4.417
+     - 0.191
      - 0
      - 0
      - yes
@@ -2781,14 +2803,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``peer_link``
-     - 8,372
+     - 8,314
      - 0
-     - 132,264
+     - 131,479
      - 0.57
-     - 2.575
-     - 0.264
-     - 4.937
-     - 0.190
+     - 2.769
+     - 0.282
+     - 4.826
+     - 0.178
      - 0
      - 0
      - yes
@@ -2818,12 +2840,13 @@ if an enable, ``tready``, ``tvalid``, ``pready``, ``tdo_oe_o``,
 ``rst_ni`` is released. A run listed in ``dv/known_issues.txt`` is
 reported and does not fail the target.
 
-The runs are from one ``make synth`` of an earlier tree (226,079 cells,
-0.25 ns slack) and three runs of ``make gls`` on the shared machine, two
-with ``GLS_TESTS`` empty and ``GLS_RANDOM_TESTS`` narrowed to three runs
-each, and one with ``GLS_RANDOM_TESTS`` empty. The health, scheduler,
-self-test table and output control changes merged after them were not
-run at gate level.
+The runs are from one ``make synth`` and one whole ``make gls`` on this
+tree (237,923 cells, 0.35 ns slack). The first run of ``make gls`` on it
+failed to build at two points that the RTL simulator had let pass: the
+self-test tests instance the pattern table, which the netlist flattens,
+so its RTL is now read beside the netlist, and the peer tests named the
+interrupt bit ``IrqPeer``, which both the design package and the peer
+testbench package give, so they now name it by the testbench package.
 
 .. list-table::
    :header-rows: 1
@@ -2839,25 +2862,25 @@ run at gate level.
      - ``smoke``
      - 1, 2, 3
      - random
-     - pass (412, 438, 313 s)
+     - pass (34, 32, 31 s)
      - known
    * - ``gls_power_up``
      - ``port_power_up``
      - 1, 2, 3
      - random
-     - pass (22, 10, 22 s)
+     - pass (3, 14, 6 s)
      - known
    * - ``gls_x_smoke``
      - ``smoke``
      - 1
      - all unknown
-     - test passed (72 s)
+     - test passed (33 s)
      - ``trng_ready_o`` unknown
    * - ``gls_x_trip_software``
      - ``trip_software``
      - 0
      - all unknown
-     - test passed (48 s)
+     - test passed (27 s)
      - ``trng_ready_o`` unknown
 
 From the random start every control output is known in every run,
@@ -2960,9 +2983,11 @@ measured, the checks not yet run and the weaknesses found so far.
        in place of two, and a smaller test program for the ``regfile``
        and ``soe`` benches
    * - Icarus Verilog
-     - every unit bench and the four top-level tests of
-       ``make test-icarus`` pass there on this tree, the top-level tests
-       run to their end (``make test-icarus-top``). The 483 concurrent
+     - every unit bench passes there on this tree (seed 1). The four
+       top-level tests of ``make test-icarus`` last ran to their end and
+       passed on the tree before the health manager's exchange and the
+       safety layer units (``make test-icarus-top``) and were not run
+       again. The 483 concurrent
        assertions and 122 cover points are not run there, because Icarus
        13 cannot parse them, so only the procedural checks of the benches
        and of the reference model run. ``trip_dup`` and ``trip_cfg_crc``

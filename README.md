@@ -15,7 +15,12 @@ This tree is release 1.0 with the safety peer link, the first item of
 the later work, added. Every feature below is built, wired into
 `ery_top` and tested at the top level. The targets still missed are marked in the
 results table below, and `doc/verification.rst` lists them with every
-known weakness.
+known weakness. Hot-standby pairing of two hubs, the next item, is
+specified in `doc/interface.rst` and its role and handover rules are
+model-checked (`make model`), but its RTL is not built yet. Its first
+step is in place: the safety layer of the peer link is taken out into
+receive, transmit and link state units that the pair link will instance
+with telegram types of its own.
 
 ```
  ch_rx[0..3] -> chan_rx x4 -> image_store x4 -> sweep -+-> compare ---+
@@ -46,6 +51,9 @@ known weakness.
   state, compared on every clock, including both next-state vectors.
   Between cycles, stored self-test patterns are injected into both copies
   from the whole decision state, and a pattern seen outside a test trips.
+  Each health copy exchanges its live registers with a saved bank around
+  a self-test job and around chosen test decisions, and the state restored
+  at the end of a job is checked against the state held from before it.
 - A resync engine: a donor's snapshot of up to 64 KiB streamed in
   credit-paced chunks through a two-chunk SECDED buffer, checked by
   CRC-64 against the healthy pair, committed or aborted with ten counted
@@ -122,13 +130,13 @@ lists.
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 91.08% (copy A, 17,848 of 19,596), 91.24% (copy B, 18,336 of 20,096) with an exchange pair of exchange, held clock and exchange, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
 | line and branch coverage of `rtl/` | 90% each | CI set on this tree: 98.8% of lines (6,297 of 6,373), 98.7% of branches (1,535 of 1,556) over its 114 passing runs, the peer link units at 100%; the whole suite was last measured on the release 1.0 tree, 98.7% and 98.4% over 138 runs | `make coverage-ci`, `make coverage` |
 | test-plan cover points | every point hit | CI set on this tree: 63 of 69, `ResyncChunkCrc_C` included; the other six are resync result codes reached only by seeds that the regression runs, listed in `dv/coverage/regress_points.txt`; `make regress` and `make coverage` were not run on this tree | `make coverage-ci` |
-| synthesis estimate | 15.625 ns | 238,543 cells, 0.38 ns slack, with the peer link | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | 24 of 24 units pass on the release 1.0 tree, each proved equal to its RTL; worst setup slack 0.680 ns, worst hold slack 0.134 ns (both `ery_agreed_store`); `ery_xcheck` and `ery_soe` at the reduced sizes above. On this tree `ery_cfg_crc`, `ery_march`, `ery_proof_track`, `ery_diag_sched`, `ery_resync`, `ery_regfile` and `ery_out_ctrl` were laid out again and all seven pass, each proved equal to its RTL, with setup slack from 0.760 ns (`ery_regfile`, slow) and hold slack from 0.135 ns (`ery_resync`, fast). Since release 1.0 `ery_selftest` and `ery_voter` were also laid out again and pass, and `ery_peer_link` was laid out for the first time and passes (setup slack 2.575 ns slow, 4.937 ns fast). `ery_health` and `ery_selftest` changed after their rows and were not laid out again on this tree, nor were `ery_peer_link`, `ery_dup_cmp`, `ery_safe_state` and `ery_soe`, whose inputs the peer link changed | `make pnr`, `make pnr-table`, `make pnr/<unit>` for each of the seven, `make pnr/selftest`, `make pnr/voter`, `make pnr/peer_link` |
-| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on a netlist from before the health, scheduler, self-test table and output control changes | `make gls` |
+| synthesis estimate | 15.625 ns | 237,923 cells, 0.35 ns slack | `make synth` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | every unit passes, each proved equal to its RTL; every unit whose RTL changed since release 1.0 was laid out again on this tree (`cfg_crc`, `march`, `proof_track`, `diag_sched`, `resync`, `regfile`, `out_ctrl`, `health`, `selftest`, `dup_cmp`, `peer_link` with the safety layer units, `safe_state`, `soe`), the others on the release 1.0 tree or, for `voter`, with the peer AND; worst setup slack 0.533 ns (`ery_soe`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
+| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | 12 of 12 (three of them cover runs), the peer link proof unbounded | `make formal` |
 | planted faults | every row killed, at most two waived | 51 killed, 0 survived, 2 waived, 1 proved equivalent in the CI run of this tree, where the two `ery_soe` rows M042 and M043 were stale after the seventh event source moved their lines; run again alone on their corrected lines, M042 is killed by `soe` and M043 survives as the row proved equivalent before the peer link (its proof passing again on this tree (`dv/mutants/prove.sh M043`)) | `make mutants-ci`, `dv/mutants/run.sh soe` |
-| Icarus Verilog | every bench and four top tests | all 29 unit benches and `resync_full`, `smoke`, `trip_software` and `two_faults` pass on this tree, the top-level tests run to their end in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
+| Icarus Verilog | every bench and four top tests | all 31 unit benches pass on this tree (`make run/unit/<bench> SIM=icarus`, seed 1), after the peer map fields of the package were rewritten in a form Icarus indexes; `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each, and were not run on this tree; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
 | CI time | under 30 minutes on eight cores, under 100 minutes on two | pinned to six cores on this tree: 49 min 49 s, 223 min 4 s user and 7 min 50 s system processor time, so two cores would need over 110 minutes; pinned to two cores the tree before the peer link took 95 min 48 s for the test step alone; **missed** after two attempts (known issue) | `taskset -c 2-7 ./.ci/run` and `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
 | tests | all pass | the CI set passes on this tree: 30 unit benches and 84 top-level runs, each test at the first seed of its list; every seed of `dv/top/tests_peer.list` passes; the other seeds of the other lists and the long campaign (`make regress`) were not run on this tree, where the campaign's eight seeds last passed on the tree before the peer link; `dv/known_issues.txt` lists the checks that do not pass | `make test`, `make run/top/<test>:<seed>`, `make test-long` |
 
