@@ -5,8 +5,9 @@ The architecture was reviewed before design work by reviewers who had
 only the requirements and the plan, and again later by a second reading
 of the plan against the requirements, and the changes made after the
 second landing were read once more (DR-17 to DR-22). The plan of the safety peer link
-was reviewed in the same way (DR-23 to DR-27), and so was the exchange
-of the health manager's bank with its live registers (DR-31). Each
+was reviewed in the same way (DR-23 to DR-27), and so were the exchange
+of the health manager's bank with its live registers (DR-31) and the
+hot-standby pairing (DR-28 to DR-30 and DR-32). Each
 finding below is a case that failed on the plan, with its fix. The last column names the test that
 shows the case now passes, or says why there is none yet. Tests are in
 ``dv/top/tests*.list`` unless marked as unit tests. Whether each has
@@ -229,6 +230,52 @@ document.
        telegram counted, and automatic restart at most once per local
        cycle, at the configuration boundary.
      - ``peer_babble``
+   * - DR-28
+     - The primary announced a handover for the next tick, then a
+       software trip reached it just before the tick. The short trip
+       telegram arrived after the standby's tick, the standby claimed
+       PRIMARY untripped with the next epoch, and the modules followed
+       it and energized again. With the announcing telegram lost, the
+       primary stepped down and nobody claimed.
+     - critical
+     - A two-phase handover. The standby acknowledges the announced
+       cycle, the primary sends a release with its tripped flag and
+       repeats it until the claim appears, the standby claims only on a
+       valid release and trips if the release shows a trip, and a trip
+       before the release or a missing acknowledgement cancels the
+       handover. A released hub claims again at its own epoch when the
+       standby refuses or its watchdog expires.
+     - none yet, pairing not built; ``pair_handover_trip_tick``,
+       ``pair_handover_release_late`` and ``pair_handover_refused_loss``
+       are specified with the protocol model
+   * - DR-29
+     - The standby's peer link never sent, so its round-trip watchdog
+       expired and its peer loss cause tripped it. After a handover the
+       new primary's peer link restarted in STARTUP, de-energized the
+       groups mapped to trip while not OK, and its new sequence numbers
+       failed the remote solver's check.
+     - critical
+     - The decision telegram carries the primary's peer link state,
+       next sequence number, watchdog mark and count and held words.
+       The standby mirrors them with its own loss cause masked and goes
+       on from them at a takeover. Peer telegrams carry the pair epoch,
+       and a receiver relearns the sequence number without leaving OK
+       on a valid telegram with a higher epoch.
+     - none yet, pairing not built; the peer link tests of the paired
+       bench are specified in the pairing section of the interface
+       specification
+   * - DR-30
+     - The primary was lost after its decision telegram of cycle k. The
+       standby's cycle k+1 voted alone and did not match, so at the
+       takeover it was not ready and tripped. A cut pair cable alone
+       tripped a healthy plant the same way.
+     - major
+     - Readiness is judged at each valid decision telegram and holds
+       between them. A standby, and a new primary until its claim has
+       settled, latches a pair trip when the readback shows an output
+       de-energized that its own vote energizes.
+     - none yet, pairing not built; ``pair_takeover_readback`` and
+       ``pair_return_of_primary`` are specified with the protocol model
    * - DR-31
      - A glitch of the shared exchange control dropped the second
        exchange of a pair in both copies. The next test decision
@@ -243,6 +290,18 @@ document.
        the decision, and a difference trips (``TC_DUP``).
      - ``selftest_restore``, planted fault M067 (the second exchange of
        every pair dropped in both copies)
+   * - DR-32
+     - The primary committed at boundary 101 and announced it once. The
+       standby's software asked for the same commit in cycle 102, the
+       CRC was never announced again, so the standby's bank stayed
+       locked and the standby never became ready.
+     - critical (hang)
+     - Every decision telegram carries the primary's committed CRCs.
+       The standby swaps at the first boundary where the committed CRC
+       equals its pending one and rejects a pending bank that finds no
+       match within a register-set number of boundaries, which unlocks
+       it.
+     - none yet, pairing not built
    * - R-1
      - Leaving a demand dissenter out of the vote disabled 1oo2-trip
        groups and lost a valid 2oo4 trip (A and B demand output 5, A
