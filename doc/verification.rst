@@ -831,9 +831,23 @@ unknown, and they do not fail the run.
 Results
 ~~~~~~~
 
-``.ci/run`` was run on a clean clone of this tree with an empty home
-folder, pinned to six cores (``taskset -c 2-7 ./.ci/run``, under which
-``nproc`` gives 6), with the machine otherwise nearly idle. It took
+On this tree, ``.ci/run`` was started on a clean clone with an empty
+home folder pinned to two cores (``taskset -c 0,1 ./.ci/run``), while
+``make regress``, the layout of six units, ``make synth`` and ``make gls``
+ran pinned to the other six and other work ran unpinned for the first
+half hour. It passed lint, and its test step had finished TESTDONE of
+its 117 runs, every one passing, after TESTMIN minutes, when it was
+stopped. That is no measurement of an idle machine, so the two-core time
+of this tree is not known. The formal step (``make formal``) and the
+planted faults (``make mutants-ci``) were run on this tree apart from
+it (see Formal and Planted faults). The CI run of the tree before this
+one, pinned to two cores, passed all six steps in 72 min 52 s (test step
+3,698 s, formal 165 s, planted faults 499 s), with 134 min user and
+5 min system processor time.
+
+``.ci/run`` was run on a clean clone of the tree with the peer link and
+an empty home folder, pinned to six cores (``taskset -c 2-7 ./.ci/run``,
+under which ``nproc`` gives 6), with the machine otherwise nearly idle. It took
 49 min 49 s with 223 min 4 s of user and 7 min 50 s of system processor
 time. The planted-fault step failed there on two stale rows, M042 and
 M043, whose drawn lines in ``rtl/ery_soe.sv`` had moved down one line
@@ -850,8 +864,8 @@ other six, and its planted-fault step was not timed to its end.
 
    * - Step
      - Command
-     - Six cores, this tree
-     - Two cores, tree before
+     - Six cores, tree with the peer link
+     - Two cores, tree before the peer link
    * - lint
      - ``make lint``
      - 9 s
@@ -878,20 +892,22 @@ other six, and its planted-fault step was not timed to its end.
        2 waived, 1 proved equivalent, 2 stale
      - not timed to its end
 
-The six-core test step ran 114 runs (30 unit benches and 84 top-level
-runs, each test at the first seed of its list) and every run passed.
+On the tree with the peer link the six-core test step ran 114 runs (30
+unit benches and 84 top-level runs, each test at the first seed of its
+list) and every run passed, and the CI set covered 6,297 of 6,373 lines
+(98.8%) and 1,535 of 1,556 branches (98.7%) of ``rtl/`` (``make
+coverage-ci``).
 
-The CI set covers 6,297 of 6,373 lines (98.8%) and 1,535 of 1,556
-branches (98.7%) of ``rtl/`` (``make coverage-ci``), ``ery_peer_link``
-and ``ery_peer_tx`` at 100%, and hits 63 of the
-69 cover points of the test plan, ``ResyncChunkCrc_C`` among them
-(``resync_chunk_crc``). The other six are the points of
-``dv/coverage/regress_points.txt``. The 28 cover points of the peer
-link were added to the test plan after this run, and the first seeds of
-the peer tests hit every one of them (see Results of the peer link
-tests). ``make regress`` and ``make
-coverage`` were not run on this tree. On the release 1.0 tree the whole
-suite of 138 passing runs (29 unit benches and 109 top-level runs)
+``make regress`` was run on this tree, pinned to six cores while the
+two-core CI run above used the other two: 184 runs (31 unit benches and
+153 top-level runs, every seed of every list with the eight seeds of the
+long campaign), every one passing, in 56 min 46 s. ``make coverage`` over
+these runs gives 6,418 of 6,492 lines (98.9%) and 1,569 of 1,590
+branches (98.7%) of ``rtl/``, ``ery_safety_rx``, ``ery_safety_tx`` and
+``ery_safety_state`` at 100%, and every one of the 97 cover points of
+the test plan, the 28 of the peer link and the six of
+``dv/coverage/regress_points.txt`` included. On the release 1.0 tree the
+whole suite of 138 passing runs (29 unit benches and 109 top-level runs)
 covered 6,004 of 6,081 lines (98.7%) and 1,433 of 1,456 branches
 (98.4%), and hit every cover point but ``ResyncChunkCrc_C``, which no
 test then reached. The files with the most lines missed in that run are
@@ -922,21 +938,18 @@ listed below.
        ``default`` arm of its state machine, saturation of the frame
        count
 
-The eight seeds of the long campaign passed on this tree. Each was
-started by its own run target of ``make test-long``, three at a time on
-three cores of the shared machine while other work ran beside them.
-Together they evaluated 2,003 safety cycles and injected 179 faults,
-with no isolation miss, no voted output mismatch and no independent
-output mismatch in any seed, and no restart. Every faulty channel left
-the vote at the decision of the cycle of its fault, or within eight
-cycles for a persistent disagreement, and every output of the non-trip
-cycles (258,048 in each seed, 261,120 in seed 9) equalled the vote of
-the fault-free demands. The campaign prints no count of aborts, so the five
-resyncs started and not committed were either still running when their
-seed ended (at most one per seed) or aborted, and in both cases the
-channel states followed the reference model.
+The eight seeds of the long campaign passed on this tree, as part of
+``make regress``. Together they evaluated 2,002 safety cycles and
+injected 180 faults, with no isolation miss, no voted output mismatch
+and no independent output mismatch in any seed, and no restart. Every
+faulty channel left the vote at the decision of the cycle of its fault,
+or within eight cycles for a persistent disagreement, and every output
+of the non-trip cycles equalled the vote of the fault-free demands. The
+campaign prints no count of aborts, so the five resyncs started and not
+committed were either still running when their seed ended or aborted,
+and in both cases the channel states followed the reference model.
 
-.. list-table:: Long campaign (``make test-long``)
+.. list-table:: Long campaign (``make regress``, six cores shared with the other runs)
    :header-rows: 1
    :widths: 10 12 40 18 20
 
@@ -947,57 +960,57 @@ channel states followed the reference model.
      - Wall time of the run
    * - 1
      - 250
-     - 22 (5, 4, 5, 3, 1, 4)
-     - 22, 21
-     - 1,043 s
+     - 21 (3, 6, 0, 0, 5, 7)
+     - 21, 21
+     - 668 s
    * - 2
      - 250
-     - 23 (7, 3, 2, 4, 3, 4)
-     - 24, 23
-     - 1,365 s
+     - 22 (2, 3, 5, 6, 2, 4)
+     - 22, 22
+     - 674 s
    * - 4
      - 250
-     - 21 (5, 2, 2, 3, 5, 4)
-     - 21, 21
-     - 1,080 s
+     - 24 (8, 6, 4, 2, 3, 1)
+     - 26, 23
+     - 699 s
    * - 5
      - 250
-     - 23 (4, 2, 7, 3, 6, 1)
+     - 23 (4, 2, 0, 10, 3, 4)
      - 23, 23
-     - 1,026 s
+     - 695 s
    * - 7
      - 250
-     - 23 (4, 5, 3, 4, 3, 4)
-     - 23, 23
-     - 1,298 s
+     - 22 (6, 4, 4, 3, 4, 1)
+     - 24, 22
+     - 705 s
    * - 8
      - 250
-     - 23 (0, 7, 5, 1, 3, 7)
-     - 23, 22
-     - 1,228 s
+     - 22 (5, 0, 7, 4, 3, 3)
+     - 22, 22
+     - 700 s
    * - 9
-     - 253
-     - 23 (2, 3, 3, 6, 4, 5)
-     - 23, 22
-     - 1,026 s
-   * - 10
      - 250
-     - 21 (4, 0, 5, 2, 7, 3)
-     - 22, 21
-     - 968 s
+     - 23 (5, 3, 4, 5, 3, 3)
+     - 23, 23
+     - 648 s
+   * - 10
+     - 252
+     - 23 (3, 3, 4, 4, 3, 6)
+     - 22, 22
+     - 633 s
    * - all
-     - 2,003
-     - 179 (31, 26, 32, 26, 32, 32)
-     - 181, 176
-     - 62 min 42 s
+     - 2,002
+     - 180 (36, 27, 28, 34, 26, 29)
+     - 183, 178
+     - see below
 
-A seed simulates about 270 safety cycles, 19 of them in the start-up
-before its campaign begins, at 3.6 to 5.1 s of wall time each. The
-eight runs took 62 minutes 42 seconds from the first start to the last
-result, in three rounds (seeds 2, 7 and 8, then 9, 10 and 1, then 4
-and 5), which is over the hour with three cores.
-With a core for each seed the longest seed, 23 minutes here, would set
-the time, but that was not measured.
+``make test-long -j4`` on the tree before the health manager's exchange
+and the safety layer units, which the campaign does not reach (it runs
+no self-test job and no peer link), gave the same counts in every seed.
+It ran four seeds at a time on an otherwise lightly loaded machine, each
+seed taking 561 to 651 s, and the eight took 20 min 50 s from the
+command to the last result, within the hour that the campaign should
+take.
 
 The self-test patterns reach the stuck-at target of 90% in every copy
 of both units (``make stuck-at``). Each exchange pair of a health job
@@ -2133,10 +2146,13 @@ formal``). It proves its five assertions in 23 s, and its properties
 also pass as concurrent assertions on the ``health`` unit bench in the
 simulator (``make formal-sim``, run for that bench alone at seed 1). With the records left out of
 the exchange in a copy of the tree, it fails ``RestoredExactly`` at
-step 18. The two ``peer_link`` rows were
-run alone in the same way (``dv/formal/run.sh peer_link
-peer_link_reach``), and ``make formal`` was not run again on this tree.
-The other rows are from the last whole run.
+step 18.
+
+``make formal`` was then run whole on this tree, on six cores shared
+with the planted-fault runs: every one of the 13 proofs passes and every
+bench of ``make formal-sim`` passes, in 4 min 29 s. ``peer_seq`` took
+105 s, ``resync`` 71 s and ``async_fifo`` 29 s, and the other proofs
+22 s or less. The rows below are from the last whole run before it.
 
 .. list-table:: Proof results (``make formal``, one run on the shared machine)
    :header-rows: 1
@@ -2929,12 +2945,6 @@ measured, the checks not yet run and the weaknesses found so far.
      - the ``peer_link`` unit bench drives no window counter to
        saturation, and the bound on the age of the applied words is
        checked only at the top level (``peer_delay_queue``)
-   * - long campaign time
-     - ``make test-long`` should take less than an hour with its seeds run
-       in parallel. Every seed passes, but with three seeds at a time on
-       three cores of the shared machine the eight took 62 minutes 42
-       seconds (see Results). A run with a core for each seed, expected
-       near the 23 minutes of the longest seed, was not made
    * - model, CRC-bad frame in a window
      - the reference model takes a frame with a bad CRC that ends in a
        window before the channel's cycle frame as that cycle frame,
@@ -2968,17 +2978,24 @@ measured, the checks not yet run and the weaknesses found so far.
        clear the TAP state and the test passes (``gls_power_up``, ``make
        gls``)
    * - CI time
-     - ``.ci/run`` should take under 30 minutes on eight cores and under
-       100 minutes on two, about 180 minutes of processor time. Missed
-       after two attempts (the split into a CI set and a regression, then
-       the build changes under Run time). On this tree, pinned to six
-       cores (``taskset -c 2-7 ./.ci/run`` on a clean clone with an empty
-       home folder), it took 49 min 49 s with 223 min 4 s of user and
-       7 min 50 s of system processor time, so two cores would need over
-       110 minutes. Pinned to two cores, the tree before the peer link
-       took 95 min 48 s for the test step alone. The top-level runs take
-       most of the time (about 130 s each over 84 runs, mostly in the
-       design's own logic, see Run time). Not tried: the top-level bench
+     - ``.ci/run`` must stay under 100 minutes pinned to two cores, and
+       the aim is under 30 minutes on eight. The CI run of the tree
+       before this one, on a clean clone with an empty home folder and
+       pinned to two cores (``taskset -c 0,1 ./.ci/run``), passed all six
+       steps in 72 min 52 s with 134 min user and 5 min system processor
+       time (test step 3,698 s, formal 165 s, planted faults 499 s). The
+       earlier estimate that two cores would need over 110 minutes was
+       wrong. The two-core time of this tree was not measured on an idle
+       machine. A pinned run was started on cores 0 and 1 while the
+       regression, the layout and the gate-level runs used the other six
+       and other work ran unpinned for its first half hour, and it was
+       stopped unfinished (see Run time). This tree adds the ``safety``
+       unit bench, the top-level runs ``peer_replace`` and
+       ``selftest_restore``, the ``peer_seq`` proof and eleven planted
+       faults to the CI set. The half-hour aim on eight cores is missed:
+       the last eight-core figure is 53 min 50 s, on the tree before the
+       peer link. The top-level runs take most of the time, mostly in the
+       design's own logic (see Run time). Not tried: the top-level bench
        at ``-O2``, one evaluation of the ``ery_xcheck`` logic each clock
        in place of two, and a smaller test program for the ``regfile``
        and ``soe`` benches

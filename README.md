@@ -123,22 +123,22 @@ lists.
 | the same with a full 128-job table | 1,024 clocks | 442 clocks, worst over the run (seed 3), with the job table swept at one entry per clock | `make test-one T=perf_jobs SEED=3` |
 | the same with the peer link at full rate | 1,024 clocks | 442 clocks, worst over 27 cycles, with the peer sending telegrams back to back | `make test`, test `peer_perf` |
 | cause to both enables inactive | 64 clocks | 1 clock after the write takes effect, also with the output link held | `make test`, tests `trip_software`, `trip_hold` |
-| faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses over 2,003 cycles of eight seeds, all passed, with 179 faults (31 CRC, 26 sequence, 32 late, 26 state hash, 32 persistent demand, 32 persistent input disagreements), 181 resyncs started and 176 committed, no restart; 62 min 42 s with three seeds at a time, over the hour (known issue) | `make test-long` |
+| faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses over 2,002 cycles of eight seeds, all passed, with 180 faults (36 CRC, 27 sequence, 28 late, 34 state hash, 26 persistent demand, 29 persistent input disagreements), 183 resyncs started and 178 committed, no restart; about 22 minutes with four seeds at a time, each seed 561 to 651 s | `make test-long -j4`, and again within `make regress` |
 | voted outputs against the fault-free vote | none changed | none changed in the same runs (0 voted and 0 independent output mismatches) | `make test-long` |
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
-| safety peer link faults at the top level | each transport fault detected, DR-23 to DR-27 shown | all 24 runs of the 17 peer tests pass (corruption, misrouting both ways, repetition, deletion, insertion, reordering, a delaying queue, short and long telegrams, babbling across a trip, mutual mapping with trip and acknowledge on each side, a one-peer-cycle demand, a silent peer, a cut, sequence wrap, commits, reset); under the delaying queue the oldest applied telegram was at most 85,910, 188,656 and 1,350,481 clocks old (seeds 1, 2, 3) against bounds of 281,600, 419,968 and 2,815,744 | `make test`, `make run/top/<test>:<seed>` for the list `dv/top/tests_peer.list` |
+| safety peer link faults at the top level | each transport fault detected, DR-23 to DR-27 shown | all 26 runs of the 18 peer tests pass on this tree within `make regress` (corruption, misrouting both ways, repetition, deletion, insertion, reordering, a delaying queue, short and long telegrams, babbling across a trip, mutual mapping with trip and acknowledge on each side, a one-peer-cycle demand, a silent peer, a cut, sequence wrap, commits, reset, a waiting telegram replaced); under the delaying queue the oldest applied telegram was at most 85,910, 188,656 and 1,350,481 clocks old (seeds 1, 2, 3) against bounds of 281,600, 419,968 and 2,815,744 | `make test`, `make run/top/<test>:<seed>` for the list `dv/top/tests_peer.list` |
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 91.08% (copy A, 17,848 of 19,596), 91.24% (copy B, 18,336 of 20,096) with an exchange pair of exchange, held clock and exchange, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
-| line and branch coverage of `rtl/` | 90% each | CI set on this tree: 98.8% of lines (6,297 of 6,373), 98.7% of branches (1,535 of 1,556) over its 114 passing runs, the peer link units at 100%; the whole suite was last measured on the release 1.0 tree, 98.7% and 98.4% over 138 runs | `make coverage-ci`, `make coverage` |
-| test-plan cover points | every point hit | CI set on this tree: 63 of 69, `ResyncChunkCrc_C` included; the other six are resync result codes reached only by seeds that the regression runs, listed in `dv/coverage/regress_points.txt`; `make regress` and `make coverage` were not run on this tree | `make coverage-ci` |
+| line and branch coverage of `rtl/` | 90% each | 98.9% of lines (6,418 of 6,492) and 98.7% of branches (1,569 of 1,590) over the 184 passing runs of `make regress` on this tree, the safety layer units at 100% | `make regress`, `make coverage` |
+| test-plan cover points | every point hit | 97 of 97 over the same runs, the 28 peer link points included | `make coverage` |
 | synthesis estimate | 15.625 ns | 237,923 cells, 0.35 ns slack | `make synth` |
 | layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | every unit passes, each proved equal to its RTL; every unit whose RTL changed since release 1.0 was laid out again on this tree (`cfg_crc`, `march`, `proof_track`, `diag_sched`, `resync`, `regfile`, `out_ctrl`, `health`, `selftest`, `dup_cmp`, `peer_link` with the safety layer units, `safe_state`, `soe`), the others on the release 1.0 tree or, for `voter`, with the peer AND; worst setup slack 0.533 ns (`ery_soe`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
-| formal proofs | every proof passes | 12 of 12 (three of them cover runs), the peer link proof unbounded | `make formal` |
+| formal proofs | every proof passes | 13 of 13 on this tree (three of them cover runs), the peer link proof and the proof of its sequence numbers across 2^32 unbounded, and the seven unit benches with the properties bound pass in the simulator | `make formal` |
 | planted faults | every row killed, at most two waived | 51 killed, 0 survived, 2 waived, 1 proved equivalent in the CI run of this tree, where the two `ery_soe` rows M042 and M043 were stale after the seventh event source moved their lines; run again alone on their corrected lines, M042 is killed by `soe` and M043 survives as the row proved equivalent before the peer link (its proof passing again on this tree (`dv/mutants/prove.sh M043`)) | `make mutants-ci`, `dv/mutants/run.sh soe` |
 | Icarus Verilog | every bench and four top tests | all 31 unit benches pass on this tree (`make run/unit/<bench> SIM=icarus`, seed 1), after the peer map fields of the package were rewritten in a form Icarus indexes; `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each, and were not run on this tree; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
 | CI time | under 30 minutes on eight cores, under 100 minutes on two | pinned to six cores on this tree: 49 min 49 s, 223 min 4 s user and 7 min 50 s system processor time, so two cores would need over 110 minutes; pinned to two cores the tree before the peer link took 95 min 48 s for the test step alone; **missed** after two attempts (known issue) | `taskset -c 2-7 ./.ci/run` and `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
-| tests | all pass | the CI set passes on this tree: 30 unit benches and 84 top-level runs, each test at the first seed of its list; every seed of `dv/top/tests_peer.list` passes; the other seeds of the other lists and the long campaign (`make regress`) were not run on this tree, where the campaign's eight seeds last passed on the tree before the peer link; `dv/known_issues.txt` lists the checks that do not pass | `make test`, `make run/top/<test>:<seed>`, `make test-long` |
+| tests | all pass | `make regress` passes on this tree: 184 runs, every unit bench (31) and every seed of every top-level list with the long campaign (153), none failed | `make regress` |
 
 The known issues, with the targets missed and the checks not yet run,
 are listed in `doc/verification.rst`.
