@@ -835,10 +835,14 @@ On this tree, ``.ci/run`` was started on a clean clone with an empty
 home folder pinned to two cores (``taskset -c 0,1 ./.ci/run``), while
 ``make regress``, the layout of six units, ``make synth`` and ``make gls``
 ran pinned to the other six and other work ran unpinned for the first
-half hour. It passed lint, and its test step had finished TESTDONE of
-its 117 runs, every one passing, after TESTMIN minutes, when it was
-stopped. That is no measurement of an idle machine, so the two-core time
-of this tree is not known. The formal step (``make formal``) and the
+half hour. Lint passed in 4 s. The test step ran all 117 runs (31 unit
+benches and 86 top-level runs), every one passing, in 4,599 s (76 min
+39 s) with 126 min 43 s user and 3 min 16 s system processor time. Elab
+and coverage passed in a second each, and the formal step passed in
+274 s. The planted-fault step was still running when the run was
+stopped. That is no measurement of an idle machine, so the two-core
+time of this tree is not known, but the steps that ended took 81 min
+20 s together. The formal step (``make formal``) and the
 planted faults (``make mutants-ci``) were run on this tree apart from
 it (see Formal and Planted faults). The CI run of the tree before this
 one, pinned to two cores, passed all six steps in 72 min 52 s (test step
@@ -2275,7 +2279,7 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 61 rows. Rows M006, M020, M021, M044 and M052 left it
+The table holds 67 rows. Rows M006, M020, M021, M044 and M052 left it
 because the lines they were drawn on are gone, and M004 was moved to the
 same statement after a change of spacing. M054 plants the fault of M044
 again on the line that now forms the tracker's read data, and M053
@@ -2287,6 +2291,9 @@ M039, ``dv/mutants/waived.txt``), within the two allowed, and three are
 proved equivalent (M005, M043 and M068, ``dv/mutants/equivalent.txt``).
 Every unit with rows is listed in
 ``dv/mutants/ci_units.txt``, so ``make mutants-ci`` runs the whole table.
+On this tree it gives 62 killed, none survived, 2 waived, 3 proved
+equivalent and none not run (``make mutants-ci``, 15 min 30 s on six
+cores shared with the formal run).
 
 The peer link rows are M059 to M061 and M068 to M073, drawn with the
 peer link's files named to the script. M061 moved with the transmitter's
@@ -2986,10 +2993,12 @@ measured, the checks not yet run and the weaknesses found so far.
        time (test step 3,698 s, formal 165 s, planted faults 499 s). The
        earlier estimate that two cores would need over 110 minutes was
        wrong. The two-core time of this tree was not measured on an idle
-       machine. A pinned run was started on cores 0 and 1 while the
-       regression, the layout and the gate-level runs used the other six
-       and other work ran unpinned for its first half hour, and it was
-       stopped unfinished (see Run time). This tree adds the ``safety``
+       machine. A pinned run on cores 0 and 1, while the regression, the
+       layout and the gate-level runs used the other six and other work
+       ran unpinned for its first half hour, passed lint, test (76 min
+       39 s), elab, coverage and formal (274 s) in 81 min 20 s together
+       and was stopped during the planted-fault step, which took 499 s
+       on the tree before (see Run time). This tree adds the ``safety``
        unit bench, the top-level runs ``peer_replace`` and
        ``selftest_restore``, the ``peer_seq`` proof and eleven planted
        faults to the CI set. The half-hour aim on eight cores is missed:
