@@ -696,9 +696,11 @@ module tb_health;
     return u_health_b.bank_q;
   endfunction
 
-  // One exchange clock, from one negative edge to the next. The live registers and the bank
-  // of each copy must have swapped their stored values, so copy B's bank stays complemented.
-  task automatic exchange(input string what);
+  // One clock of the test port with no pattern, from one negative edge to the next. On an
+  // exchange clock the live registers and the bank of each copy must have swapped their stored
+  // values, so copy B's bank stays complemented. On the held clock of a pair both sides of both
+  // copies must keep what they hold.
+  task automatic port_clock(input string what, input bit swap);
     saved_t live_before_a;
     saved_t bank_before_a;
     saved_t live_before_b;
@@ -709,19 +711,34 @@ module tb_health;
     bank_before_b = bank_b();
     in = '0;
     test_en = 1'b1;
-    test_xchg = 1'b1;
+    test_xchg = swap;
     test_state = '0;
     test_cfg = '0;
     test_in = '0;
     @(negedge clk);
     #1;
     test_xchg = 1'b0;
-    check(saved_a() === bank_before_a && bank_a() === live_before_a, $sformatf(
-          "%s: copy A live %h bank %h, expected %h and %h", what, saved_a(), bank_a(),
-          bank_before_a, live_before_a));
-    check(saved_b() === bank_before_b && bank_b() === live_before_b, $sformatf(
-          "%s: copy B did not exchange its stored values", what));
-    check(bank_b() === ~bank_a(), $sformatf("%s: bank of copy B is not the complement", what));
+    if (swap) begin
+      check(saved_a() === bank_before_a && bank_a() === live_before_a, $sformatf(
+            "%s: copy A live %h bank %h, expected %h and %h", what, saved_a(), bank_a(),
+            bank_before_a, live_before_a));
+      check(saved_b() === bank_before_b && bank_b() === live_before_b, $sformatf(
+            "%s: copy B did not exchange its stored values", what));
+      check(bank_b() === ~bank_a(), $sformatf("%s: bank of copy B is not the complement", what));
+    end else begin
+      check(saved_a() === live_before_a && bank_a() === bank_before_a, $sformatf(
+            "%s: copy A live %h bank %h changed on the held clock", what, saved_a(), bank_a()));
+      check(saved_b() === live_before_b && bank_b() === bank_before_b, $sformatf(
+            "%s: copy B changed on the held clock", what));
+    end
+  endtask
+
+  task automatic exchange(input string what);
+    port_clock(what, 1'b1);
+  endtask
+
+  task automatic hold_clock(input string what);
+    port_clock(what, 1'b0);
   endtask
 
   // the decision state that the live registers of copy A hold
@@ -739,31 +756,6 @@ module tb_health;
     state.drops = events.drops;
     return state;
   endfunction
-
-  // The held clock of a pair, with the test port on and neither an exchange nor a pattern.
-  // Both sides of both copies must keep what they hold.
-  task automatic hold_clock(input string what);
-    saved_t live_before_a;
-    saved_t bank_before_a;
-    saved_t live_before_b;
-    saved_t bank_before_b;
-    live_before_a = saved_a();
-    bank_before_a = bank_a();
-    live_before_b = saved_b();
-    bank_before_b = bank_b();
-    in = '0;
-    test_en = 1'b1;
-    test_xchg = 1'b0;
-    test_state = '0;
-    test_cfg = '0;
-    test_in = '0;
-    @(negedge clk);
-    #1;
-    check(saved_a() === live_before_a && bank_a() === bank_before_a, $sformatf(
-          "%s: copy A live %h bank %h changed on the held clock", what, saved_a(), bank_a()));
-    check(saved_b() === live_before_b && bank_b() === bank_before_b, $sformatf(
-          "%s: copy B changed on the held clock", what));
-  endtask
 
   // An exchange pair after a test decision: the saved state passes through the live registers,
   // where it stays over the held clock while the bank holds the decision, and the decision
