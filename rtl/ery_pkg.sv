@@ -447,6 +447,75 @@ package ery_pkg;
     logic                                      enable;
   } peer_cfg_t;
 
+  // hot-standby pairing
+  typedef enum logic [1:0] {
+    ROLE_ALONE   = 2'd0,
+    ROLE_PRIMARY = 2'd1,
+    ROLE_STANDBY = 2'd2
+  } pair_role_e;
+
+  localparam int unsigned PairEpochWidth = 16;
+  localparam int unsigned PairWdogWidth = 20;
+  localparam int unsigned PairTickWidth = 16;
+  localparam int unsigned PairLimitWidth = 14;
+
+  // pair link telegram types, indexed in the order of the code and length tables
+  typedef enum logic [SafetyTypeWidth-1:0] {
+    PT_DECISION = 2'd0,
+    PT_TRIP     = 2'd1,
+    PT_STATUS   = 2'd2,
+    PT_RELEASE  = 2'd3
+  } pair_type_e;
+
+  localparam int unsigned PairTypes = 4;
+  localparam int unsigned PairDecisionWords = 34;
+  localparam int unsigned PairTripWords = 6;
+  localparam int unsigned PairStatusWords = 11;
+  localparam int unsigned PairReleaseWords = 6;
+  localparam int unsigned PairTelegramWords = PairDecisionWords;
+  localparam logic [8*PairTypes-1:0] PairTypeCodes = {8'h44, 8'h43, 8'h42, 8'h41};
+  localparam logic [8*PairTypes-1:0] PairTypeWords = {
+    8'(PairReleaseWords), 8'(PairStatusWords), 8'(PairTripWords), 8'(PairDecisionWords)
+  };
+
+  // active pairing configuration, taken from the core bank
+  typedef struct packed {
+    logic [PairLimitWidth-1:0] decide_limit;
+    logic [PairTickWidth-1:0]  lock;
+    logic [PairTickWidth-1:0]  slew;
+    logic [PairTickWidth-1:0]  latency;
+    logic [31:0]               id;
+    logic [PairWdogWidth-1:0]  wdog;
+    logic [7:0]                commit_wait;
+    logic [7:0]                ready_count;
+    logic [7:0]                startup_count;
+    logic                      enable;
+  } pair_cfg_t;
+
+  // peer link state that a standby mirrors, decision telegram words 28 to 32
+  typedef struct packed {
+    logic [PeerCrossWords-1:0][31:0] held;
+    logic [31:0]                     mark_seq;
+    logic [31:0]                     next_seq;
+    logic [PeerWdogWidth-1:0]        rt_count;
+    logic                            marked;
+    peer_state_e                     state;
+  } peer_mirror_t;
+
+  // configuration banks compared and swapped while paired: core, analog points, jobs
+  localparam int unsigned NumCfgBanks = 3;
+
+  // type code and length in words of type index kind of a safety link's tables
+  function automatic logic [7:0] safety_type_byte(logic [8*4-1:0] table_bytes,
+                                                  logic [SafetyTypeWidth-1:0] kind);
+    logic [7:0] value;
+    value = table_bytes[7:0];
+    for (int t = 1; t < 4; t++) begin
+      if (kind == SafetyTypeWidth'(t)) value = table_bytes[8*t+:8];
+    end
+    return value;
+  endfunction
+
   // secured diagnostic port
   localparam int unsigned IvWidth = 80;
   localparam int unsigned OtpKeyWidth = 80;
