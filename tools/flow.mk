@@ -100,23 +100,31 @@ FORMAL_SIM_BENCHES = lib_fifo:ery_async_fifo safe_state:ery_safe_state \
 
 .PHONY: formal-sim
 
-formal-sim:
+FORMAL_SIM_NAMES = $(foreach entry,$(FORMAL_SIM_BENCHES),$(firstword $(subst :, ,$(entry))))
+
+# each bench is a target of its own, so that make -j runs them side by side
+formal-sim: $(addprefix formal-sim/,$(FORMAL_SIM_NAMES))
+	@failed=0; for bench in $(FORMAL_SIM_NAMES); do \
+	  verdict=$(BUILD)/formal-sim/$$bench.verdict; \
+	  if [ -s $$verdict ]; then cat $$verdict; else echo "FAIL formal_sim_$$bench: no verdict"; failed=1; fi; \
+	  case $$(cat $$verdict 2>/dev/null) in PASS*|KNOWN-*) ;; *) failed=1 ;; esac; \
+	done; exit $$failed
+
+formal-sim/%:
 	@mkdir -p $(BUILD)/formal-sim
-	@failed=0; for entry in $(FORMAL_SIM_BENCHES); do \
-	  bench=$${entry%%:*}; units=$$(echo $${entry#*:} | tr , ' '); \
+	@bench=$*; units=$$(echo "$(FORMAL_SIM_BENCHES)" | tr ' ' '\n' | awk -F: -v b=$$bench '$$1 == b { print $$2 }' | tr , ' '); \
 	  props=$$(for unit in $$units; do printf 'dv/formal/%s_props.sv ' $$unit; done); \
-	  log=$(BUILD)/formal-sim/$$bench.log; start=$$(date +%s); \
+	  log=$(BUILD)/formal-sim/$$bench.log; verdict=$(BUILD)/formal-sim/$$bench.verdict; rm -f $$verdict; \
+	  start=$$(date +%s); \
 	  timeout $(TEST_TIMEOUT) poppy sim -f dv/unit/$$bench/tb.f $$props --top tb_$$bench \
 	    --seed $(SEED) +test=$$bench +seed=$(SEED) > $$log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 124 ]; then result=TIMEOUT; \
 	  elif [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && ! grep -q 'ERROR' $$log; then result=PASS; \
 	  else result=FAIL; fi; \
 	  reason=$$(awk -v t=formal_sim_$$bench '$$1 == t { $$1 = ""; sub(/^ /, ""); print }' dv/known_issues.txt); \
-	  if [ -n "$$reason" ]; then result=KNOWN-$$result; \
-	  elif [ $$result != PASS ]; then failed=1; fi; \
-	  echo "$$result formal_sim_$$bench ($$units, seed $(SEED), $$(($$(date +%s) - start)) s)$${reason:+: $$reason}"; \
-	  if [ $$result = FAIL ]; then grep -m 3 'ERROR' $$log; fi; \
-	done; exit $$failed
+	  if [ -n "$$reason" ]; then result=KNOWN-$$result; fi; \
+	  { echo "$$result formal_sim_$$bench ($$units, seed $(SEED), $$(($$(date +%s) - start)) s)$${reason:+: $$reason}"; \
+	    if [ $$result = FAIL ]; then grep -m 3 'ERROR' $$log; fi; } > $$verdict
 
 # Layout, unit by unit. Each unit is synthesized alone, placed and routed by the stock
 # flow from syn/config.mk, and its routed netlist is proved equal to its RTL.
