@@ -255,10 +255,12 @@ mutants-ci:
 mutants-prove:
 	dv/mutants/prove.sh $$(awk '{ print $$1 }' dv/mutants/equivalent.txt)
 
-# formal proofs, then the same properties as assertions on the unit benches
-.PHONY: formal
+# formal proofs, and the same properties as assertions on the unit benches beside them
+.PHONY: formal formal-proofs
 
-formal: formal-sim
+formal: formal-sim formal-proofs
+
+formal-proofs:
 	dv/formal/run.sh
 
 clean:

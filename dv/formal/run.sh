@@ -11,13 +11,13 @@ if [ $# -eq 0 ]; then
   set -- $(ls dv/formal/*.sby | xargs -n1 basename | sed 's/\.sby$//')
 fi
 
-failed=0
-for proof in "$@"; do
+# one proof: its verdict line, then any error lines of a proof that did not pass
+prove() {
+  proof=$1
   script=dv/formal/$proof.sby
   if [ ! -f "$script" ]; then
     echo "FAIL formal_$proof: no $script"
-    failed=1
-    continue
+    return
   fi
 
   mode=$(awk '$1 == "mode" { print $2 }' "$script")
@@ -56,12 +56,37 @@ for proof in "$@"; do
   reason=$(awk -v t="formal_$proof" '$1 == t { $1 = ""; sub(/^ /, ""); print }' \
     dv/known_issues.txt 2>/dev/null)
   [ -n "$reason" ] && result=KNOWN-$result
-  [ "$result" = FAIL ] || [ "$result" = TIMEOUT ] || [ "$result" = NOASSERT ] && failed=1
 
   echo "$result formal_$proof ($scope, ${asserts:-0} $label, $seconds s)${reason:+: $reason}"
   if [ "$result" != PASS ] && [ "$result" != KNOWN-PASS ]; then
     grep -E 'failed assertion|ERROR|error:' "$out/$proof.log" | head -n 5
   fi
+}
+export -f prove
+export out limit
+
+# The proofs run side by side, longest first as listed in proof_order.txt, and their verdicts
+# are printed in the order given.
+jobs=${FORMAL_JOBS:-$(nproc)}
+order=dv/formal/proof_order.txt
+for proof in "$@"; do
+  rm -f "$out/$proof.verdict"
+done
+for proof in "$@"; do
+  printf '%d %s\n' "$(awk -v p="$proof" '$1 == p { print NR; exit }' "$order" 2>/dev/null)" "$proof"
+done | sort -s -n -k1,1 | cut -d' ' -f2 | xargs -P "$jobs" -I{} bash -c 'prove "$1" > "$out/$1.verdict"' _ {}
+
+failed=0
+for proof in "$@"; do
+  if [ -s "$out/$proof.verdict" ]; then
+    cat "$out/$proof.verdict"
+  else
+    echo "FAIL formal_$proof: no verdict"
+  fi
+  case $(head -c 8 "$out/$proof.verdict" 2>/dev/null) in
+    "PASS "*|KNOWN-*) ;;
+    *) failed=1 ;;
+  esac
 done
 
 exit "$failed"
