@@ -66,15 +66,17 @@ COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user d
 # Each generated file is compiled alone, not in groups, so that a planted fault, which
 # changes one or two of them, takes every other object from the compiler cache. A unit
 # bench runs for seconds but takes minutes to compile, mostly its test program, so its
-# model code is compiled at UNIT_OPT_FAST; the top-level bench keeps the simulator's own.
+# model code is compiled at UNIT_OPT_FAST.
 # The runtime library is compiled at -O3 for every bench, because at -Os the assertion
 # control query that guards each concurrent assertion stays a loop in a call, which took
-# a quarter of a top-level run. Verilator passes these flags to its make in place of its own
-# -j, so the compile takes its job slots from the calling make and runs one file at a time
-# under a make without -j.
+# a quarter of a top-level run. The top-level bench is compiled at -O1, which compiles in
+# about a third less processor time than the simulator's default -Os and runs no slower.
+# Verilator passes these flags to its make in place of its own -j, so the compile takes its
+# job slots from the calling make and runs one file at a time under a make without -j.
 UNIT_OPT_FAST ?= -O0
+TOP_OPT_FAST ?= -O1
 SIM_BUILD_verilator = verilator --binary --assert --timing -j $(4) --output-groups 0 $(COVERAGE_FLAGS) \
-  -MAKEFLAGS "OPT_GLOBAL=-O3 $(if $(filter %/sim/top/verilator,$(3)),,OPT_FAST=$(UNIT_OPT_FAST))" \
+  -MAKEFLAGS "OPT_GLOBAL=-O3 OPT_FAST=$(if $(filter %/sim/top/verilator,$(3)),$(TOP_OPT_FAST),$(UNIT_OPT_FAST))" \
   --x-assign unique --x-initial unique -f $(1) --top-module $(2) -Mdir $(3) -o sim
 # Verilator draws a fresh start state for seed 0, so its seed is the test seed plus one.
 SIM_RUN_verilator = $(3)/sim +test=$(4) +seed=$(5) +verilator+seed+$$(($(5) + 1)) +verilator+rand+reset+2 \
@@ -180,12 +182,17 @@ coverage-ci:
 	$(call coverage,$(RESULT_DIR),test,--line-target $(COVERAGE_CI_LINES) \
 	  --branch-target $(COVERAGE_CI_BRANCHES) --regress-points dv/coverage/regress_points.txt)
 
-# run times of the last make test, longest first, for the order of the runs
+# run times of the last make test, longest first, for the order of the runs; the processor
+# time that the simulator reports at the end of a log is taken where it is there, because
+# the wall time of a run depends on what else shared the machine
 run-times:
 	@ls $(RESULT_DIR)/* > /dev/null 2>&1 || { echo "no results in $(RESULT_DIR), run make test first"; exit 1; }
 	@{ echo "# bench test seed seconds, written by make run-times from the last make test"; \
-	  cat $(RESULT_DIR)/* | awk '{ print $$5, $$2, $$3, $$4 }' | sort -k4,4nr -k1,1 -k2,2 -k3,3n; } \
-	  > $(RUN_TIMES)
+	  cat $(RESULT_DIR)/* | while read -r result test seed seconds bench; do \
+	    cpu=$$(grep -o 'cpu [0-9.]* s on' $(BUILD)/sim/$$bench/$(SIM)/$$test.$$seed.log 2>/dev/null | \
+	      awk '{ printf "%d", $$2 + 0.5 }'); \
+	    echo "$$bench $$test $$seed $${cpu:-$$seconds}"; \
+	  done | sort -k4,4nr -k1,1 -k2,2 -k3,3n; } > $(RUN_TIMES)
 
 # a unit bench, or every line of a top-level test (SEED picks one seed)
 test-one:
