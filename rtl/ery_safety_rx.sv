@@ -48,12 +48,7 @@ module ery_safety_rx
   endfunction
 
   function automatic logic [CountWidth-1:0] last_of(type_index_t kind);
-    logic [CountWidth-1:0] final_beat;
-    final_beat = CountWidth'(TypeWords[7:0] - 8'd1);
-    for (int t = 1; t < NumTypes; t++) begin
-      if (kind == type_index_t'(t)) final_beat = CountWidth'(TypeWords[8*t+:8] - 8'd1);
-    end
-    return final_beat;
+    return CountWidth'(safety_type_byte(32'(TypeWords), kind) - 8'd1);
   endfunction
 
   function automatic logic lengths_fit();
