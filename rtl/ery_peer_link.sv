@@ -86,6 +86,7 @@ module ery_peer_link
   logic                               command;
   logic                               take_valid;
   logic                               take_invalid;
+  logic                               take_acting;
   peer_reason_e                       check_reason;
   peer_reason_e                       fault_reason;
   peer_reason_e                       last_reason;
@@ -136,7 +137,8 @@ module ery_peer_link
   assign rx_cross  = {rx_words[4], rx_words[3]};
 
   logic unused_header;
-  assign unused_header = ^{rx_header[31:16], rx_header[11:10], rx_header[7:0], rx_type};
+  assign unused_header = ^{rx_header[31:16], rx_header[11:10], rx_header[7:0], rx_type,
+                           take_acting};
 
   ery_safety_state #(
       .WdogWidth(PeerWdogWidth)
@@ -158,6 +160,8 @@ module ery_peer_link
       .rx_echo_i      (rx_echo),
       .tx_load_i      (tx_load),
       .tx_load_seq_i  (tx_load_seq),
+      .mirror_load_i  (1'b0),
+      .mirror_i       ('0),
       .state_o        (state),
       .state_next_o   (state_next),
       .enable_event_o (enable_event),
@@ -166,6 +170,7 @@ module ery_peer_link
       .relink_o       (relink),
       .take_valid_o   (take_valid),
       .take_invalid_o (take_invalid),
+      .take_acting_o  (take_acting),
       .reason_o       (check_reason),
       .expiry_o       (expiry),
       .fault_reason_o (fault_reason),

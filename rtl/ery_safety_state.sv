@@ -22,6 +22,8 @@ module ery_safety_state
     input  logic         [31:0]          rx_echo_i,
     input  logic                         tx_load_i,
     input  logic         [31:0]          tx_load_seq_i,
+    input  logic                         mirror_load_i,
+    input  peer_mirror_t                 mirror_i,
     output peer_state_e                  state_o,
     output peer_state_e                  state_next_o,
     output logic                         enable_event_o,
@@ -30,6 +32,7 @@ module ery_safety_state
     output logic                         relink_o,
     output logic                         take_valid_o,
     output logic                         take_invalid_o,
+    output logic                         take_acting_o,
     output peer_reason_e                 reason_o,
     output logic                         expiry_o,
     output peer_reason_e                 fault_reason_o,
@@ -87,6 +90,17 @@ module ery_safety_state
   // telegrams that started before relink are dropped without a count
   assign relink = enable_event || disable_event || startup_entry;
 
+  // mirror load, which a configuration event or restart on the same clock overrides
+
+  logic        load;
+  peer_state_e load_state;
+  logic        unused_mirror;
+
+  assign load       = mirror_load_i && enabled_q && !disable_event && !startup_entry;
+  assign load_state = peer_state_e'(mirror_i.state == PEER_DISABLED ? PEER_STARTUP : mirror_i.state);
+
+  assign unused_mirror = ^{mirror_i.held, mirror_i.next_seq};
+
   // sequence check
 
   logic         relearn_q;
@@ -120,8 +134,8 @@ module ery_safety_state
   logic                 echo_restart;
   logic                 wdog_restart;
 
-  assign expiry = state_q != PEER_DISABLED && !disable_event && !startup_entry && us_tick_i &&
-      {1'b0, wdog_count_q} + 1'b1 >= {1'b0, wdog_i};
+  assign expiry = state_q != PEER_DISABLED && !disable_event && !startup_entry && !load &&
+      us_tick_i && {1'b0, wdog_count_q} + 1'b1 >= {1'b0, wdog_i};
   assign echo_restart = take_valid && mark_valid_q && rx_echo_i - mark_seq_q < 32'h8000_0000;
   assign wdog_restart = startup_entry || expiry || echo_restart;
 
@@ -135,6 +149,10 @@ module ery_safety_state
       if (disable_event || (state_q == PEER_DISABLED && !startup_entry)) begin
         wdog_count_q <= '0;
         mark_valid_q <= 1'b0;
+      end else if (load) begin
+        wdog_count_q <= WdogWidth'(mirror_i.rt_count);
+        mark_valid_q <= mirror_i.marked;
+        mark_seq_q   <= mirror_i.mark_seq;
       end else if (wdog_restart) begin
         wdog_count_q <= '0;
         mark_valid_q <= tx_load_i;
@@ -146,7 +164,7 @@ module ery_safety_state
           mark_seq_q   <= tx_load_seq_i;
         end
       end
-      if (startup_entry) begin
+      if (startup_entry || load) begin
         echo_seen_q <= 1'b0;
       end else if (echo_restart) begin
         echo_seen_q <= 1'b1;
@@ -173,6 +191,8 @@ module ery_safety_state
       state_d = PEER_DISABLED;
     end else if (startup_entry) begin
       state_d = PEER_STARTUP;
+    end else if (load) begin
+      state_d = load_state;
     end else if (state_q == PEER_STARTUP || state_q == PEER_OK) begin
       if (fault) begin
         state_d = PEER_FAILED;
@@ -198,7 +218,7 @@ module ery_safety_state
       if (state_d == PEER_STARTUP && state_q != PEER_STARTUP ||
           state_d == PEER_FAILED && state_q != PEER_FAILED) begin
         relearn_q <= 1'b1;
-      end else if (take_valid && state_q == PEER_STARTUP) begin
+      end else if (take_valid && state_q != PEER_FAILED) begin
         relearn_q <= 1'b0;
       end
       if (enable_event) begin
@@ -230,6 +250,7 @@ module ery_safety_state
   assign relink_o        = relink;
   assign take_valid_o    = take_valid;
   assign take_invalid_o  = take_invalid;
+  assign take_acting_o   = take_valid && (state_q == PEER_OK || state_d == PEER_OK);
   assign reason_o        = check_reason;
   assign expiry_o        = expiry;
   assign fault_reason_o  = fault_reason;
@@ -248,11 +269,14 @@ module ery_safety_state
                     clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(StateKnown_A, state_q, clk_i, rst_ni)
   `ERY_ASSERT(StateDisabledWhenOff_A, (state_q == PEER_DISABLED) == !enabled_q, clk_i, rst_ni)
-  `ERY_ASSERT(OkNeedsEcho_A, state_q == PEER_STARTUP && state_d == PEER_OK |->
+  `ERY_ASSERT(OkNeedsEcho_A, state_q == PEER_STARTUP && state_d == PEER_OK && !load |->
                              echo_seen_q || echo_restart, clk_i, rst_ni)
-  `ERY_ASSERT(OkOnlyFromStartup_A, state_d == PEER_OK |-> state_q inside {PEER_STARTUP, PEER_OK},
-              clk_i, rst_ni)
+  `ERY_ASSERT(OkOnlyFromStartup_A, state_d == PEER_OK && !load |->
+                                   state_q inside {PEER_STARTUP, PEER_OK}, clk_i, rst_ni)
+  `ERY_ASSERT(ActingIsValid_A, take_acting_o |-> take_valid, clk_i, rst_ni)
+  `ERY_ASSERT(LoadSetsState_A, load |=> state_q == $past(load_state), clk_i, rst_ni)
   `ERY_COVER(EchoRestart_C, echo_restart, clk_i, rst_ni)
   `ERY_COVER(Expiry_C, expiry, clk_i, rst_ni)
+  `ERY_COVER(Load_C, load, clk_i, rst_ni)
 
 endmodule
