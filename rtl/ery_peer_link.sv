@@ -263,12 +263,19 @@ module ery_peer_link
 
   // transmit
 
-  logic [PeerCrossWords-1:0][31:0] local_q;
-  logic                            build;
-  logic [23:0]                     built_header;
-  logic [31:0]                     tx_seq;
-  logic [31:0]                     tx_count;
-  logic [31:0]                     tx_replaced;
+  localparam int unsigned BodyIndexWidth = $clog2(PeerTelegramWords);
+
+  logic [PeerCrossWords-1:0][31:0]      local_q;
+  logic                                 build;
+  logic [23:0]                          built_header;
+  logic [31:0]                          tx_seq;
+  logic [31:0]                          tx_count;
+  logic [31:0]                          tx_replaced;
+  logic                                 build_slot;
+  logic                                 body_slot;
+  logic [BodyIndexWidth-1:0]            body_index;
+  logic [31:0]                          body_word;
+  logic [1:0][PeerCrossWords-1:0][31:0] body_q;
 
   for (genvar k = 0; k < PeerCrossWords; k++) begin : g_local
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,6 +288,22 @@ module ery_peer_link
   end
 
   assign build = boundary_q && cfg_i.enable;
+
+  // body of each transmit slot, written when a telegram is built into it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      body_q <= '0;
+    end else if (build) begin
+      body_q[build_slot] <= tripped_i ? '0 : local_q;
+    end
+  end
+
+  always_comb begin
+    body_word = '0;
+    for (int k = 0; k < PeerCrossWords; k++) begin
+      if (body_index == BodyIndexWidth'(k)) body_word = body_q[body_slot][k];
+    end
+  end
 
   always_comb begin
     built_header        = '0;
@@ -308,7 +331,12 @@ module ery_peer_link
       .build_type_i   ('0),
       .header_i       (built_header),
       .echo_i         (echo),
-      .words_i        (tripped_i ? '0 : local_q),
+      .build_slot_o   (build_slot),
+      .body_slot_o    (body_slot),
+      .body_index_o   (body_index),
+      .body_word_i    (body_word),
+      .mirror_load_i  (1'b0),
+      .mirror_i       ('0),
       .load_o         (tx_load),
       .load_seq_o     (tx_load_seq),
       .next_seq_o     (tx_seq),
