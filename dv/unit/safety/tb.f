@@ -5,4 +5,5 @@
 rtl/ery_pkg.sv
 rtl/ery_safety_rx.sv
 rtl/ery_safety_tx.sv
+rtl/ery_safety_state.sv
 dv/unit/safety/tb_safety.sv
