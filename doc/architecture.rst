@@ -146,12 +146,15 @@ Units
      - 1 (2 with the pair link)
      - safety layer transmitter: type code and length per telegram,
        sequence number of started telegrams, echo, CRC-32P4 from the
-       sending ID, one waiting telegram that a newer one replaces
+       sending ID, one waiting telegram that a newer one replaces, body
+       words read by slot and index from the user, mirror load of the
+       next sequence number
    * - ``ery_safety_state``
      - 1 (2 with the pair link)
      - safety layer link state: configuration and restart events,
        sequence check with relearn, round-trip watchdog with its mark,
-       link states
+       link states, acting verdict, mirror load of the state, mark and
+       watchdog count
    * - ``ery_pair_ctrl``
      - 1
      - hot-standby pairing (specified, not yet built): role, epoch, pair
@@ -329,14 +332,27 @@ header below the code.
    * - ``state``, ``state_next``, ``expiry``
      - link state, link
      - link state, its value on the next clock, watchdog expiry
-   * - ``build``, ``build_type``, ``header``, ``echo``, ``words``
+   * - ``take_acting``
+     - link state, link
+     - the valid telegram of ``take_valid`` acts
+   * - ``build``, ``build_type``, ``header``, ``echo``
      - link, transmitter
-     - a new telegram of a type, its header below the code and its
-       body, sent at once or after the one in flight
+     - a new telegram of a type and its header below the code, sent at
+       once or after the one in flight
+   * - ``build_slot``
+     - transmitter, link
+     - body slot that a build on this clock gets
+   * - ``body_slot``, ``body_index``, ``body_word``
+     - transmitter, link, and back
+     - body word read on this clock and its value
    * - ``load``, ``load_seq``
      - transmitter, link state
      - a telegram starts with this sequence number, which the
        round-trip watchdog can take as its mark
+   * - ``mirror_load``, ``mirror``
+     - link, transmitter and link state
+     - mirrored link state, mark, watchdog count and next sequence
+       number, which replace the unit's own on this clock
 
 The four transmitters request agreed words through a round-robin read
 port of the agreed store. Each keeps a small FIFO filled ahead of its
@@ -355,15 +371,63 @@ while a result is written back.
 
 Safety layer of the pair link. ``ery_pair_ctrl`` instances its own
 ``ery_safety_rx``, ``ery_safety_tx`` and ``ery_safety_state`` with the
-four pair telegram types. The pair link needs three additions to the
-units as built for the peer link: the transmitter asks for the body
-words of a telegram by index on the clock it sends each one, so that a
-34-word decision telegram needs no second copy of its body, the link
-state unit says with each valid verdict whether the telegram acts (the
-link was OK before it or it brings the link to OK), and on a paired
-standby the peer link's link state unit takes the mirrored state on
-``mirror_load_i``, which replaces its own on that clock. These come
-with the pairing RTL.
+four pair telegram types (``PairTypes``, ``PairTypeCodes``,
+``PairTypeWords``, ``MaxWords`` = ``PairTelegramWords`` = 34). Both
+links use the same units and the same ports, and the peer link ties
+the mirror load low until the pairing is integrated. Both units take
+the code and the length of a type from the tables with the package
+function ``safety_type_byte``.
+
+The transmitter keeps the type, header, echo and sequence number of
+the telegram being sent and of the one waiting, but no body words. The
+user keeps each built body in one of two slots and writes slot s only
+on a build clock with ``build_slot_o`` = s, so a body stays unchanged
+from its build until it has been sent whole or replaced. A 34-word
+decision telegram therefore has a single copy of its body. The
+transmitter reads one body word per clock through ``body_slot_o`` and
+``body_index_o`` and takes ``body_word_i`` on the same clock, so the
+read must be combinational. The index is 0 for telegram word 3 and is
+used only on the body beats of a telegram.
+
+``build_slot_o`` is 0 while no telegram is being sent and the slot not
+held by the telegram being sent otherwise. A telegram that waits holds
+that slot too, and a build that replaces it takes the same slot. On
+the clock on which the last beat of a telegram is taken while another
+waits, the waiting one starts and holds the other slot, so a build on
+that clock gets the slot of the telegram that ends.
+
+.. list-table:: Ports added for the pair link
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Port
+     - Unit
+     - Function
+   * - ``build_slot_o``
+     - transmitter
+     - slot that a build on this clock gets
+   * - ``body_slot_o``, ``body_index_o`` [``BeatWidth``-1:0]
+     - transmitter
+     - slot and body word index read on this clock, ``BeatWidth`` =
+       clog2(``MaxWords``), a parameter of the unit
+   * - ``body_word_i`` [31:0]
+     - transmitter
+     - the body word at ``body_slot_o`` and ``body_index_o``, on the
+       same clock
+   * - ``take_acting_o``
+     - link state
+     - high with ``take_valid_o`` when the link state was OK before the
+       verdict or is OK after it
+   * - ``mirror_load_i``, ``mirror_i``
+     - both
+     - load strobe and ``peer_mirror_t``
+
+On a clock with ``mirror_load_i`` high the link state unit takes the
+state, the mark and its flag and the round-trip watchdog count of
+``mirror_i``, and the transmitter takes the next sequence number. The
+held words of ``peer_mirror_t`` belong to the peer link. A load meets
+the other events of its clock as the peer link mirror of the
+hot-standby pairing specifies.
 
 Pairing. ``ery_pair_ctrl`` sits beside the sequencer and reaches the
 units below. It takes the decision results from the registers that the

@@ -1882,6 +1882,9 @@ watchdog, tracking, tick, readiness, trip and handover rules of this
 section. A telegram taken while the link relearns its sequence number
 only sets that number, so repeated copies of the telegrams of a lost
 hub cannot hold off a takeover.
+A valid telegram decided in OK on the clock of a round-trip watchdog
+expiry acts, because the link was OK before it. One that would bring
+the link to OK on such a clock does not, because the expiry wins.
 
 Transmit. One transmitter carries every type. A telegram already
 started is sent whole, and one waiting behind it is replaced by the
@@ -2319,6 +2322,21 @@ load has just replaced them, and one voted alone does both as without
 pairing. The standby's receiver keeps its own sequence, echo and
 consecutive count. Until the first load after an entry to STANDBY, the
 peer link keeps its own state.
+
+The loaded values replace those the link would have had after the
+clock of the load. A watchdog expiry due on that clock is not counted,
+because its count is replaced, and a telegram that fails on that clock
+is counted but leaves the loaded state. A telegram that starts there
+carries the loaded sequence number. A configuration boundary that
+enables, disables or restarts the link and a commanded or automatic
+restart on the clock of a load take precedence, and the load is dropped, as it is
+while the link is disabled. A loaded DISABLED state is taken as
+STARTUP, since the standby's link is enabled. A load that moves the
+link to STARTUP or FAILED starts a relearn of the sequence as an entry
+does. A load into OK while the receiver relearns leaves the relearn to
+the next valid telegram, which is taken with any number. Each load
+clears the echo restart that STARTUP needs before OK, so the loaded
+mark must be echoed first.
 
 At a takeover or claim the peer link continues from this state. Its
 first telegram takes the loaded sequence number and carries the new
