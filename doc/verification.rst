@@ -1886,12 +1886,15 @@ TOP_FILES=rtl/lint/peer_link.f``) it is clean.
 Safety layer bench
 ~~~~~~~~~~~~~~~~~~
 
-The receiver and the transmitter of the safety layer have a bench of
-their own, ``dv/unit/safety``, run by ``make run/unit/safety``. It
-instances both with three telegram types of 7, 4 and 10 words (codes
-0x51, 0x52 and 0x53), so that the first type, whose length a code of no
-type takes, is neither the shortest nor the longest. The link state unit
-and the single type of the peer link are covered by the peer link bench.
+The three units of the safety layer have a bench of their own,
+``dv/unit/safety``, run by ``make run/unit/safety``. It instances them
+with the four telegram types of the pair link (``PairTypeCodes``,
+``PairTypeWords``), whose first type, the length that a code of no type
+takes, is the longest and two of which share a length. The bench keeps
+the transmitter's two body slots as a user does and writes random words
+into every slot that no telegram holds, so that a read of a free slot
+shows on the stream. The link state unit is driven by the bench. The
+single type of the peer link is covered by the peer link bench.
 
 .. list-table::
    :header-rows: 1
@@ -1903,22 +1906,37 @@ and the single type of the peer link are covered by the peer link bench.
      - telegrams that the bench drives with random gaps: each type whole,
        one word short, one to three words long and with one bit flipped
        outside the code, a code of no type at the length of the first
-       type and at the lengths of the others, each code at the length of
-       each other type, and a single beat, each with its verdict, type
-       and words
+       type, longer, and at the lengths of the others, each code at the
+       length of each other type (whole where the lengths are equal),
+       and a single beat, each with its verdict, type and words
    * - transmitter
-     - 600 builds of random types in bursts, with backpressure, sent
-       into the receiver. Every beat is compared with a model of the
-       sending rule (at once when nothing is in flight, otherwise
-       waiting, and a waiting telegram replaced by a newer one) and a
-       CRC-32P4 computed bit by bit, every telegram received with the
-       one sent, and the sent and replaced counts and the next sequence
-       number at the end.
+     - 600 builds of random types in bursts, with backpressure and
+       mirror loads of the next sequence number, then for every type a
+       third build at every offset from the start of a first one while
+       a second waits. Every beat is compared with a model of the
+       sending rule and a CRC-32P4 computed bit by bit, so each body
+       sent must equal the one written at its build. On every clock the
+       build slot, the next sequence number and the number of a
+       starting telegram are compared with the model, and the bench
+       requires builds while idle, while sending and on the last beat
+       with a telegram waiting, a replacement and a load on the clock a
+       telegram starts.
+   * - link state
+     - 200,000 clocks of a remote side that echoes the numbers sent,
+       with lost, repeated and spoilt telegrams, gaps that let the
+       watchdog expire, restarts, ID changes, disables, and mirror loads
+       of every state, some on the clock of a verdict, a start or a
+       tick. Every output of the unit, the acting flag included, is
+       compared on every clock with a model of the link state rules,
+       and the bench requires acting telegrams on the way to OK and in
+       OK, valid telegrams that do not act, a completion of STARTUP lost
+       to an expiry, a relearn in OK after a load and a dropped load.
 
-The bench passes at seeds 1 to 5 under Verilator and at seed 1 under
-Icarus Verilog. It keeps its telegrams in packed structs and its queues
-as plain vectors, because Icarus 13 supports neither unpacked structs
-nor queues of structs.
+The bench passes at seeds 1 to 5 under Verilator, with about 4.3
+million checks over 215,000 clocks in 3 s each, and at seed 1 under
+Icarus Verilog in 30 s. It keeps its telegrams in packed structs and its
+queues as plain vectors, because Icarus 13 supports neither unpacked
+structs nor queues of structs.
 
 Formal
 ------
