@@ -97,7 +97,8 @@ module ery_safety_state
   logic        unused_mirror;
 
   assign load       = mirror_load_i && enabled_q && !disable_event && !startup_entry;
-  assign load_state = peer_state_e'(mirror_i.state == PEER_DISABLED ? PEER_STARTUP : mirror_i.state);
+  assign load_state = peer_state_e'(mirror_i.state == PEER_DISABLED ? PEER_STARTUP :
+                                    mirror_i.state);
 
   assign unused_mirror = ^{mirror_i.held, mirror_i.next_seq};
 
