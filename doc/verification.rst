@@ -483,9 +483,8 @@ through a compiler cache (``build/ccache``). The compile takes its job
 slots from the calling make, so a bench built by a make without ``-j``
 compiles one file at a time. The planted-fault copies are built with
 the flags of ``make test`` and share that cache, so a planted fault
-compiles only the generated files it changes (one of the 72 files of
-the top-level bench for M055). Rows of top-level tests run first and
-one at a time. A unit bench runs for seconds but takes minutes to
+compiles only the generated files it changes. Rows of top-level tests
+would run first and one at a time, but no row names one. A unit bench runs for seconds but takes minutes to
 compile, most of it for its test program, so its model code is
 compiled at ``-O0`` (``UNIT_OPT_FAST``). The ``health`` bench then
 takes 120 s of processor time to build and 2.9 s to run, against 291 s
@@ -493,7 +492,22 @@ and 0.5 s at the simulator's default ``-Os`` (the build command of
 ``make test`` with an empty cache, and the run of ``make test-one
 T=health``). With the bench's other objects cached, the planted fault
 M010 in ``ery_health.sv`` built and ran in 33 s (``dv/mutants/run.sh``
-on that row alone). The top-level bench keeps ``-Os``.
+on that row alone). The three rows of ``chan_rx`` built and ran in 17 s
+of processor time together, with 64 of the 69 compiles taken from the
+cache (``dv/mutants/run.sh chan_rx`` after ``make run/unit/chan_rx``).
+
+The top-level bench is compiled at ``-O1`` (``TOP_OPT_FAST``). With an
+empty cache and one job, its build took 1,193 s of processor time (564 s
+user and 629 s system) against 1,678 s (1,020 s user and 658 s system)
+at the simulator's default ``-Os``, and ``smoke`` (seed 1) then ran in
+44.8 s against 47.5 s of processor time, as the simulator reports it
+(``make build/sim/top/verilator/built JOBS=1 TOP_JOBS=1`` with
+``TOP_OPT_FAST`` set, then the run command of ``make test``, each pinned
+to a core of its own). The largest compile of that build is one
+generated file of over 100,000 lines, which holds the clock process of
+the reference model with every function it calls inlined into it. The
+simulator cannot keep these functions out of line (see the profile
+below), so the file stays one function.
 
 A profile of ``smoke`` (seed 1) on the top-level bench as ``make test``
 builds it (89 s, sampled with perf) puts about 51% of the time in the
@@ -508,6 +522,20 @@ is therefore compiled at ``-O3`` for every bench, which cut the same
 run to 76 s with the bench's other objects unchanged. The logic of
 ``ery_xcheck`` is evaluated twice each clock, in the active and in the
 NBA region, about 11% of the run.
+
+On the tree of the pairing package a flat profile of ``smoke`` (seed 1,
+30 s sampled with perf) puts 14.6% of the time in the wide-zero helper,
+9.8% in the assertion control query and 5.6% in the bit count. A profile
+with call graphs of ``cmp_faults`` (seed 0) shows where the wide zeros
+come from: the simulator clears the locals of every testbench function
+that it inlines into a clock process each time that process runs, which
+is every clock for the reference model (5.2% of the run) and for each of
+the four channel models (about 2% each). Keeping them out of line, with the
+simulator's ``-fno-inline-funcs`` for every function or its
+``no_inline_task`` comment on the model's ``evaluate`` task, was tried
+and refused as impure, because these functions reach state outside
+their own scope, so the testbench would have to be restructured to win
+this time.
 
 Icarus Verilog
 ~~~~~~~~~~~~~~
@@ -1949,11 +1977,15 @@ below). The proof reads only immediate assertions and one-expression
 clocked assertions, so every property is written twice in its module:
 in that form under ``FORMAL``, and as a concurrent assertion for
 simulation.
-``make formal`` first runs the unit benches in the simulator with the
-property modules bound (``make formal-sim``), then the proofs through
-``dv/formal/run.sh``, one SymbiYosys file per proof. A proof that fails,
-times out (600 s each), ends without an answer or holds no assertion
-fails the target.
+``make formal`` runs the unit benches in the simulator with the
+property modules bound (``make formal-sim``, one make target per bench)
+and the proofs through ``dv/formal/run.sh``, one SymbiYosys file per
+proof, side by side. The script starts as many proofs at once as there
+are cores (``FORMAL_JOBS``), longest first in the order of
+``dv/formal/proof_order.txt``, which lists them by the processor time of
+one run each, and prints the verdicts in the order of the files. A
+proof that fails, times out (600 s each), ends without an answer or
+holds no assertion fails the target.
 
 Each proof starts from reset and leaves every other input free, except
 for the assumptions listed below. Unbounded proofs use ``abc pdr`` or
@@ -2297,8 +2329,8 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 67 rows. Rows M006, M020, M021, M044 and M052 left it
-because the lines they were drawn on are gone, and M004 was moved to the
+The table holds 66 rows. Rows M006, M020, M021, M044, M052 and M070 left
+it because the lines they were drawn on are gone, and M004 was moved to the
 same statement after a change of spacing. M054 plants the fault of M044
 again on the line that now forms the tracker's read data, and M053
 plants a stuck-at in health manager copy B again, on the start state
@@ -2320,10 +2352,11 @@ the safety layer was taken out of the peer link, because their lines (the
 state change test of the ``EV_PEER`` record and the drop flag of the
 receiver) no longer hold the drawn text. M068 to M073 are two rows in
 each safety layer unit, and M074 to M076 are rows of the safety layer
-bench (unit ``safety``). M070 changes the loop over the types after the
-first, which the single type of the peer link leaves without an
-iteration, so its catching test is the safety layer bench, with three
-types. Of these, M059 to M061 and M069 to M076 are killed
+bench (unit ``safety``). M070 changed the loop over the types after the
+first in the transmitter's type code function. That function became the
+package function ``safety_type_byte``, which the receiver and the
+transmitter share, so the drawn line is gone and M070 left the table.
+Of these, M059 to M061, M069 and M071 to M076 are killed
 (``dv/mutants/run.sh peer_link safety``). M068 survives and is proved
 equivalent. It resets the known-type flag to 1, which the verdict reads
 only once the CRC flag is set on a beat after the header, and the header
@@ -2335,13 +2368,17 @@ k-induction (smtbmc with Bitwuzla), on which abc pdr did not finish.
 
 M040 is killed by the march bench check that a job takes exactly the
 steps its budget covers, M054 by the tracker bench check that a write is
-answered with read data 0, and M053 by ``diag_selftest``, where the two
-copies differ during the job and ``TC_DUP`` trips.
+answered with read data 0, and M053 by the ``health`` bench, which sees
+copy B's next state differ from the complement of copy A's
+(``diag_selftest`` also kills it, where the two copies differ during the
+job and ``TC_DUP`` trips).
 M055 and M056 hold bit 0 of health manager copy B at 1, M055 in the live
 result and record registers and M056 in the bank. Neither trips
-the system before the first health job. Both are killed by
-``selftest_stop`` in the first cycle of health jobs, where ``TC_DUP`` is
-latched, 14 jobs fail and an ``EV_TRIP`` record holds ``TC_DUP``. These two rows were run with ``dv/mutants/run.sh health``
+the system before the first health job. The ``health`` bench kills both,
+M055 when copy B's timer is not the complement of copy A's and M056 when
+copy B's next state is not. ``selftest_stop`` also kills them in the
+first cycle of health jobs, where ``TC_DUP`` is latched, 14 jobs fail
+and an ``EV_TRIP`` record holds ``TC_DUP``. These two rows were run with ``dv/mutants/run.sh health``
 on the second simulator of ``tools/README.rst``, where ``a_rx_ready``
 then failed at reset in every top-level run (see Second simulator), so
 the kill was read from the logs. They have not yet run under Verilator in
@@ -2354,8 +2391,18 @@ A at 0 and at 1, and M065 and M066 hold the same stored bit of copy B at
 which that bit is 0 and from one in which it is 1, checks that every
 job restores the live result and record registers of both copies
 exactly, and names the job in every message. M067 drops the second
-exchange of every pair in both copies, the case of DR-31, and its test
-is ``selftest_restore``.
+exchange of every pair in both copies, the case of DR-31. Its test is
+the ``selftest`` bench, where the assertion ``SavedStateMoves_A`` of
+copy B fails on clock 815, and ``selftest_restore`` also kills it as
+described below.
+
+The four rows of top-level tests (M053, M055, M056 and M067) were the
+only planted faults that built the top-level bench, one after another,
+each a build of the whole bench for a fault in one file. Their tests
+were changed to the unit benches above after each was run against them
+with ``MUTANTS_TABLE`` naming a table of the four rows
+(``dv/mutants/run.sh health selftest``): all four are killed, each by
+the check named above, in 2 min 24 s of processor time together.
 On the table as generated, which has no exchange pair yet,
 ``dv/mutants/run.sh health selftest`` kills the other twelve rows of the
 two units, M063 to M066 first by the assertion ``ExchangeSaves_A`` of
