@@ -3,40 +3,48 @@
 module ery_cycle_seq
   import ery_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic  [       31:0] period_i,
-    input  logic  [       31:0] win_open_i,
-    input  logic  [       31:0] win_close_i,
-    input  logic  [NumChan-1:0] rx_done_i,
-    input  logic  [NumChan-1:0] expected_i,
-    output logic                tick_o,
-    output logic  [       31:0] cycle_o,
-    output logic                win_active_o,
-    output logic                win_close_o,
-    output logic                win_bank_o,
-    output logic                eval_start_o,
-    output logic  [       31:0] eval_cycle_o,
-    output logic                eval_bank_o,
-    output logic                eval_busy_o,
-    output logic                sweep_start_o,
-    output pass_e               sweep_pass_o,
-    input  logic                compare_done_i,
-    input  logic                xcheck_done_i,
-    input  logic                analog_done_i,
-    output logic                decide_o,
-    input  logic                decide_done_i,
-    input  logic                vote_done_i,
-    output logic                cfg_boundary_o,
-    output logic                idle_o,
-    output logic  [       31:0] idle_left_o,
-    input  logic                out_frame_start_i,
-    output logic  [       15:0] eval_latency_o,
-    output logic  [       15:0] eval_latency_max_o,
-    output logic                us_tick_o,
-    output logic                sec_tick_o,
-    output logic  [       19:0] usec_o,
-    output logic  [       31:0] sec_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic        [           31:0] period_i,
+    input  logic        [           31:0] win_open_i,
+    input  logic        [           31:0] win_close_i,
+    input  logic        [    NumChan-1:0] rx_done_i,
+    input  logic        [    NumChan-1:0] expected_i,
+    input  logic                          tick_adjust_valid_i,
+    input  logic signed [PairTickWidth:0] tick_adjust_i,
+    input  logic                          cycle_load_valid_i,
+    input  logic        [           31:0] cycle_load_i,
+    output logic                          tick_o,
+    output logic        [           31:0] cycle_o,
+    output logic        [           31:0] since_tick_o,
+    output logic                          win_active_o,
+    output logic                          win_close_o,
+    output logic                          win_bank_o,
+    output logic                          eval_start_o,
+    output logic        [           31:0] eval_cycle_o,
+    output logic                          eval_bank_o,
+    output logic                          eval_busy_o,
+    output logic                          sweep_start_o,
+    output pass_e                         sweep_pass_o,
+    input  logic                          compare_done_i,
+    input  logic                          xcheck_done_i,
+    input  logic                          analog_done_i,
+    output logic                          decide_o,
+    input  logic                          decide_done_i,
+    input  logic                          vote_done_i,
+    input  logic                          vote_wait_i,
+    input  logic                          vote_go_i,
+    output logic                          vote_ready_o,
+    output logic                          cfg_boundary_o,
+    output logic                          idle_o,
+    output logic        [           31:0] idle_left_o,
+    input  logic                          out_frame_start_i,
+    output logic        [           15:0] eval_latency_o,
+    output logic        [           15:0] eval_latency_max_o,
+    output logic                          us_tick_o,
+    output logic                          sec_tick_o,
+    output logic        [           19:0] usec_o,
+    output logic        [           31:0] sec_o
 );
 
   localparam int unsigned TimeWidth = 32;
@@ -45,6 +53,7 @@ module ery_cycle_seq
   localparam int unsigned PrescaleWidth = $clog2(ClkPerUs);
   localparam int unsigned UsecPerSec = 1_000_000;
   localparam int unsigned StallLimit = 4096;
+  localparam int unsigned WaitLimit = 2 ** PairLimitWidth;
 
   localparam logic [TimeWidth-1:0] FirstTickPhase = FirstTickDelay - 2;
   localparam logic [LatencyWidth-1:0] LatencyMax = '1;
@@ -57,7 +66,8 @@ module ery_cycle_seq
     ST_COMPARE,
     ST_DECIDE,
     ST_AGREED,
-    ST_VOTE
+    ST_VOTE,
+    ST_WAIT
   } seq_state_e;
 
   typedef struct packed {
@@ -67,63 +77,96 @@ module ery_cycle_seq
   } pass_done_t;
 
   // cycle timer
-  logic [TimeWidth-1:0] phase_q;
-  logic [TimeWidth-1:0] phase_d;
-  logic [TimeWidth-1:0] tick_phase_q;
-  logic [TimeWidth-1:0] tick_phase_d;
-  logic [TimeWidth-1:0] open_q;
-  logic [TimeWidth-1:0] open_d;
-  logic [TimeWidth-1:0] close_q;
-  logic [TimeWidth-1:0] close_d;
-  logic                 started_q;
-  logic                 started_d;
-  logic                 tick_q;
-  logic                 tick_d;
-  logic [TimeWidth-1:0] cycle_q;
-  logic [TimeWidth-1:0] cycle_d;
-  logic                 win_open_q;
-  logic                 win_open_d;
-  logic                 win_active_q;
-  logic                 win_active_d;
-  logic                 win_close_q;
-  logic                 win_close_d;
+  logic        [TimeWidth-1:0] phase_q;
+  logic        [TimeWidth-1:0] phase_d;
+  logic        [TimeWidth-1:0] tick_phase_q;
+  logic        [TimeWidth-1:0] tick_phase_d;
+  logic        [TimeWidth-1:0] open_q;
+  logic        [TimeWidth-1:0] open_d;
+  logic        [TimeWidth-1:0] close_q;
+  logic        [TimeWidth-1:0] close_d;
+  logic                        started_q;
+  logic                        started_d;
+  logic                        tick_q;
+  logic                        tick_d;
+  logic        [TimeWidth-1:0] cycle_q;
+  logic        [TimeWidth-1:0] cycle_d;
+  logic                        win_open_q;
+  logic                        win_open_d;
+  logic                        win_active_q;
+  logic                        win_active_d;
+  logic                        win_close_q;
+  logic                        win_close_d;
+
+  // tick correction and cycle load
+  logic                        adjust;
+  logic signed [  TimeWidth:0] adjust_base;
+  logic signed [  TimeWidth:0] adjust_step;
+  logic signed [  TimeWidth:0] adjust_target;
+  logic signed [  TimeWidth:0] adjust_floor;
+  logic        [TimeWidth-1:0] adjusted_phase;
+  logic                        load_now;
+  logic        [TimeWidth-1:0] load_cycle;
+  logic                        load_pending_q;
+  logic                        load_pending_d;
+  logic        [TimeWidth-1:0] load_cycle_q;
+
+  // The corrected tick comes no earlier than the second clock after the correction and never
+  // before the clock after the window close, so that a correction cannot cut a window short.
+  assign adjust = tick_adjust_valid_i && started_q;
+  assign adjust_base = {1'b0, tick_phase_q};
+  assign adjust_step = {
+    {(TimeWidth - PairTickWidth) {tick_adjust_i[PairTickWidth]}}, tick_adjust_i
+  };
+  assign adjust_target = adjust_base + adjust_step;
+  assign adjust_floor = {1'b0, phase_q < close_q ? close_q : phase_q + 1'b1};
+  assign adjusted_phase = adjust_target < adjust_floor ? adjust_floor[TimeWidth-1:0] :
+      adjust_target[TimeWidth-1:0];
+
+  assign load_now = cycle_load_valid_i || load_pending_q;
+  assign load_cycle = cycle_load_valid_i ? cycle_load_i : load_cycle_q;
 
   always_comb begin
-    tick_d       = phase_q == tick_phase_q;
-    phase_d      = tick_d ? '0 : phase_q + 1'b1;
-    started_d    = started_q || tick_d;
-    cycle_d      = tick_d ? cycle_q + 1'b1 : cycle_q;
-    tick_phase_d = tick_d ? period_i - 1'b1 : tick_phase_q;
-    open_d       = tick_d ? win_open_i : open_q;
-    close_d      = tick_d ? win_close_i : close_q;
-    win_open_d   = started_d && phase_d == open_d;
-    win_active_d = win_open_d || (win_active_q && !win_close_q && !tick_d);
-    win_close_d  = win_active_d && phase_d == close_d;
+    tick_d         = !adjust && phase_q == tick_phase_q;
+    phase_d        = tick_d ? '0 : phase_q + 1'b1;
+    started_d      = started_q || tick_d;
+    cycle_d        = tick_d ? (load_now ? load_cycle : cycle_q + 1'b1) : cycle_q;
+    load_pending_d = load_now && !tick_d;
+    tick_phase_d   = tick_d ? period_i - 1'b1 : adjust ? adjusted_phase : tick_phase_q;
+    open_d         = tick_d ? win_open_i : open_q;
+    close_d        = tick_d ? win_close_i : close_q;
+    win_open_d     = started_d && phase_d == open_d;
+    win_active_d   = win_open_d || (win_active_q && !win_close_q && !tick_d);
+    win_close_d    = win_active_d && phase_d == close_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q      <= '0;
-      tick_phase_q <= FirstTickPhase;
-      open_q       <= '0;
-      close_q      <= '0;
-      started_q    <= 1'b0;
-      tick_q       <= 1'b0;
-      cycle_q      <= '0;
-      win_open_q   <= 1'b0;
-      win_active_q <= 1'b0;
-      win_close_q  <= 1'b0;
+      phase_q        <= '0;
+      tick_phase_q   <= FirstTickPhase;
+      open_q         <= '0;
+      close_q        <= '0;
+      started_q      <= 1'b0;
+      tick_q         <= 1'b0;
+      cycle_q        <= '0;
+      win_open_q     <= 1'b0;
+      win_active_q   <= 1'b0;
+      win_close_q    <= 1'b0;
+      load_pending_q <= 1'b0;
+      load_cycle_q   <= '0;
     end else begin
-      phase_q      <= phase_d;
-      tick_phase_q <= tick_phase_d;
-      open_q       <= open_d;
-      close_q      <= close_d;
-      started_q    <= started_d;
-      tick_q       <= tick_d;
-      cycle_q      <= cycle_d;
-      win_open_q   <= win_open_d;
-      win_active_q <= win_active_d;
-      win_close_q  <= win_close_d;
+      phase_q        <= phase_d;
+      tick_phase_q   <= tick_phase_d;
+      open_q         <= open_d;
+      close_q        <= close_d;
+      started_q      <= started_d;
+      tick_q         <= tick_d;
+      cycle_q        <= cycle_d;
+      win_open_q     <= win_open_d;
+      win_active_q   <= win_active_d;
+      win_close_q    <= win_close_d;
+      load_pending_q <= load_pending_d;
+      load_cycle_q   <= load_cycle;
     end
   end
 
@@ -232,7 +275,19 @@ module ery_cycle_seq
       ST_AGREED: begin
         seen_d = seen_now;
         if (seen_now.xcheck && seen_now.selector) begin
-          seen_d        = '0;
+          seen_d = '0;
+          if (vote_wait_i) begin
+            state_d = ST_WAIT;
+          end else begin
+            sweep_start_d = 1'b1;
+            sweep_pass_d  = PASS_VOTE;
+            state_d       = ST_VOTE;
+          end
+        end
+      end
+
+      ST_WAIT: begin
+        if (vote_go_i || !vote_wait_i) begin
           sweep_start_d = 1'b1;
           sweep_pass_d  = PASS_VOTE;
           state_d       = ST_VOTE;
@@ -283,12 +338,20 @@ module ery_cycle_seq
   // idle time
   logic opened_q;
   logic opened_d;
+  logic late_open_q;
+  logic late_open_d;
+  logic new_pending;
   logic idle_q;
   logic idle_d;
 
+  // A held vote pass can keep an evaluation busy past the next window opening. A start that
+  // waited then keeps that opening, so the idle flag never rises for a window already open.
+  assign new_pending = trigger && (!start_eval || pending_q);
+
   always_comb begin
-    opened_d = start_eval ? win_open_d : opened_q || win_open_d;
-    idle_d   = idle_q && !win_open_d;
+    late_open_d = new_pending ? win_open_d : late_open_q || win_open_d;
+    opened_d    = start_eval ? win_open_d || (pending_q && late_open_q) : opened_q || win_open_d;
+    idle_d      = idle_q && !win_open_d;
     if (boundary_d) begin
       idle_d = !opened_q && !win_open_d;
     end
@@ -296,11 +359,13 @@ module ery_cycle_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      opened_q <= 1'b0;
-      idle_q   <= 1'b0;
+      opened_q    <= 1'b0;
+      late_open_q <= 1'b0;
+      idle_q      <= 1'b0;
     end else begin
-      opened_q <= opened_d;
-      idle_q   <= idle_d;
+      opened_q    <= opened_d;
+      late_open_q <= late_open_d;
+      idle_q      <= idle_d;
     end
   end
 
@@ -406,6 +471,7 @@ module ery_cycle_seq
   // outputs
   assign tick_o             = tick_q;
   assign cycle_o            = cycle_q;
+  assign since_tick_o       = phase_q;
   assign win_active_o       = win_active_q;
   assign win_close_o        = win_close_q;
   assign win_bank_o         = cycle_q[0];
@@ -416,6 +482,7 @@ module ery_cycle_seq
   assign sweep_start_o      = sweep_start_q;
   assign sweep_pass_o       = sweep_pass_q;
   assign decide_o           = decide_q;
+  assign vote_ready_o       = state_q == ST_WAIT;
   assign cfg_boundary_o     = boundary_q;
   assign idle_o             = idle_q;
   assign idle_left_o        = idle_left_q;
@@ -428,7 +495,7 @@ module ery_cycle_seq
 
   // pass progress watchdog, simulation only
 `ifndef SYNTHESIS
-  logic [$clog2(StallLimit):0] stall_q;
+  logic [$clog2(WaitLimit):0] stall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,15 +507,21 @@ module ery_cycle_seq
     end
   end
 
-  `ERY_ASSERT(PassProgress_A, 32'(stall_q) < StallLimit, clk_i, rst_ni)
+  `ERY_ASSERT(PassProgress_A, 32'(stall_q) < (state_q == ST_WAIT ? WaitLimit : StallLimit), clk_i,
+              rst_ni)
 `endif
 
   `ERY_ASSERT_KNOWN(InputsKnown_A, {rx_done_i, expected_i, compare_done_i, xcheck_done_i,
-                                    analog_done_i, decide_done_i, vote_done_i, out_frame_start_i},
-                    clk_i, rst_ni)
+                                    analog_done_i, decide_done_i, vote_done_i, out_frame_start_i,
+                                    tick_adjust_valid_i, cycle_load_valid_i, vote_wait_i, vote_go_i
+                    }, clk_i, rst_ni)
+  `ERY_ASSERT(AdjustKnown_A, tick_adjust_valid_i |-> !$isunknown(tick_adjust_i), clk_i, rst_ni)
+  `ERY_ASSERT(LoadKnown_A, cycle_load_valid_i |-> !$isunknown(cycle_load_i), clk_i, rst_ni)
   `ERY_ASSERT(WindowInsideCycle_A,
               started_q && tick_q |-> open_q < close_q && close_q <= tick_phase_q, clk_i, rst_ni)
   `ERY_ASSERT(TickPulse_A, tick_q |=> !tick_q, clk_i, rst_ni)
+  `ERY_ASSERT(NoTickAfterAdjust_A, adjust |=> !tick_q, clk_i, rst_ni)
+  `ERY_ASSERT(ReadyOnlyWaiting_A, vote_ready_o |-> eval_busy_o && !sweep_start_q, clk_i, rst_ni)
   `ERY_ASSERT(CloseInWindow_A, win_close_q |-> win_active_q, clk_i, rst_ni)
   `ERY_ASSERT(NoWindowBeforeFirstTick_A, !started_q |-> !win_active_q && cycle_q == '0, clk_i,
               rst_ni)
@@ -469,5 +542,7 @@ module ery_cycle_seq
   `ERY_ASSERT(UsecInRange_A, usec_q <= UsecLast, clk_i, rst_ni)
   `ERY_COVER(DeferredStart_C, pending_q && state_q == ST_IDLE, clk_i, rst_ni)
   `ERY_COVER(EarlyStart_C, trigger && !win_close_q, clk_i, rst_ni)
+  `ERY_COVER(VoteHeld_C, vote_ready_o && vote_go_i, clk_i, rst_ni)
+  `ERY_COVER(TickMoved_C, adjust && phase_q == tick_phase_q, clk_i, rst_ni)
 
 endmodule

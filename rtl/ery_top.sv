@@ -102,6 +102,7 @@ module ery_top
   // cycle sequencer
   logic tick;
   logic [31:0] cycle;
+  logic [31:0] since_tick;
   logic win_active;
   logic win_close;
   logic win_bank;
@@ -118,6 +119,7 @@ module ery_top
   logic decide;
   logic decide_done;
   logic vote_done;
+  logic vote_ready;
   logic cfg_boundary;
   logic idle;
   logic [31:0] idle_left;
@@ -419,40 +421,48 @@ module ery_top
   assign vote_start = sweep_start && (sweep_pass == PASS_VOTE);
 
   ery_cycle_seq u_cycle_seq (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .period_i          (core_cfg.period),
-    .win_open_i        (core_cfg.win_open),
-    .win_close_i       (core_cfg.win_close),
-    .rx_done_i         (rx_done),
-    .expected_i        (expected),
-    .tick_o            (tick),
-    .cycle_o           (cycle),
-    .win_active_o      (win_active),
-    .win_close_o       (win_close),
-    .win_bank_o        (win_bank),
-    .eval_start_o      (eval_start),
-    .eval_cycle_o      (eval_cycle),
-    .eval_bank_o       (eval_bank),
-    .eval_busy_o       (eval_busy),
-    .sweep_start_o     (sweep_start),
-    .sweep_pass_o      (sweep_pass),
-    .compare_done_i    (compare_done),
-    .xcheck_done_i     (xcheck_done),
-    .analog_done_i     (analog_done),
-    .decide_o          (decide),
-    .decide_done_i     (decide_done),
-    .vote_done_i       (vote_done),
-    .cfg_boundary_o    (cfg_boundary),
-    .idle_o            (idle),
-    .idle_left_o       (idle_left),
-    .out_frame_start_i (out_frame_start),
-    .eval_latency_o    (eval_latency),
-    .eval_latency_max_o(eval_latency_max),
-    .us_tick_o         (us_tick),
-    .sec_tick_o        (sec_tick),
-    .usec_o            (usec),
-    .sec_o             (sec)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .period_i           (core_cfg.period),
+    .win_open_i         (core_cfg.win_open),
+    .win_close_i        (core_cfg.win_close),
+    .rx_done_i          (rx_done),
+    .expected_i         (expected),
+    .tick_adjust_valid_i(1'b0),
+    .tick_adjust_i      ('0),
+    .cycle_load_valid_i (1'b0),
+    .cycle_load_i       ('0),
+    .tick_o             (tick),
+    .cycle_o            (cycle),
+    .since_tick_o       (since_tick),
+    .win_active_o       (win_active),
+    .win_close_o        (win_close),
+    .win_bank_o         (win_bank),
+    .eval_start_o       (eval_start),
+    .eval_cycle_o       (eval_cycle),
+    .eval_bank_o        (eval_bank),
+    .eval_busy_o        (eval_busy),
+    .sweep_start_o      (sweep_start),
+    .sweep_pass_o       (sweep_pass),
+    .compare_done_i     (compare_done),
+    .xcheck_done_i      (xcheck_done),
+    .analog_done_i      (analog_done),
+    .decide_o           (decide),
+    .decide_done_i      (decide_done),
+    .vote_done_i        (vote_done),
+    .vote_wait_i        (1'b0),
+    .vote_go_i          (1'b0),
+    .vote_ready_o       (vote_ready),
+    .cfg_boundary_o     (cfg_boundary),
+    .idle_o             (idle),
+    .idle_left_o        (idle_left),
+    .out_frame_start_i  (out_frame_start),
+    .eval_latency_o     (eval_latency),
+    .eval_latency_max_o (eval_latency_max),
+    .us_tick_o          (us_tick),
+    .sec_tick_o         (sec_tick),
+    .usec_o             (usec),
+    .sec_o              (sec)
   );
 
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
@@ -1418,7 +1428,7 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    sec_tick
+    sec_tick, since_tick, vote_ready
   };
 
   // every RAM is clear before the first tick
