@@ -57,7 +57,8 @@ Units
        read port, raw test port
    * - ``ery_cycle_seq``
      - 1
-     - cycle timer, windows, evaluation start, pass sequence,
+     - cycle timer with tick correction and cycle load, windows,
+       evaluation start, pass sequence with the vote pass hold,
        configuration boundary, latency measurement, timebase
    * - ``ery_sweep``
      - 1
@@ -481,7 +482,15 @@ top latches at the decision, so a self-test never shows it a pattern.
      - takes ``tick_adjust`` for the current cycle and ``cycle_load``
        for the next tick, holds the vote pass while ``vote_wait_i`` is
        high until ``vote_go_i``, and gives ``since_tick_o`` and
-       ``vote_ready_o``
+       ``vote_ready_o``. Corrections in one cycle add up, and one
+       before the first tick is ignored. A later load replaces a load
+       that no tick has used. ``since_tick_o`` is 0 on the tick clock
+       and counts from reset before the first tick. ``vote_wait_i`` is
+       sampled on the clock on which the agreed pass ends, and
+       ``vote_ready_o`` is high from the next clock until the clock on
+       which ``vote_go_i`` is high or ``vote_wait_i`` is low. The vote
+       pass starts on the clock after that, and ``vote_go_i`` at any
+       other time is ignored.
    * - ``ery_health`` (both)
      - ``health_in_t`` gains ``load`` and ``load_result``; the load
        writes the live result registers (copy B complemented) on the

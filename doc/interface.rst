@@ -552,7 +552,8 @@ this bound applies to a PRIMARY and to a hub with pairing disabled.
 
 The configuration boundary of cycle k is the clock after the last vote
 word of the cycle has been formed. Idle time runs from the configuration
-boundary to the opening of window k+1.
+boundary to the opening of window k+1, and there is none when that
+window opened before the boundary.
 
 Changes to ``PERIOD``, ``WIN_OPEN`` and ``WIN_CLOSE`` take effect from
 the first tick after the configuration boundary at which they are
@@ -1973,11 +1974,15 @@ Let L be the clock ``PAIR_DECIDE_LIMIT`` clocks after the evaluation
 start of cycle k. The match point is the first clock m before L, after
 the agreed pass has ended, on which the kept telegram is one of cycle k
 whose outcome was decided on a clock before m. The vote pass starts on
-the clock after the match point. Without a match point it starts on L,
-or on the clock after the agreed pass ends if that is later, and the
-standby votes alone. The frame ends of a STANDBY therefore move by up
-to ``PAIR_DECIDE_LIMIT`` + ``PAIR_SLEW`` clocks against those of the
-primary, which ``WDOG_MIN`` and ``WDOG_MAX`` must allow.
+the clock after the match point. The earliest match point is the clock
+after the agreed pass ends, so a standby that matches starts its vote
+pass at least one clock later than a PRIMARY, which starts it on the
+clock after the agreed pass ends. Without a match point the vote pass
+starts on L, or on the clock after the agreed pass ends if that is
+later, and the standby votes alone. The frame ends of a STANDBY
+therefore move by up to ``PAIR_DECIDE_LIMIT`` + ``PAIR_SLEW`` clocks
+against those of the primary, which ``WDOG_MIN`` and ``WDOG_MAX`` must
+allow.
 
 At the match point the standby compares and then loads:
 
@@ -2059,10 +2064,20 @@ standby's tick came early.
 The correction c is e limited to the range -``PAIR_SLEW`` to
 +``PAIR_SLEW``. The interval from the standby's latest tick to its next
 tick becomes ``PERIOD`` + c, but the next tick never comes earlier than
-the second clock after the correction. A telegram later in the same
-cycle does not correct again. ``PAIR_SLEW`` must exceed the drift
-between the two clocks over one cycle, and ``PAIR_LOCK`` must exceed
-that drift plus the variation of the pair link delay.
+the second clock after the correction, nor earlier than the clock after
+the window close of the current cycle, so that a correction never cuts
+a window short. A telegram later in the same cycle does not correct
+again. ``PAIR_SLEW`` must exceed the drift between the two clocks over
+one cycle, and ``PAIR_LOCK`` must exceed that drift plus the variation
+of the pair link delay.
+
+``PERIOD`` in the corrected interval is the value taken at the latest
+tick. A new ``PERIOD`` committed at the configuration boundary of the
+cycle therefore takes effect from the next tick, as without pairing,
+and a correction made after that boundary still adjusts the interval of
+the old ``PERIOD``. A correction made on a tick clock adjusts the
+interval that this tick starts. One made on the clock before a tick is
+due holds that tick for at least one clock, by the second-clock rule.
 
 The standby is locked from a telegram whose error satisfies
 -``PAIR_LOCK`` <= e <= ``PAIR_LOCK`` until one whose error does not.
@@ -2077,7 +2092,13 @@ when it was subtracted. While the standby is not
 ready and that number differs from its own, its next tick starts the
 primary's number plus 1. A ready standby never changes its cycle
 number, and a decision telegram of another cycle simply leaves it to
-vote alone.
+vote alone. The next tick is the first tick after the clock on which
+the number is taken, also when it falls on the following clock or is
+moved by a correction made on the same clock.
+
+A reset discards a correction and a cycle number that no tick has used
+yet. The first tick after it comes as in `Safety cycle`_ and starts
+cycle 1.
 
 Readiness
 ~~~~~~~~~
