@@ -558,7 +558,8 @@ module tb_cycle_seq;
       LOAD_ON_TICK: load_now = m_started && n == m_tick_clock;
       default: ;
     endcase
-    if (!m_started && pick(0, 999) == 0) begin
+    // none after the mid-run reset, which must have dropped the load pending at it
+    if (!m_started && total_clocks < ResetAt && pick(0, 999) == 0) begin
       load_now = 1;
       cov_load_unstarted++;
     end
