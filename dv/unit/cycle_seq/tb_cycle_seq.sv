@@ -374,7 +374,9 @@ module tb_cycle_seq;
   // frame ends of one cycle, as done flag rises
   task automatic plan_frames();
     bit early_cycle;
+    bit held;
     early_cycle = chance(50);
+    held        = m_state != M_IDLE && wait_kind != WAIT_NONE && wait_long;
     for (int c = 0; c < NumChan; c++) begin
       longint unsigned open_at;
       longint unsigned close_at;
@@ -384,6 +386,10 @@ module tb_cycle_seq;
       close_at = m_tick_clock + m_close;
       mode     = pick(0, 9);
       if (m_open <= 2 && m_close + 1 == m_period) mode = early_cycle ? 7 : 9;
+
+      // A long vote wait can hold a waiting start until this window opens, and a frame that
+      // ended soon after the opening would then make a second evaluation wait.
+      if (held && mode <= 2) mode = 7;
       end_at = '1;
       if (mode == 6 && m_close + 1 == m_period) mode = 3;
       case (mode)
