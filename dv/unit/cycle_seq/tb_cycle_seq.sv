@@ -377,6 +377,15 @@ module tb_cycle_seq;
     bit held;
     early_cycle = chance(50);
     held        = m_state != M_IDLE && wait_kind != WAIT_NONE && wait_long;
+
+    // A long vote wait can hold a waiting start until this window opens, and a frame that
+    // ended soon after the opening would then make a second evaluation wait. Frames left
+    // from a cycle that a correction shortened are dropped for the same reason.
+    if (held) begin
+      for (int c = 0; c < NumChan; c++) begin
+        for (int slot = 0; slot < PlanSlots; slot++) rise_valid[c][slot] = 0;
+      end
+    end
     for (int c = 0; c < NumChan; c++) begin
       longint unsigned open_at;
       longint unsigned close_at;
@@ -386,9 +395,6 @@ module tb_cycle_seq;
       close_at = m_tick_clock + m_close;
       mode     = pick(0, 9);
       if (m_open <= 2 && m_close + 1 == m_period) mode = early_cycle ? 7 : 9;
-
-      // A long vote wait can hold a waiting start until this window opens, and a frame that
-      // ended soon after the opening would then make a second evaluation wait.
       if (held && mode <= 2) mode = 7;
       end_at = '1;
       if (mode == 6 && m_close + 1 == m_period) mode = 3;
