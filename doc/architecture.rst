@@ -368,108 +368,178 @@ with the pairing RTL.
 Pairing. ``ery_pair_ctrl`` sits beside the sequencer and reaches the
 units below. It takes the decision results from the registers that the
 top latches at the decision, so a self-test never shows it a pattern.
+Widths are given in bits or as the package type.
 
 .. list-table:: ``ery_pair_ctrl`` ports
    :header-rows: 1
-   :widths: 30 8 62
+   :widths: 26 6 20 48
 
    * - Port
      - Dir
+     - Width
      - Function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock, active-low asynchronous reset
    * - ``s_tvalid_i``, ``s_tready_o``, ``s_tdata_i``, ``s_tlast_i``
      - in
-     - ``pair_rx`` stream
+     - 1, 1, 32, 1
+     - ``pair_rx`` stream (``s_tready_o`` is an output)
    * - ``m_tvalid_o``, ``m_tready_i``, ``m_tdata_o``, ``m_tlast_o``
      - out
-     - ``pair_tx`` stream
+     - 1, 1, 32, 1
+     - ``pair_tx`` stream (``m_tready_i`` is an input)
    * - ``side_i``
      - in
+     - 1
      - ``pair_side_i`` through the synchronizer
-   * - ``cfg_i``, ``cfg_boundary_i``, ``us_tick_i``
+   * - ``cfg_i``
      - in
-     - ``pair_cfg_t`` of the active core bank, configuration boundary,
-       microsecond tick
-   * - ``tick_i``, ``cycle_i``, ``since_tick_i``, ``eval_start_i``,
-       ``eval_cycle_i``
+     - ``pair_cfg_t``
+     - pairing fields of the active core bank
+   * - ``period_i``
      - in
-     - from the sequencer: tick, cycle number, clocks since the tick,
-       evaluation start and its cycle
+     - 32
+     - ``PERIOD`` of the active core bank in clocks
+   * - ``cfg_boundary_i``, ``us_tick_i``
+     - in
+     - 1, 1
+     - configuration boundary, microsecond tick
+   * - ``tick_i``, ``cycle_i``, ``since_tick_i``
+     - in
+     - 1, 32, 32
+     - from the sequencer: tick, cycle number, clocks since the tick
+       (0 on the tick clock)
+   * - ``eval_start_i``, ``eval_cycle_i``
+     - in
+     - 1, 32
+     - evaluation start and its cycle
    * - ``vote_ready_i``, ``vote_start_i``
      - in
+     - 1, 1
      - agreed pass done with the vote pass waiting, vote pass start
    * - ``vote_wait_o``, ``vote_go_o``
      - out
+     - 1, 1
      - hold the vote pass after the agreed pass, start it on the next
        clock
    * - ``tick_adjust_valid_o``, ``tick_adjust_o``
      - out
-     - correction c of the current cycle, signed
+     - 1, ``PairTickWidth`` + 1 signed
+     - correction c of the current cycle
    * - ``cycle_load_valid_o``, ``cycle_load_o``
      - out
+     - 1, 32
      - cycle number that the next tick starts
    * - ``health_i``
      - in
-     - ``health_result_t`` of the hub's own latest decision, from the
-       register the top holds during a self-test
+     - ``health_result_t``
+     - the hub's own latest decision, from the register the top holds
+       during a self-test
    * - ``health_load_o``, ``health_load_result_o``
      - out
+     - 1, ``health_result_t``
      - load strobe and state for both health copies, through
        ``health_in_t``
    * - ``analog_trip_i``, ``analog_group_trip_i``
      - in
+     - ``NumAnalog``, ``NumGroups``
      - trip states after the agreed pass, group trip word of the pass
    * - ``analog_load_o``, ``analog_trip_o``
      - out
+     - 1, ``NumAnalog``
      - load of the primary's trip states
-   * - ``primary_valid_o``, ``primary_group_trip_o``,
-       ``primary_applied_o``, ``primary_pulse_o``
+   * - ``primary_valid_o``
      - out
-     - the primary's group trip word, applied peer words and pulse test
-       for this vote pass, valid from the match point to the boundary
+     - 1
+     - the primary's words below are in force, from the match point to
+       the boundary
+   * - ``primary_group_trip_o``
+     - out
+     - ``NumGroups``
+     - the primary's analog group trip word
+   * - ``primary_applied_o``
+     - out
+     - ``PeerCrossWords`` x 32
+     - the primary's applied peer words
+   * - ``primary_pulse_o``
+     - out
+     - ``pulse_cmd_t``
+     - the primary's pulse test of this cycle's output frame
    * - ``peer_mirror_i``, ``peer_applied_i``
      - in
-     - the peer link's ``peer_mirror_t`` and applied words for the
-       decision telegram
+     - ``peer_mirror_t``, ``PeerCrossWords`` x 32
+     - the peer link's mirror state and applied words for the decision
+       telegram
    * - ``peer_mirror_load_o``, ``peer_mirror_o``
      - out
+     - 1, ``peer_mirror_t``
      - load of the primary's peer link state at the match point
    * - ``payload_crc_i``, ``pulse_i``
      - in
-     - payload CRC of the latest per-cycle output frame, the pulse
-       test of this cycle's frame
+     - 32, ``pulse_cmd_t``
+     - payload CRC of the latest per-cycle output frame, the pulse test
+       of this cycle's frame
+   * - ``readback_good_i``, ``readback_cycle_i``
+     - in
+     - 1, 32
+     - a readback frame passed the checks of the output frames, and the
+       cycle of the frame it answers
    * - ``readback_checked_i``, ``readback_fault_i``
      - in
-     - the readback of a frame sent while STANDBY or settling was
-       checked, and the check failed
+     - 1, 1
+     - the pair readback check was applied to a readback, and it failed
    * - ``tripped_i``, ``trip_new_i``, ``trip_latched_i``
      - in
+     - 1, 1, ``NumTripCauses``
      - from the safe state unit
-   * - ``crc_active_i``, ``crc_pending_i``, ``matched_i``
+   * - ``crc_active_i``, ``crc_pending_i``
      - in
-     - per bank: active CRC, CRC of the matched shadow, matched and
-       waiting
+     - ``NumCfgBanks`` x 32
+     - per bank: active CRC, CRC of the matched shadow
+   * - ``matched_i``
+     - in
+     - ``NumCfgBanks``
+     - per bank: matched and waiting for its boundary
    * - ``swap_allow_o``, ``swap_reject_o``
      - out
+     - ``NumCfgBanks``
      - per bank: swap at this boundary, reject at this boundary
+   * - ``skip_pulse_i``, ``skip_loopback_i``
+     - in
+     - 1, 1
+     - pulse and loopback job reported as not run while STANDBY
    * - ``role_o``, ``epoch_o``, ``side_o``
      - out
+     - ``pair_role_e``, ``PairEpochWidth``, 1
      - header fields of every frame and telegram
    * - ``out_role_o``
      - out
+     - ``pair_role_e``
      - role shown in output frames, STANDBY until a claim settles
    * - ``standby_o``, ``leave_primary_o``, ``isolate_resync_o``
      - out
+     - 1, 1, 1
      - STANDBY level, pulse on leaving PRIMARY, isolate the channels
        in RESYNC at the next decision
    * - ``trip_primary_o``, ``trip_pair_o``
      - out
+     - 1, 1
      - ``TC_PAIR_PRIMARY`` present, ``TC_PAIR`` event
    * - ``win_req_i``, ``win_rsp_o``
      - in, out
+     - ``win_req_t``, ``win_rsp_t``
      - pairing register window, ``PAIR_CMD`` included
    * - ``event_valid_o``, ``event_o``, ``irq_o``
      - out
+     - 1, ``event_req_t``, 1
      - ``EV_PAIR`` offer, ``IRQ_STATUS`` bit 15
+
+``period_i`` gives the tick error its wrap, ``readback_good_i`` with
+``readback_cycle_i`` settles a claim, and ``skip_pulse_i`` and
+``skip_loopback_i`` feed ``PAIR_SKIPPED``. These five ports came after
+the first port list of the unit.
 
 .. list-table:: Changes to other units for pairing
    :header-rows: 1

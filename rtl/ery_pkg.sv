@@ -242,7 +242,8 @@ package ery_pkg;
     EV_READBACK    = 6'd11,
     EV_CFG_COMMIT  = 6'd12,
     EV_ACK_REFUSE  = 6'd13,
-    EV_PEER        = 6'd14
+    EV_PEER        = 6'd14,
+    EV_PAIR        = 6'd15
   } event_type_e;
 
   typedef struct packed {
