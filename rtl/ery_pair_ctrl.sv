@@ -354,7 +354,7 @@ module ery_pair_ctrl
       .trip_new_i       (trip_new_i),
       .readback_good_i  (readback_good_i || readback_checked_i),
       .readback_cycle_i (readback_cycle_i),
-      .readback_fault_i (readback_fault_i && readback_checked_i),
+      .readback_fault_i (readback_fault_i),
       .command_i        (command),
       .role_o           (role),
       .role_next_o      (role_next),

@@ -237,7 +237,7 @@ module ery_pair_role
 
   always_comb begin
     refuse_reason = '0;
-    if (!is_primary || settling_o) begin
+    if (!is_primary || settling_o || role_d != ROLE_PRIMARY) begin
       refuse_reason = RefuseRole;
     end else if (!link_ok_i || !partner_word_q[StatusReady]) begin
       refuse_reason = RefuseStandby;
