@@ -154,11 +154,12 @@ Units
        link states
    * - ``ery_pair_ctrl``
      - 1
-     - hot-standby pairing (specified, not yet built): role, epoch, pair
-       watchdog, takeover, handover and settling (``ery_pair_role``),
-       decision telegram store, match point, loads, readiness, tick
-       error and correction (``ery_pair_track``), telegram build, commit
-       gating, pair trip causes, register window, ``EV_PAIR`` records
+     - hot-standby pairing (built, not yet in the top): role, epoch, pair
+       watchdog, takeover, handover, settling and pair trip causes
+       (``ery_pair_role``), decision telegram store, match point, loads,
+       readiness, tick error and correction, commit gating
+       (``ery_pair_track``), register window, counters and ``EV_PAIR``
+       records (``ery_pair_regs``), telegram build and body slots
    * - ``ery_diag_port``
      - 1
      - secured diagnostic port: ``ery_tap`` on TCK, ``ery_trivium``,
@@ -540,6 +541,42 @@ Widths are given in bits or as the package type.
 ``readback_cycle_i`` settles a claim, and ``skip_pulse_i`` and
 ``skip_loopback_i`` feed ``PAIR_SKIPPED``. These five ports came after
 the first port list of the unit.
+
+The sequencer gives ``cycle_i`` with the new number on the tick clock
+and ``since_tick_i`` as 0 on it. The unit answers on these clocks:
+
+* ``vote_wait_o`` is high while the role is STANDBY. ``vote_go_o`` is
+  high for one clock with ``vote_ready_i``, on the match point, on the
+  clock before L or the first clock of ``vote_ready_i`` after it, or on
+  the clock of a claim. The vote pass starts on the next clock.
+* ``health_load_o``, ``analog_load_o`` and ``peer_mirror_load_o`` are
+  high on the match point, with their values. ``primary_valid_o`` is
+  high from the clock after the match point up to and including the
+  configuration boundary.
+* ``tick_adjust_valid_o`` rises two clocks after the outcome of the
+  correcting decision telegram and stays high with ``tick_adjust_o``
+  up to and including the next tick clock. ``cycle_load_valid_o`` and
+  ``cycle_load_o`` do the same. The sequencer places that tick
+  ``PERIOD`` + c clocks after the latest one, or on the second clock
+  after ``tick_adjust_valid_o`` rises if that is later.
+* A decision telegram is built on the vote pass start, from the inputs
+  of that clock. ``peer_mirror_i`` and ``peer_applied_i`` must then
+  already show the state after this vote pass has sampled and restarted
+  the held words. Word 4 is formed when the first beat transfers.
+* ``leave_primary_o`` pulses on the first clock of the new role, and
+  ``trip_pair_o`` on the clock after its cause, which for a claim is the
+  first clock of the new role. ``isolate_resync_o`` is high from the
+  claim to the first vote pass start after an evaluation start.
+* A claim settles on ``readback_good_i`` or ``readback_checked_i`` with
+  ``readback_cycle_i`` at or after the cycle of the first vote pass that
+  started after the claim.
+* ``swap_allow_o`` and ``swap_reject_o`` are levels that the register
+  file takes on ``cfg_boundary_i``.
+
+The transmitter's two body slots are held in the unit, 30 words each.
+The kept decision telegram is a register set apart from the receive
+buffer of ``ery_safety_rx``, and the vote pass words are copied from it
+at the match point.
 
 .. list-table:: Changes to other units for pairing
    :header-rows: 1

@@ -2183,11 +2183,12 @@ the pair link is OK and the newest acting status telegram, taken after
 the announcing telegram started, acknowledges h and shows the standby
 ready. The SYNC frame of tick h is still built as PRIMARY. From the
 clock after the tick the hub is STANDBY and released, keeps its epoch
-e, and builds a ``TG_RELEASE`` for h. It builds one again at each later
-tick, with its tripped state of that clock in the header and in word 4
-whether it was tripped at any time since tick h. It leaves the
+e, and builds a ``TG_RELEASE`` for h. It builds one again on the clock
+after each later tick, with its tripped state of that clock in the
+header and in word 4 whether it was tripped at any time since tick h.
+It leaves the
 released state as an ordinary standby on an acting decision telegram
-with an epoch above e. It claims PRIMARY again at its own epoch e, at
+with an epoch above e, and no other telegram changes its epoch. It claims PRIMARY again at its own epoch e, at
 its next tick, after an acting status telegram that refuses the release
 of h, or when its pair watchdog expires. A hub that claims again latches
 no pair trip, because it held the plant's state until its release.
@@ -2439,7 +2440,7 @@ babbling pair link cannot flood the event ring.
      - 1 became ready, 2 cycle not matched, 3 invalid telegram, 4
        tripped state differs, 5 telegram after a cycle voted alone, 6
        not locked, 7 configuration differs, 8 pair link not OK, 9 role
-       change
+       change; a trip newly latched on the standby gives 4
    * - 3
      - handover refused
      - 1 not PRIMARY or claim not settled, 2 standby not ready or link
@@ -2462,8 +2463,10 @@ babbling pair link cannot flood the event ring.
 For kinds 1 to 5 and 7 the data holds [1:0] the role after, [3:2] the role
 before, [4] ready after, [5] side, [7:6] pair link state, [11:8] the
 reason and [31:16] the epoch after. A change with several reasons on
-one clock gives the lowest. Counters saturate and return to 0 only at
-reset.
+one clock gives the lowest. Changes of several kinds on one clock are
+offered on consecutive clocks, the lowest kind first, each with the
+data of the clock after the change. Counters saturate and return to 0
+only at reset.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2528,6 +2531,9 @@ Requests that meet
    * - ``TG_TRIP`` built while a decision telegram waits
      - the decision telegram is replaced, the standby follows the trip
        and votes alone
+   * - a trip telegram and a decision telegram due on one clock
+     - only the decision telegram is built, and its header shows the
+       trip
 
 Pair reset
 ~~~~~~~~~~
