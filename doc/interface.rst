@@ -2178,20 +2178,20 @@ point of the announcing telegram acknowledges h in its status
 telegrams while it stays so.
 
 Release. At the primary's tick h the handover goes ahead when the
-primary is not tripped, no cause is newly latched on the tick clock,
-the pair link is OK and the newest acting status telegram, taken after
-the announcing telegram started, acknowledges h and shows the standby
-ready. The SYNC frame of tick h is still built as PRIMARY. From the
-clock after the tick the hub is STANDBY and released, keeps its epoch
-e, and builds a ``TG_RELEASE`` for h. It builds one again on the clock
-after each later tick, with its tripped state of that clock in the
-header and in word 4 whether it was tripped at any time since tick h.
-It leaves the
+primary is not tripped, no cause is newly latched on the tick clock, the
+pair link is OK and the newest acting status telegram, taken after the
+announcing telegram started, acknowledges h and shows the standby ready.
+The SYNC frame of tick h is still built as PRIMARY. From the clock after
+the tick the hub is STANDBY and released, keeps its epoch e, and builds
+a ``TG_RELEASE`` for h. It builds one again on the clock after each
+later tick, with its tripped state of that clock in the header and in
+word 4 whether it was tripped at any time since tick h. It leaves the
 released state as an ordinary standby on an acting decision telegram
-with an epoch above e, and no other telegram changes its epoch. It claims PRIMARY again at its own epoch e, at
-its next tick, after an acting status telegram that refuses the release
-of h, or when its pair watchdog expires. A hub that claims again latches
-no pair trip, because it held the plant's state until its release.
+with an epoch above e, and no other telegram changes its epoch. It
+claims PRIMARY again at its own epoch e, at its next tick, after an
+acting status telegram that refuses the release of h, or when its pair
+watchdog expires. A hub that claims again latches no pair trip, because
+it held the plant's state until its release.
 
 Claim. A standby takes a release only while it acknowledges h, only
 when the release's epoch equals its own and its cycle is h, and only
