@@ -533,6 +533,22 @@ module ery_pair_role
     end
   end
 
+  // cycle h of the current or latest handover, on either side
+
+  logic [31:0] latest_h_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latest_h_q <= '0;
+    end else if (announcing) begin
+      latest_h_q <= eval_cycle_i + 32'd1;
+    end else if (ack_start) begin
+      latest_h_q <= match_h_i;
+    end else if (refuse_release) begin
+      latest_h_q <= act_cycle_i;
+    end
+  end
+
   // settling of a claim
 
   logic        settling_q;
@@ -655,7 +671,7 @@ module ery_pair_role
   assign running_o         = running_q;
   assign announce_o        = running_q && (announced_q || announcing) && !cancel_primary;
   assign announce_h_o      = announced_q ? h_q : eval_cycle_i + 32'd1;
-  assign handover_h_o      = is_primary || released_q ? h_q : status_h_q;
+  assign handover_h_o      = latest_h_q;
   assign ack_o             = ack_q;
   assign refused_o         = refused_q;
   assign status_h_o        = status_h_q;

@@ -12,6 +12,8 @@ module tb_pair_smoke;
   logic clk;
   logic rst_n;
   logic [1:0] cut;
+  logic [1:0] tripped;
+  logic [1:0] trip_new;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -195,8 +197,8 @@ module tb_pair_smoke;
         .readback_cycle_i    (readback_cycle[h]),
         .readback_checked_i  (1'b0),
         .readback_fault_i    (1'b0),
-        .tripped_i           (1'b0),
-        .trip_new_i          (1'b0),
+        .tripped_i           (tripped[h]),
+        .trip_new_i          (trip_new[h]),
         .trip_latched_i      ('0),
         .crc_active_i        ({32'h3, 32'h2, 32'h1}),
         .crc_pending_i       ('0),
@@ -260,6 +262,8 @@ module tb_pair_smoke;
   logic [31:0] value;
 
   initial begin
+    tripped    = '0;
+    trip_new   = '0;
     win_req[0] = '0;
     win_req[1] = '0;
     cut     = 2'b00;
@@ -327,6 +331,25 @@ module tb_pair_smoke;
     #1 cut = 2'b00;
     wait_cycles(6);
     expect_true("B stepped down", role[1] == ROLE_STANDBY && epoch[1] == 16'd3);
+
+    // a trip of the primary A reaches B at once and takes its readiness
+    wait_cycles(4);
+    window(1, 1'b0, 0, '0, status);
+    expect_true("B ready before the trip", status[3]);
+    #1 tripped[0] = 1'b1;
+    trip_new[0] = 1'b1;
+    @(posedge clk);
+    #1 trip_new[0] = 1'b0;
+    repeat (200) @(posedge clk);
+    expect_true("B shows the primary tripped", trip_primary[1]);
+    expect_true("A shows nothing", !trip_primary[0]);
+    wait_cycles(2);
+    window(1, 1'b0, 0, '0, status);
+    expect_true("B not ready while its tripped state differs", !status[3]);
+    window(0, 1'b1, 1, 32'h1, value);
+    window(0, 1'b0, 0, '0, status);
+    expect_true("handover refused while tripped", status[11]);
+    expect_true("A still primary", role[0] == ROLE_PRIMARY);
 
     // pairing disabled
     #1 cfg.enable = 1'b0;
