@@ -619,8 +619,9 @@ and ``since_tick_i`` as 0 on it. The unit answers on these clocks:
   configuration boundary.
 * ``tick_adjust_valid_o`` rises two clocks after the outcome of the
   correcting decision telegram and stays high with ``tick_adjust_o``
-  up to and including the next tick clock. ``cycle_load_valid_o`` and
-  ``cycle_load_o`` do the same. The sequencer places that tick
+  up to and including the next tick clock, or past it with the carried
+  remainder when that tick came late. ``cycle_load_valid_o`` and
+  ``cycle_load_o`` hold up to and including the next tick clock. The sequencer places that tick
   ``PERIOD`` + c clocks after the latest one, or on the second clock
   after ``tick_adjust_valid_o`` rises if that is later.
 * A decision telegram is built on the vote pass start, from the inputs

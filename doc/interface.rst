@@ -2062,10 +2062,15 @@ standby's tick came early.
 The correction c is e limited to the range -``PAIR_SLEW`` to
 +``PAIR_SLEW``. The interval from the standby's latest tick to its next
 tick becomes ``PERIOD`` + c, but the next tick never comes earlier than
-the second clock after the correction. A telegram later in the same
-cycle does not correct again. ``PAIR_SLEW`` must exceed the drift
-between the two clocks over one cycle, and ``PAIR_LOCK`` must exceed
-that drift plus the variation of the pair link delay.
+the second clock after the correction. When that tick therefore comes
+later than ``PERIOD`` + c clocks after the latest one, the difference
+becomes the correction of the interval that starts there, until a
+telegram corrects that interval. Without this carry a standby whose
+decision telegrams arrive in the last clocks of its cycle would never
+move its ticks. A telegram later in the same cycle does not correct
+again. ``PAIR_SLEW`` must exceed the drift between the two clocks over
+one cycle, and ``PAIR_LOCK`` must exceed that drift plus the variation
+of the pair link delay.
 
 The standby is locked from a telegram whose error satisfies
 -``PAIR_LOCK`` <= e <= ``PAIR_LOCK`` until one whose error does not.

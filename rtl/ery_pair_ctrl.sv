@@ -429,6 +429,7 @@ module ery_pair_ctrl
       .keep_i              (keep),
       .words_i             (rx_words),
       .since_beat_i        (since_beat_q),
+      .since_tick_i        (since_tick_i),
       .invalid_i           (take_invalid),
       .tick_i              (tick_i),
       .cycle_i             (cycle_i),

@@ -18,6 +18,7 @@ module ery_pair_track
     input  logic                                       keep_i,
     input  logic            [PairTelegramWords-2:0][31:0] words_i,
     input  logic            [31:0]                     since_beat_i,
+    input  logic            [31:0]                     since_tick_i,
     input  logic                                       invalid_i,
     // sequencer
     input  logic                                       tick_i,
@@ -267,6 +268,25 @@ module ery_pair_track
   logic [31:0]              primary_cycle;
   logic                     ready_q;
 
+  // A shortening that came too late for the tick carries its remainder into the next interval,
+  // since a standby whose telegrams arrive in the last clocks of its cycle would otherwise never
+  // move its ticks.
+  logic [31:0] since_before_q;
+  error_t      shortfall;
+  logic        carry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_before_q <= '0;
+    end else begin
+      since_before_q <= since_tick_i;
+    end
+  end
+
+  assign shortfall = error_t'(period_i) + error_t'(adjust_q) - error_t'(since_before_q) -
+      error_t'(1);
+  assign carry = tick_i && standby_i && adjust_valid_q && shortfall < 0;
+
   always_comb begin
     primary_cycle = error_cycle_q;
     if (wrap_down) begin
@@ -322,6 +342,10 @@ module ery_pair_track
         tick_corr_q    <= 32'(limited);
         load_valid_q   <= !ready_q && primary_cycle != cycle_i;
         load_cycle_q   <= primary_cycle + 32'd1;
+      end else if (carry) begin
+        adjust_q    <= (PairTickWidth + 1)'(shortfall);
+        tick_corr_q <= 32'(shortfall);
+        load_valid_q <= 1'b0;
       end else if (tick_i || !standby_i) begin
         adjust_valid_q <= 1'b0;
         load_valid_q   <= 1'b0;

@@ -57,6 +57,10 @@ rtl/ery_safety_rx.sv
 rtl/ery_safety_tx.sv
 rtl/ery_safety_state.sv
 rtl/ery_peer_link.sv
+rtl/ery_pair_role.sv
+rtl/ery_pair_track.sv
+rtl/ery_pair_regs.sv
+rtl/ery_pair_ctrl.sv
 rtl/ery_trivium.sv
 rtl/ery_tap.sv
 rtl/ery_dap_bridge.sv

@@ -7,11 +7,13 @@ module tb_pair_smoke;
   localparam int unsigned BoundaryAfterVote = 40;
   localparam int unsigned ReadbackAfterVote = 200;
   localparam int unsigned WdogUs = (3 * Period + 4096) / 64 + 1;
-  localparam longint unsigned WatchdogClocks = 400 * Period;
+  localparam int unsigned WatchdogClocks = 400 * Period;
 
   logic clk;
   logic rst_n;
   logic [1:0] cut;
+  int unsigned seed;
+  logic [31:0] phase;
   logic [1:0] tripped;
   logic [1:0] trip_new;
 
@@ -84,7 +86,7 @@ module tb_pair_smoke;
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        since[h]      <= 32'(h * 700);
+        since[h]      <= (h == 1) ? phase : '0;
         cycle[h]      <= '0;
         tick[h]       <= 1'b0;
         interval      <= Period;
@@ -105,7 +107,7 @@ module tb_pair_smoke;
         boundary[h]   <= 1'b0;
         readback[h]   <= 1'b0;
         go_q          <= vote_go[h];
-        interval      <= adjust_valid[h] ? int'($signed(Period) + adjust[h]) : Period;
+        interval      <= adjust_valid[h] ? int'($signed(Period) + 32'($signed(adjust[h]))) : Period;
         if (since[h] + 1 >= interval) begin
           since[h] <= '0;
           tick[h]  <= 1'b1;
@@ -223,7 +225,13 @@ module tb_pair_smoke;
         .irq_o               ()
     );
 
+    logic adjust_seen_q;
+
     always @(posedge clk) begin
+      adjust_seen_q <= adjust_valid[h];
+      if (adjust_valid[h] && !adjust_seen_q) begin
+        $display("[%0d] hub %0d correction %0d at %0d", clocks, h, $signed(adjust[h]), since[h]);
+      end
       if (event_valid[h]) begin
         $display("[%0d] hub %0d EV_PAIR kind %0d data %08h", clocks, h, event_rec[h].aux,
                  event_rec[h].data);
@@ -261,6 +269,12 @@ module tb_pair_smoke;
   logic [31:0] status;
   logic [31:0] value;
 
+  // the phase of side B's ticks against side A's comes from the seed
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    phase = 32'((seed * 977 + 700) % Period);
+  end
+
   initial begin
     tripped    = '0;
     trip_new   = '0;
@@ -288,7 +302,7 @@ module tb_pair_smoke;
     repeat (3) @(posedge clk);
     expect_true("A standby after the enable", role[0] == ROLE_STANDBY && epoch[0] == 0);
     expect_true("B standby after the enable", role[1] == ROLE_STANDBY && epoch[1] == 0);
-    wait_cycles(12);
+    wait_cycles(16);
     expect_true("A primary at epoch 1", role[0] == ROLE_PRIMARY && epoch[0] == 16'd1);
     expect_true("B standby at epoch 1", role[1] == ROLE_STANDBY && epoch[1] == 16'd1);
     expect_true("A settled", out_role[0] == ROLE_PRIMARY);
