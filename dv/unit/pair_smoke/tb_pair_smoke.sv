@@ -312,7 +312,7 @@ module tb_pair_smoke;
     expect_true("B locked", status[4]);
     expect_true("B ready", status[3]);
     window(1, 1'b0, 6, '0, value);
-    $display("[%0d] B PAIR_TICK_ERROR %0d", clocks, $signed(value));
+    $display("[%0d] B tick error %0d", clocks, $signed(value));
     expect_true("B tick error within the lock", $signed(value) <= 16 && $signed(value) >= -16);
     expect_true("same cycle on both", cycle[0] == cycle[1]);
 
