@@ -96,7 +96,7 @@ selftest-table: $(STUCK_AT_PY) $(STUCK_AT_DIR)/ery_voter_a.v $(STUCK_AT_DIR)/ery
 # Poppy exits 1 on a failed assertion, and its log still ends with the bench verdict.
 FORMAL_SIM_BENCHES = lib_fifo:ery_async_fifo safe_state:ery_safe_state \
   health:ery_health,ery_dup_cmp regfile:ery_regfile_commit,ery_regfile_cfg soe:ery_soe \
-  resync:ery_resync peer_link:ery_peer_link
+  resync:ery_resync peer_link:ery_peer_link pair_smoke:ery_pair_ctrl
 
 .PHONY: formal-sim
 
