@@ -2074,6 +2074,27 @@ the behaviour the property is about.
        modulo 2^32, is below 2^31. The property module keeps its own
        mark, the number of the first telegram that starts after a
        restart
+   * - ``ery_pair_ctrl`` (bound in ``ery_pair_role``)
+     - ``EpochNeverFalls``
+     - while pairing stays enabled the epoch never falls, except from
+       65,535 at a claim of side B
+   * -
+     - ``PrimaryOwnSide``, ``ReleasedOwnSide``
+     - the epoch of a PRIMARY and of a released hub is not 0 and is of
+       the hub's own side
+   * -
+     - ``RoleChangeAllowed``
+     - the role changes only to ALONE with epoch 0, from ALONE to
+       STANDBY with epoch 0, and between STANDBY and PRIMARY
+   * -
+     - ``ClaimEpoch``
+     - a claim raises the epoch, except a released hub that claims again
+       at its own epoch and a claim at the top of the range
+   * -
+     - ``FlagsConsistent``
+     - released and an acknowledgement only on a STANDBY, settling and
+       a running handover only on a PRIMARY, ALONE with epoch 0 while
+       disabled and before the side is taken
 
 Assumptions and cuts
 ~~~~~~~~~~~~~~~~~~~~
@@ -2131,6 +2152,11 @@ Assumptions and cuts
   zeros held, the vote start sample). Which telegrams are valid is left
   to the ``peer_link`` unit test, as is the bound on the age of the
   applied words.
+* ``ery_pair_role`` is proved alone by k-induction at depth 3 with
+  every input free, at the full widths of ``ery_pkg``. The properties
+  are one-step relations over the state that the property module keeps
+  of the clock before, so they need no helper. In simulation they are
+  bound on the ``pair_smoke`` bench.
 * The three numbering properties run as a proof of their own
   (``peer_seq``), built with ``PEER_SEQ_PROOF`` so that the
   properties and helpers of ``peer_link`` are left out of it, on the
