@@ -355,7 +355,7 @@ module ery_pair_track
 
   assign tick_adjust_valid_o = adjust_valid_q && standby_i;
   assign tick_adjust_o       = adjust_q;
-  assign cycle_load_valid_o  = load_valid_q && standby_i;
+  assign cycle_load_valid_o  = load_valid_q && standby_i && !ready_q;
   assign cycle_load_o        = load_cycle_q;
   assign tick_error_o        = tick_error_q;
   assign tick_corr_o         = tick_corr_q;
