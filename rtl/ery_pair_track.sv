@@ -235,7 +235,18 @@ module ery_pair_track
   error_t           lock;
   logic             lock_ok;
 
-  assign half      = error_t'({1'b0, period_i[31:1]});
+  // PERIOD only changes at a boundary, so a registered copy cuts the input path of the wrap
+  logic [31:0] period_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= '0;
+    end else begin
+      period_q <= period_i;
+    end
+  end
+
+  assign half      = error_t'({1'b0, period_q[31:1]});
   assign wrap_down = error_raw_q >= half;
   assign wrap_up   = error_raw_q < -half;
   assign slew      = error_t'(cfg_i.slew);
@@ -244,9 +255,9 @@ module ery_pair_track
   always_comb begin
     wrapped = error_raw_q;
     if (wrap_down) begin
-      wrapped = error_raw_q - error_t'(period_i);
+      wrapped = error_raw_q - error_t'(period_q);
     end else if (wrap_up) begin
-      wrapped = error_raw_q + error_t'(period_i);
+      wrapped = error_raw_q + error_t'(period_q);
     end
     limited = wrapped;
     if (wrapped > slew) begin
@@ -283,7 +294,7 @@ module ery_pair_track
     end
   end
 
-  assign shortfall = error_t'(period_i) + error_t'(adjust_q) - error_t'(since_before_q) -
+  assign shortfall = error_t'(period_q) + error_t'(adjust_q) - error_t'(since_before_q) -
       error_t'(1);
   assign carry = tick_i && standby_i && adjust_valid_q && shortfall < 0;
 
