@@ -253,7 +253,7 @@ module ery_pair_role
   assign announcing = running_q && !announced_q && decision_build_i;
   assign tick_h     = is_primary && running_q && announced_q && tick_i;
   assign release_now = tick_h && cycle_i == h_q && !tripped_i && !trip_new_i && link_ok_i &&
-      partner_acks;
+      partner_acks && !(act_decision && epoch_above);
 
   always_comb begin
     cancel_primary        = 1'b0;
