@@ -133,7 +133,6 @@ module ery_pair_ctrl
   logic                      released_next;
   logic                      settling;
   logic                      role_change;
-  logic                      claim;
   logic                      keep;
   logic                      other_tripped;
   logic [PairWdogWidth-1:0]  wdog_count;
@@ -174,7 +173,6 @@ module ery_pair_ctrl
   logic                      match_ready;
   logic                      match_announce;
   logic [31:0]               match_h;
-  logic                      kept_tripped;
   logic signed [31:0]        tick_error;
   logic signed [31:0]        tick_corr;
   logic [15:0]               commit_status;
@@ -365,7 +363,6 @@ module ery_pair_ctrl
       .released_next_o  (released_next),
       .settling_o       (settling),
       .role_change_o    (role_change),
-      .claim_o          (claim),
       .keep_o           (keep),
       .leave_primary_o  (leave_primary_o),
       .isolate_resync_o (isolate_resync_o),
@@ -400,9 +397,6 @@ module ery_pair_ctrl
       .release_count_o  (release_count),
       .claim_count_o    (claim_count)
   );
-
-  logic unused_role;
-  assign unused_role = ^{claim, released};
 
   // Icarus 13 takes a package name in a port expression for an implicit net
   logic paired;
@@ -472,7 +466,6 @@ module ery_pair_ctrl
       .match_ready_o       (match_ready),
       .match_announce_o    (match_announce),
       .match_h_o           (match_h),
-      .kept_tripped_o      (kept_tripped),
       .tick_error_o        (tick_error),
       .tick_corr_o         (tick_corr),
       .ready_event_o       (ready_event),
@@ -481,9 +474,6 @@ module ery_pair_ctrl
       .unmatched_o         (unmatched),
       .alone_o             (alone)
   );
-
-  logic unused_track;
-  assign unused_track = kept_tripped;
 
   // one build per clock; a decision shows a trip of the same clock in its header
 

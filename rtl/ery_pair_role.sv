@@ -47,7 +47,6 @@ module ery_pair_role
     output logic                          released_next_o,
     output logic                          settling_o,
     output logic                          role_change_o,
-    output logic                          claim_o,
     output logic                          keep_o,
     output logic                          leave_primary_o,
     output logic                          isolate_resync_o,
@@ -659,7 +658,6 @@ module ery_pair_role
   assign released_next_o = released_d;
   assign settling_o      = is_primary && settling_q;
   assign role_change_o   = role_change;
-  assign claim_o         = enter_primary;
   assign leave_primary_o = leave_primary_q;
   assign isolate_resync_o = isolate_q;
   assign trip_primary_o  = is_standby && primary_tripped_q;

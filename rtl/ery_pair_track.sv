@@ -65,7 +65,6 @@ module ery_pair_track
     output logic                                       match_ready_o,
     output logic                                       match_announce_o,
     output logic            [31:0]                     match_h_o,
-    output logic                                       kept_tripped_o,
     output logic signed     [31:0]                     tick_error_o,
     output logic signed     [31:0]                     tick_corr_o,
     // records and counters
@@ -524,7 +523,6 @@ module ery_pair_track
   assign match_ready_o    = ready_d;
   assign match_announce_o = kept_q.announce;
   assign match_h_o        = kept_q.handover;
-  assign kept_tripped_o   = kept_q.tripped;
 
   assign matched_count_step_o = match && matched;
   assign unmatched_o          = match && !matched;
