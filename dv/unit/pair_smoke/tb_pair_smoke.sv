@@ -253,6 +253,7 @@ module tb_pair_smoke;
     request.strb      = 4'hF;
     request.safety_ok = 1'b1;
     request.port      = 1'b0;
+    @(negedge clk);
     win_req[h] = request;
     #1;
     response = win_rsp[h];
@@ -345,6 +346,28 @@ module tb_pair_smoke;
     #1 cut = 2'b00;
     wait_cycles(6);
     expect_true("B stepped down", role[1] == ROLE_STANDBY && epoch[1] == 16'd3);
+
+    // B acknowledges a handover, then trips before the release arrives: it refuses, and A
+    // claims again at its own epoch
+    wait_cycles(4);
+    window(0, 1'b1, 1, 32'h1, value);
+    wait (g_hub[1].u_pair.u_role.ack_q);
+    @(posedge boundary[1]);
+    repeat (5) @(posedge clk);
+    #1 tripped[1] = 1'b1;
+    trip_new[1] = 1'b1;
+    @(posedge clk);
+    #1 trip_new[1] = 1'b0;
+    wait_cycles(3);
+    expect_true("A primary again at epoch 3", role[0] == ROLE_PRIMARY && epoch[0] == 16'd3);
+    expect_true("B still standby at epoch 3", role[1] == ROLE_STANDBY && epoch[1] == 16'd3);
+    window(0, 1'b0, 4, '0, value);
+    expect_true("A counts its release", value[7:0] == 8'd2);
+    window(0, 1'b0, 0, '0, status);
+    expect_true("A shows the refused release", status[25]);
+    window(1, 1'b0, 4, '0, value);
+    expect_true("B counts the refusal as a cancel", value[23:16] != 8'd0);
+    #1 tripped[1] = 1'b0;
 
     // a trip of the primary A reaches B at once and takes its readiness
     wait_cycles(4);
