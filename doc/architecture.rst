@@ -693,7 +693,8 @@ at the match point.
        result code 11, and clears its queue
    * - ``ery_diag_sched``
      - reports pulse and loopback jobs as not run while STANDBY, with a
-       pulse for each to ``PAIR_SKIPPED``
+       pulse for each to ``PAIR_SKIPPED``, and pulse jobs while
+       ``out_role_o`` shows a settling claim as STANDBY
    * - ``ery_safe_state``
      - two more causes, ``TC_PAIR_PRIMARY`` (level) and ``TC_PAIR``
        (event), ``NumTripCauses`` 12
