@@ -74,6 +74,18 @@ module tb_pair_smoke;
   logic [1:0]       readback;
   logic [1:0][31:0] readback_cycle;
   health_result_t [1:0] health;
+
+  // configuration banks: a commit matches when the bench sets it, and the boundary swaps or
+  // rejects it as the unit says
+  logic [1:0][NumCfgBanks-1:0][31:0] bank_active;
+  logic [1:0][NumCfgBanks-1:0][31:0] bank_pending;
+  logic [1:0][NumCfgBanks-1:0]       bank_matched;
+  logic [1:0][NumCfgBanks-1:0]       swap_allow;
+  logic [1:0][NumCfgBanks-1:0]       swap_reject;
+  logic [1:0][NumCfgBanks-1:0]       commit;
+  logic [1:0][NumCfgBanks-1:0][31:0] commit_crc;
+  int                                swaps[2];
+  int                                rejects[2];
   logic [1:0][NumAnalog-1:0] analog;
 
   for (genvar h = 0; h < 2; h++) begin : g_hub
@@ -141,6 +153,30 @@ module tb_pair_smoke;
 
     assign vote_ready[h] = waiting && agreed == 1 && !go_q;
 
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_active[h]  <= {32'h3, 32'h2, 32'h1};
+        bank_pending[h] <= '0;
+        bank_matched[h] <= '0;
+        swaps[h]        <= 0;
+        rejects[h]      <= 0;
+      end else begin
+        for (int b = 0; b < NumCfgBanks; b++) begin
+          if (commit[h][b]) begin
+            bank_matched[h][b] <= 1'b1;
+            bank_pending[h][b] <= commit_crc[h][b];
+          end else if (boundary[h] && bank_matched[h][b] && swap_allow[h][b]) begin
+            bank_matched[h][b] <= 1'b0;
+            bank_active[h][b]  <= bank_pending[h][b];
+            swaps[h]           <= swaps[h] + 1;
+          end else if (boundary[h] && bank_matched[h][b] && swap_reject[h][b]) begin
+            bank_matched[h][b] <= 1'b0;
+            rejects[h]         <= rejects[h] + 1;
+          end
+        end
+      end
+    end
+
     always_comb begin
       health[h] = '0;
       health[h].health.voting = 4'hF;
@@ -202,11 +238,11 @@ module tb_pair_smoke;
         .tripped_i           (tripped[h]),
         .trip_new_i          (trip_new[h]),
         .trip_latched_i      ('0),
-        .crc_active_i        ({32'h3, 32'h2, 32'h1}),
-        .crc_pending_i       ('0),
-        .matched_i           ('0),
-        .swap_allow_o        (),
-        .swap_reject_o       (),
+        .crc_active_i        (bank_active[h]),
+        .crc_pending_i       (bank_pending[h]),
+        .matched_i           (bank_matched[h]),
+        .swap_allow_o        (swap_allow[h]),
+        .swap_reject_o       (swap_reject[h]),
         .skip_pulse_i        (1'b0),
         .skip_loopback_i     (1'b0),
         .role_o              (role[h]),
@@ -279,6 +315,8 @@ module tb_pair_smoke;
   initial begin
     tripped    = '0;
     trip_new   = '0;
+    commit     = '0;
+    commit_crc = '0;
     win_req[0] = '0;
     win_req[1] = '0;
     cut     = 2'b00;
@@ -346,6 +384,31 @@ module tb_pair_smoke;
     #1 cut = 2'b00;
     wait_cycles(6);
     expect_true("B stepped down", role[1] == ROLE_STANDBY && epoch[1] == 16'd3);
+
+    // a commit of the analog table on both hubs swaps on both; one on B alone is rejected
+    wait_cycles(2);
+    #1 commit[0][1] = 1'b1;
+    commit[1][1] = 1'b1;
+    commit_crc[0][1] = 32'hA11A;
+    commit_crc[1][1] = 32'hA11A;
+    @(posedge clk);
+    #1 commit = '0;
+    wait_cycles(3);
+    expect_true("the analog table swapped on A", bank_active[0][1] == 32'hA11A && swaps[0] == 1);
+    expect_true("the analog table swapped on B", bank_active[1][1] == 32'hA11A && swaps[1] == 1);
+    window(1, 1'b0, 0, '0, status);
+    expect_true("B still ready after the common commit", status[3]);
+    #1 commit[1][2] = 1'b1;
+    commit_crc[1][2] = 32'hB0B;
+    @(posedge clk);
+    #1 commit = '0;
+    wait_cycles(4);
+    window(1, 1'b0, 12, '0, value);
+    expect_true("B waits for the primary", value[2]);
+    wait_cycles(14);
+    expect_true("B's own commit rejected", rejects[1] == 1 && bank_active[1][2] == 32'h3);
+    window(1, 1'b0, 12, '0, value);
+    expect_true("B shows the rejection", value[6:4] == 3'b100 && value[2:0] == 3'b000);
 
     // B acknowledges a handover, then trips before the release arrives: it refuses, and A
     // claims again at its own epoch
