@@ -98,7 +98,8 @@ module ery_pair_ctrl
   localparam int unsigned BodyCycle = 0;
   localparam int unsigned BodySince = 1;
 
-  // configuration boundary, one clock late for the link restart point
+  // The committed values show on the clock after the boundary, which is where the link restarts
+  // and the status telegram is built.
 
   logic boundary_q;
   logic tripped_q;
@@ -480,7 +481,7 @@ module ery_pair_ctrl
   assign decision_build = cfg_i.enable && vote_start_i && role_next == ROLE_PRIMARY;
   assign trip_build     = cfg_i.enable && tripped_i && !tripped_q && role_next == ROLE_PRIMARY &&
       !decision_build && !release_build;
-  assign status_build   = cfg_i.enable && cfg_boundary_i && role_next == ROLE_STANDBY &&
+  assign status_build   = cfg_i.enable && boundary_q && role_next == ROLE_STANDBY &&
       !released_next && !release_build;
   assign build          = decision_build || trip_build || status_build || release_build;
 

@@ -198,7 +198,8 @@ module ery_pair_role
   assign epoch_equal    = act_epoch_i == epoch_q;
   assign epoch_own_side = act_epoch_i[0] != side_q;
 
-  assign keep_o = is_standby && act_decision && epoch_at_least;
+  // a primary that steps down keeps the telegram that made it
+  assign keep_o = act_decision && (is_standby && epoch_at_least || is_primary && epoch_above);
 
   // pair watchdog
 
@@ -275,32 +276,31 @@ module ery_pair_role
 
   logic        ack_q;
   logic [31:0] ack_h_q;
-  logic [1:0]  ack_ticks_q;
-  logic        known_h_q;
-  logic [3:0]  known_reason_q;
+  logic        window_q;
+  logic [31:0] window_h_q;
+  logic        window_tick_q;
   logic        refused_q;
   logic [31:0] status_h_q;
   logic        release_for_us;
+  logic        window_start;
   logic        window_open;
   logic        claim_release;
   logic        refuse_release;
   logic [3:0]  refuse_release_reason;
   logic        release_trip;
 
+  // The window of an announcing telegram opens at its match point and closes on the second
+  // tick after it.
+  assign window_start = is_standby && !released_q && match_i && match_announce_i &&
+      !(window_q && window_h_q == match_h_i);
+  assign window_open  = window_q && !(window_tick_q && tick_i);
+
   assign release_for_us = is_standby && !released_q && act_release && epoch_equal;
-  assign window_open    = ack_ticks_q == 2'd0 || ack_ticks_q == 2'd1 && !tick_i;
   assign release_trip   = act_tripped_i || act_word4_i[0];
   assign claim_release  = release_for_us && ack_q && act_cycle_i == ack_h_q && window_open &&
       ready_i;
-  assign refuse_release = release_for_us && !claim_release &&
-      (ack_q || known_h_q) && act_cycle_i == ack_h_q;
-
-  always_comb begin
-    refuse_release_reason = known_reason_q;
-    if (ack_q) begin
-      refuse_release_reason = window_open ? CancelNotReady : CancelLate;
-    end
-  end
+  assign refuse_release = release_for_us && !claim_release;
+  assign refuse_release_reason = window_open ? CancelNotReady : CancelLate;
 
   // released hub
 
@@ -472,62 +472,61 @@ module ery_pair_role
 
   logic ack_start;
   logic ack_drop;
-  logic [3:0] ack_drop_reason;
 
   always_comb begin
-    ack_start       = 1'b0;
-    ack_drop        = 1'b0;
-    ack_drop_reason = CancelNotReady;
+    ack_start = 1'b0;
+    ack_drop  = 1'b0;
     if (!is_standby || released_q || role_change) begin
       ack_drop = ack_q;
     end else if (match_i) begin
       if (match_announce_i && match_ready_i && !tripped_i) begin
-        ack_start = !(ack_q && ack_h_q == match_h_i);
+        ack_start = !(ack_q && ack_h_q == match_h_i) && (window_start || window_open);
       end else begin
         ack_drop = ack_q;
       end
-    end else if (ack_q && (!ready_i || tripped_i)) begin
+    end else if (ack_q && (!ready_i || tripped_i || !window_open)) begin
       ack_drop = 1'b1;
-    end else if (ack_q && tick_i && ack_ticks_q == 2'd1) begin
-      ack_drop        = 1'b1;
-      ack_drop_reason = CancelLate;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_q          <= 1'b0;
-      ack_h_q        <= '0;
-      ack_ticks_q    <= '0;
-      known_h_q      <= 1'b0;
-      known_reason_q <= CancelLate;
-      refused_q      <= 1'b0;
-      status_h_q     <= '0;
+      window_q      <= 1'b0;
+      window_h_q    <= '0;
+      window_tick_q <= 1'b0;
+      ack_q         <= 1'b0;
+      ack_h_q       <= '0;
+      refused_q     <= 1'b0;
+      status_h_q    <= '0;
     end else begin
+      if (role_change || disable_event) begin
+        window_q <= 1'b0;
+      end else if (window_start) begin
+        window_q      <= 1'b1;
+        window_h_q    <= match_h_i;
+        window_tick_q <= 1'b0;
+      end else if (window_q && tick_i) begin
+        window_q      <= !window_tick_q;
+        window_tick_q <= 1'b1;
+      end
+
       if (ack_start && !claim_release) begin
-        ack_q       <= 1'b1;
-        ack_h_q     <= match_h_i;
-        ack_ticks_q <= '0;
-        known_h_q   <= 1'b1;
-        refused_q   <= 1'b0;
-        status_h_q  <= match_h_i;
+        ack_q      <= 1'b1;
+        ack_h_q    <= match_h_i;
+        refused_q  <= 1'b0;
+        status_h_q <= match_h_i;
       end else if (claim_release || refuse_release || ack_drop) begin
         ack_q <= 1'b0;
-      end else if (ack_q && tick_i && ack_ticks_q != 2'd2) begin
-        ack_ticks_q <= ack_ticks_q + 2'd1;
       end
-      if (ack_drop && !claim_release && !refuse_release) begin
-        known_reason_q <= ack_drop_reason;
-      end
+
       if (refuse_release) begin
         refused_q  <= 1'b1;
         status_h_q <= act_cycle_i;
       end else if (role_change || disable_event) begin
         refused_q  <= 1'b0;
         status_h_q <= '0;
-        known_h_q  <= 1'b0;
-      end else if (ack_drop && !ack_start) begin
-        status_h_q <= refused_q ? status_h_q : '0;
+      end else if (ack_drop && !ack_start && !refused_q) begin
+        status_h_q <= '0;
       end
     end
   end

@@ -210,10 +210,12 @@ module ery_pair_track
       if (keep_i) begin
         kept_q <= received;
       end
-      if (role_change_i || !enabled_i) begin
+      if (!enabled_i) begin
         kept_valid_q <= 1'b0;
       end else if (keep_i) begin
         kept_valid_q <= 1'b1;
+      end else if (role_change_i) begin
+        kept_valid_q <= 1'b0;
       end
     end
   end
@@ -507,7 +509,7 @@ module ery_pair_track
       count_q <= count_d;
       if (match) begin
         cfg_equal_q <= cfg_equal;
-      end else if (role_change_i || !enabled_i) begin
+      end else if (!enabled_i) begin
         cfg_equal_q <= 1'b0;
       end
     end
