@@ -636,7 +636,8 @@ and ``since_tick_i`` as 0 on it. The unit answers on these clocks:
   ``readback_cycle_i`` at or after the cycle of the first vote pass that
   started after the claim.
 * ``swap_allow_o`` and ``swap_reject_o`` are levels that the register
-  file takes on ``cfg_boundary_i``.
+  file takes on ``cfg_boundary_i``. A status telegram is built on the
+  clock after ``cfg_boundary_i``, where the committed values show.
 
 The transmitter's two body slots are held in the unit, 30 words each.
 The kept decision telegram is a register set apart from the receive

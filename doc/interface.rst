@@ -2209,8 +2209,11 @@ side above e, and latches ``TC_PAIR`` when the release shows a trip in
 its header or in word 4. A standby that is not ready, or a release that
 arrives after that window, is refused. The standby then stays STANDBY,
 drops its acknowledgement and shows the refusal in its status
-telegrams. At the end of the window the standby drops its
-acknowledgement in any case. A claim during the wait for a decision
+telegrams. Every other release of its own epoch that a standby does
+not take is refused in the same way, as not ready inside the window and
+as late after it or without an announcement. At the end of the window
+the standby drops its acknowledgement in any case. A claim during the
+wait for a decision
 telegram ends the wait, and the vote pass starts on the next clock
 with the claimant's own results.
 
@@ -2229,7 +2232,8 @@ drops its acknowledgement.
 
 Split claims. A PRIMARY that takes an acting decision telegram with a
 higher epoch becomes STANDBY, so a split after a loss of the pair link
-ends when the link returns. During a split both hubs act as PRIMARY on
+ends when the link returns. It keeps that telegram for the match point
+of its cycle but takes no tick correction or lock from it. During a split both hubs act as PRIMARY on
 the same channel frames and the modules follow the higher epoch, so
 software sends its trip, acknowledge and commit writes to both hubs.
 
@@ -4182,6 +4186,15 @@ tables are from the window base.
      - [2:0] reason of the latest invalid telegram or expiry, [23:16]
        consecutive valid telegrams since the entry to STARTUP
        (saturating)
+
+``PAIR_STATUS`` bit 12 is the tripped bit in the header of the newest
+acting telegram of any type, and it is kept across a role change. Bit
+25 is set when the hub refuses a release or takes a status telegram
+that refuses its release of h, and is cleared by an accepted handover
+request or a new acknowledgement. Bit 5 keeps the value of the latest
+match point until pairing is disabled. ``PAIR_HANDOVER`` holds h from
+the announcement on the primary and from the acknowledgement or the
+refusal on the standby.
 
 Requests that meet
 ------------------
