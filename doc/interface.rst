@@ -2069,10 +2069,14 @@ The correction c is e limited to the range -``PAIR_SLEW`` to
 tick becomes ``PERIOD`` + c, but the next tick never comes earlier than
 the second clock after the correction, nor earlier than the clock after
 the window close of the current cycle, so that a correction never cuts
-a window short. A telegram later in the same cycle does not correct
-again. ``PAIR_SLEW`` must exceed the drift between the two clocks over
-one cycle, and ``PAIR_LOCK`` must exceed that drift plus the variation
-of the pair link delay.
+a window short. When that tick therefore comes later than ``PERIOD`` + c
+clocks after the latest one, the difference becomes the correction of
+the interval that starts there, until a telegram corrects that interval.
+Without this carry a standby whose decision telegrams arrive in the
+last clocks of its cycle would never move its ticks. A telegram later
+in the same cycle does not correct again. ``PAIR_SLEW`` must exceed the
+drift between the two clocks over one cycle, and ``PAIR_LOCK`` must
+exceed that drift plus the variation of the pair link delay.
 
 ``PERIOD`` in the corrected interval is the value taken at the latest
 tick. A new ``PERIOD`` committed at the configuration boundary of the
@@ -2202,19 +2206,20 @@ point of the announcing telegram acknowledges h in its status
 telegrams while it stays so.
 
 Release. At the primary's tick h the handover goes ahead when the
-primary is not tripped, no cause is newly latched on the tick clock,
-the pair link is OK and the newest acting status telegram, taken after
-the announcing telegram started, acknowledges h and shows the standby
-ready. The SYNC frame of tick h is still built as PRIMARY. From the
-clock after the tick the hub is STANDBY and released, keeps its epoch
-e, and builds a ``TG_RELEASE`` for h. It builds one again at each later
-tick, with its tripped state of that clock in the header and in word 4
-whether it was tripped at any time since tick h. It leaves the
+primary is not tripped, no cause is newly latched on the tick clock, the
+pair link is OK and the newest acting status telegram, taken after the
+announcing telegram started, acknowledges h and shows the standby ready.
+The SYNC frame of tick h is still built as PRIMARY. From the clock after
+the tick the hub is STANDBY and released, keeps its epoch e, and builds
+a ``TG_RELEASE`` for h. It builds one again on the clock after each
+later tick, with its tripped state of that clock in the header and in
+word 4 whether it was tripped at any time since tick h. It leaves the
 released state as an ordinary standby on an acting decision telegram
-with an epoch above e. It claims PRIMARY again at its own epoch e, at
-its next tick, after an acting status telegram that refuses the release
-of h, or when its pair watchdog expires. A hub that claims again latches
-no pair trip, because it held the plant's state until its release.
+with an epoch above e, and no other telegram changes its epoch. It
+claims PRIMARY again at its own epoch e, at its next tick, after an
+acting status telegram that refuses the release of h, or when its pair
+watchdog expires. A hub that claims again latches no pair trip, because
+it held the plant's state until its release.
 
 Claim. A standby takes a release only while it acknowledges h, only
 when the release's epoch equals its own and its cycle is h, and only
@@ -2224,8 +2229,11 @@ side above e, and latches ``TC_PAIR`` when the release shows a trip in
 its header or in word 4. A standby that is not ready, or a release that
 arrives after that window, is refused. The standby then stays STANDBY,
 drops its acknowledgement and shows the refusal in its status
-telegrams. At the end of the window the standby drops its
-acknowledgement in any case. A claim during the wait for a decision
+telegrams. Every other release of its own epoch that a standby does
+not take is refused in the same way, as not ready inside the window and
+as late after it or without an announcement. At the end of the window
+the standby drops its acknowledgement in any case. A claim during the
+wait for a decision
 telegram ends the wait, and the vote pass starts on the next clock
 with the claimant's own results.
 
@@ -2244,7 +2252,8 @@ drops its acknowledgement.
 
 Split claims. A PRIMARY that takes an acting decision telegram with a
 higher epoch becomes STANDBY, so a split after a loss of the pair link
-ends when the link returns. During a split both hubs act as PRIMARY on
+ends when the link returns. It keeps that telegram for the match point
+of its cycle but takes no tick correction or lock from it. During a split both hubs act as PRIMARY on
 the same channel frames and the modules follow the higher epoch, so
 software sends its trip, acknowledge and commit writes to both hubs.
 
@@ -2478,7 +2487,7 @@ babbling pair link cannot flood the event ring.
      - 1 became ready, 2 cycle not matched, 3 invalid telegram, 4
        tripped state differs, 5 telegram after a cycle voted alone, 6
        not locked, 7 configuration differs, 8 pair link not OK, 9 role
-       change
+       change; a trip newly latched on the standby gives 4
    * - 3
      - handover refused
      - 1 not PRIMARY or claim not settled, 2 standby not ready or link
@@ -2501,8 +2510,10 @@ babbling pair link cannot flood the event ring.
 For kinds 1 to 5 and 7 the data holds [1:0] the role after, [3:2] the role
 before, [4] ready after, [5] side, [7:6] pair link state, [11:8] the
 reason and [31:16] the epoch after. A change with several reasons on
-one clock gives the lowest. Counters saturate and return to 0 only at
-reset.
+one clock gives the lowest. Changes of several kinds on one clock are
+offered on consecutive clocks, the lowest kind first, each with the
+data of the clock after the change. Counters saturate and return to 0
+only at reset.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2567,6 +2578,9 @@ Requests that meet
    * - ``TG_TRIP`` built while a decision telegram waits
      - the decision telegram is replaced, the standby follows the trip
        and votes alone
+   * - a trip telegram and a decision telegram due on one clock
+     - only the decision telegram is built, and its header shows the
+       trip
 
 Pair reset
 ~~~~~~~~~~
@@ -4192,6 +4206,15 @@ tables are from the window base.
      - [2:0] reason of the latest invalid telegram or expiry, [23:16]
        consecutive valid telegrams since the entry to STARTUP
        (saturating)
+
+``PAIR_STATUS`` bit 12 is the tripped bit in the header of the newest
+acting telegram of any type, and it is kept across a role change. Bit
+25 is set when the hub refuses a release or takes a status telegram
+that refuses its release of h, and is cleared by an accepted handover
+request or a new acknowledgement. Bit 5 keeps the value of the latest
+match point until pairing is disabled. ``PAIR_HANDOVER`` holds h from
+the announcement on the primary and from the acknowledgement or the
+refusal on the standby.
 
 Requests that meet
 ------------------
