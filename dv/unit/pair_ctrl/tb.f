@@ -1,0 +1,8 @@
++incdir+rtl
++incdir+dv/unit/common
++incdir+dv/unit/pair_ctrl
+-f rtl/ery_lib.f
+-f rtl/ery_sram_models.f
+rtl/ery_pkg.sv
+rtl/ery_pair_ctrl.sv
+dv/unit/pair_ctrl/tb_pair_ctrl.sv
