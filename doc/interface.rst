@@ -1882,6 +1882,9 @@ watchdog, tracking, tick, readiness, trip and handover rules of this
 section. A telegram taken while the link relearns its sequence number
 only sets that number, so repeated copies of the telegrams of a lost
 hub cannot hold off a takeover.
+A valid telegram decided in OK on the clock of a round-trip watchdog
+expiry acts, because the link was OK before it. One that would bring
+the link to OK on such a clock does not, because the expiry wins.
 
 Transmit. One transmitter carries every type. A telegram already
 started is sent whole, and one waiting behind it is replaced by the
@@ -2059,10 +2062,15 @@ standby's tick came early.
 The correction c is e limited to the range -``PAIR_SLEW`` to
 +``PAIR_SLEW``. The interval from the standby's latest tick to its next
 tick becomes ``PERIOD`` + c, but the next tick never comes earlier than
-the second clock after the correction. A telegram later in the same
-cycle does not correct again. ``PAIR_SLEW`` must exceed the drift
-between the two clocks over one cycle, and ``PAIR_LOCK`` must exceed
-that drift plus the variation of the pair link delay.
+the second clock after the correction. When that tick therefore comes
+later than ``PERIOD`` + c clocks after the latest one, the difference
+becomes the correction of the interval that starts there, until a
+telegram corrects that interval. Without this carry a standby whose
+decision telegrams arrive in the last clocks of its cycle would never
+move its ticks. A telegram later in the same cycle does not correct
+again. ``PAIR_SLEW`` must exceed the drift between the two clocks over
+one cycle, and ``PAIR_LOCK`` must exceed that drift plus the variation
+of the pair link delay.
 
 The standby is locked from a telegram whose error satisfies
 -``PAIR_LOCK`` <= e <= ``PAIR_LOCK`` until one whose error does not.
@@ -2178,19 +2186,20 @@ point of the announcing telegram acknowledges h in its status
 telegrams while it stays so.
 
 Release. At the primary's tick h the handover goes ahead when the
-primary is not tripped, no cause is newly latched on the tick clock,
-the pair link is OK and the newest acting status telegram, taken after
-the announcing telegram started, acknowledges h and shows the standby
-ready. The SYNC frame of tick h is still built as PRIMARY. From the
-clock after the tick the hub is STANDBY and released, keeps its epoch
-e, and builds a ``TG_RELEASE`` for h. It builds one again at each later
-tick, with its tripped state of that clock in the header and in word 4
-whether it was tripped at any time since tick h. It leaves the
+primary is not tripped, no cause is newly latched on the tick clock, the
+pair link is OK and the newest acting status telegram, taken after the
+announcing telegram started, acknowledges h and shows the standby ready.
+The SYNC frame of tick h is still built as PRIMARY. From the clock after
+the tick the hub is STANDBY and released, keeps its epoch e, and builds
+a ``TG_RELEASE`` for h. It builds one again on the clock after each
+later tick, with its tripped state of that clock in the header and in
+word 4 whether it was tripped at any time since tick h. It leaves the
 released state as an ordinary standby on an acting decision telegram
-with an epoch above e. It claims PRIMARY again at its own epoch e, at
-its next tick, after an acting status telegram that refuses the release
-of h, or when its pair watchdog expires. A hub that claims again latches
-no pair trip, because it held the plant's state until its release.
+with an epoch above e, and no other telegram changes its epoch. It
+claims PRIMARY again at its own epoch e, at its next tick, after an
+acting status telegram that refuses the release of h, or when its pair
+watchdog expires. A hub that claims again latches no pair trip, because
+it held the plant's state until its release.
 
 Claim. A standby takes a release only while it acknowledges h, only
 when the release's epoch equals its own and its cycle is h, and only
@@ -2320,6 +2329,21 @@ pairing. The standby's receiver keeps its own sequence, echo and
 consecutive count. Until the first load after an entry to STANDBY, the
 peer link keeps its own state.
 
+The loaded values replace those the link would have had after the
+clock of the load. A watchdog expiry due on that clock is not counted,
+because its count is replaced, and a telegram that fails on that clock
+is counted but leaves the loaded state. A telegram that starts there
+carries the loaded sequence number. A configuration boundary that
+enables, disables or restarts the link and a commanded or automatic
+restart on the clock of a load take precedence, and the load is dropped, as it is
+while the link is disabled. A loaded DISABLED state is taken as
+STARTUP, since the standby's link is enabled. A load that moves the
+link to STARTUP or FAILED starts a relearn of the sequence as an entry
+does. A load into OK while the receiver relearns leaves the relearn to
+the next valid telegram, which is taken with any number. Each load
+clears the echo restart that STARTUP needs before OK, so the loaded
+mark must be echoed first.
+
 At a takeover or claim the peer link continues from this state. Its
 first telegram takes the loaded sequence number and carries the new
 epoch, so the remote solver relearns the sequence without leaving OK
@@ -2439,7 +2463,7 @@ babbling pair link cannot flood the event ring.
      - 1 became ready, 2 cycle not matched, 3 invalid telegram, 4
        tripped state differs, 5 telegram after a cycle voted alone, 6
        not locked, 7 configuration differs, 8 pair link not OK, 9 role
-       change
+       change; a trip newly latched on the standby gives 4
    * - 3
      - handover refused
      - 1 not PRIMARY or claim not settled, 2 standby not ready or link
@@ -2462,8 +2486,10 @@ babbling pair link cannot flood the event ring.
 For kinds 1 to 5 and 7 the data holds [1:0] the role after, [3:2] the role
 before, [4] ready after, [5] side, [7:6] pair link state, [11:8] the
 reason and [31:16] the epoch after. A change with several reasons on
-one clock gives the lowest. Counters saturate and return to 0 only at
-reset.
+one clock gives the lowest. Changes of several kinds on one clock are
+offered on consecutive clocks, the lowest kind first, each with the
+data of the clock after the change. Counters saturate and return to 0
+only at reset.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2528,6 +2554,9 @@ Requests that meet
    * - ``TG_TRIP`` built while a decision telegram waits
      - the decision telegram is replaced, the standby follows the trip
        and votes alone
+   * - a trip telegram and a decision telegram due on one clock
+     - only the decision telegram is built, and its header shows the
+       trip
 
 Pair reset
 ~~~~~~~~~~
