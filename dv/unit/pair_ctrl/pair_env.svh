@@ -48,6 +48,8 @@ bit              s_rb_pending = 1'b0;
 logic [31:0]     s_rb_cycle = '0;
 pair_role_e      s_rb_role = ROLE_ALONE;
 logic [31:0]     s_adjusts = '0;
+bit              s_adjust_before = 1'b0;
+logic signed [PairTickWidth:0] s_adjust_value = '0;
 pair_cfg_t       cfg_next;
 bit              cfg_pending = 1'b0;
 
@@ -67,17 +69,17 @@ task automatic sequencer_clock();
   us_tick <= s_us == 0;
   if (!s_run) return;
 
-  // corrections of this cycle, never earlier than the second clock after them
-  if (view_adjust_valid) begin
+  // a correction, as it rises or changes, never brings the tick before the second clock after it
+  if (view_adjust_valid && (!s_adjust_before || view_adjust != s_adjust_value)) begin
     s_adjusts++;
     if (trace) $display("[%0d] sequencer adjust %0d at since %0d", clocks, view_adjust, s_since);
     s_interval = int'(Period) + int'(view_adjust);
     if (s_interval < int'(s_since) + 2) s_interval = int'(s_since) + 2;
   end
-  if (view_cycle_load_valid) begin
-    s_load_valid = 1'b1;
-    s_load = view_cycle_load;
-  end
+  s_adjust_before = view_adjust_valid;
+  s_adjust_value = view_adjust;
+  s_load_valid = view_cycle_load_valid;
+  s_load = view_cycle_load;
 
   // tick
   if (s_first != 0) begin
@@ -94,8 +96,8 @@ task automatic sequencer_clock();
     if (s_since >= s_interval) begin
       s_since = 0;
       s_cycle = s_load_valid ? s_load : s_cycle + 32'd1;
-      s_load_valid = 1'b0;
       s_interval = Period;
+      s_adjust_before = 1'b0;
       tick <= 1'b1;
       s_ticks++;
     end
@@ -216,6 +218,7 @@ longint unsigned              bank_swaps[NumCfgBanks];
 longint unsigned              bank_rejects[NumCfgBanks];
 
 task automatic banks_boundary(logic [NumCfgBanks-1:0] allow, logic [NumCfgBanks-1:0] reject);
+  if (trace && (bank_matched != 0 || allow != 0 || reject != 0)) $display("[%0d] boundary matched %b allow %b reject %b", clocks, bank_matched, allow, reject);
   for (int b = 0; b < NumCfgBanks; b++) begin
     if (bank_matched[b] && allow[b]) begin
       bank_active[b] = bank_pending[b];
@@ -342,20 +345,13 @@ bit dut_primary_before = 1'b0;
 bit dut_isolate_before = 1'b0;
 bit check_standby_level = 1'b1;
 
-function automatic logic [31:0] primary_fold(logic [31:0] group_trip, logic [1:0][31:0] applied,
-                                             pulse_cmd_t cmd);
-  tg_t words;
-  words = '0;
-  words[0] = group_trip;
-  words[1] = applied[0];
-  words[2] = applied[1];
-  words[3] = {cmd.valid, 26'd0, cmd.group};
-  words[4] = cmd.mask;
-  return fold(1088'(words[4:0]), 5 * 32);
-endfunction
 
 // outputs of the unit after the previous edge, against the model after its previous step
+int unsigned clocks_in_reset_exit = 0;
+
 task automatic compare_outputs();
+  if (!rst_n) clocks_in_reset_exit = 0;
+  else if (clocks_in_reset_exit < 100) clocks_in_reset_exit++;
   if (!rst_n) begin
     if (!model_only) begin
       checks++;
@@ -375,8 +371,11 @@ task automatic compare_outputs();
   check_level(LvTxIdle, 32'(m_role == ROLE_ALONE && !m_send_valid), 32'(m_role == ROLE_ALONE && !dut_m_tvalid),
               m_role == ROLE_ALONE);
   if (!model_only) begin
-    checks++;
-    if (s_tready !== 1'b1) fail("s_tready_o low outside reset");
+    // the domain leaves reset on the second clock after rst_ni rises
+    if (clocks_in_reset_exit >= 2) begin
+      checks++;
+      if (s_tready !== 1'b1) fail("s_tready_o low outside reset");
+    end
     if (m_role == ROLE_ALONE && lv_model[LvRole][LevelHistory-1] == 32'(ROLE_ALONE)) begin
       checks++;
       if (dut_vote_wait !== 1'b0 || dut_health_load !== 1'b0 || dut_analog_load !== 1'b0 ||
@@ -441,6 +440,7 @@ task automatic compare_outputs();
 endtask
 
 always @(posedge clk) begin
+  sample_views();
   view_m_tvalid = model_only ? m_send_valid : dut_m_tvalid === 1'b1;
   view_m_tdata = model_only ? m_send[m_send_beat] : dut_m_tdata;
   view_m_tlast = model_only ? m_send_beat == m_send_len - 1 : dut_m_tlast === 1'b1;
@@ -461,16 +461,20 @@ always @(posedge clk) begin
   if (s_tvalid) tp_head = (tp_head + 1) % TransportDepth;
 end
 
-always @(negedge clk) begin
+// the outputs are sampled on the rising edge, as the units around the pairing control take them
+task automatic sample_views();
   view_wait = model_only ? (m_role == ROLE_STANDBY && !m_go_done) : dut_vote_wait === 1'b1;
   view_go = model_only ? mo_go : dut_vote_go === 1'b1;
-  view_adjust_valid = model_only ? mo_adjust_valid : dut_tick_adjust_valid === 1'b1;
-  view_adjust = model_only ? mo_adjust : dut_tick_adjust;
-  view_cycle_load_valid = model_only ? mo_cycle_load_valid : dut_cycle_load_valid === 1'b1;
-  view_cycle_load = model_only ? mo_cycle_load : dut_cycle_load;
+  view_adjust_valid = model_only ? m_adjust_level : dut_tick_adjust_valid === 1'b1;
+  view_adjust = model_only ? (PairTickWidth + 1)'(m_interval_c) : dut_tick_adjust;
+  view_cycle_load_valid = model_only ? m_load_level && !m_ready : dut_cycle_load_valid === 1'b1;
+  view_cycle_load = model_only ? m_load_value : dut_cycle_load;
   view_trip_pair = model_only ? mo_trip_pair : dut_trip_pair === 1'b1;
   view_trip_primary = model_only ? (m_role == ROLE_STANDBY && m_other_tripped) : dut_trip_primary === 1'b1;
   view_out_role = model_only ? model_out_role() : dut_out_role;
+endtask
+
+always @(negedge clk) begin
   if (rst_n) begin
     sequencer_clock();
     safe_state_clock();

@@ -1,10 +1,18 @@
 // model telegrams by sequence number, for the comparison of what the unit sent
 tg_t             mt_words[64];
-logic [31:0]     mt_seq[64];
+longint unsigned mt_clock[64];
 bit              mt_valid[64];
+int unsigned     mt_next = 0;
 
 // pulses and levels of the model in place of the unit's, for +model_only
 bit              trace = 1'b0;
+peer_state_e     m_link_after;
+bit              m_adjust_level;
+logic signed [31:0] m_interval_c;
+bit              m_load_level;
+logic [31:0]     m_load_value;
+longint unsigned m_last_tick;
+bit              m_have_tick;
 bit              mo_go;
 bit              mo_adjust_valid;
 logic signed [PairTickWidth:0] mo_adjust;
@@ -46,6 +54,7 @@ endfunction
 
 // side 0 is the model, side 1 the unit
 task automatic post_event(int unsigned who, int unsigned kind, logic [63:0] value);
+  if (trace) $display("[%0d] %s %s 0x%0h", clocks, who == 0 ? "model" : "unit", event_name(kind), value);
   for (int s = 0; s < EventSlots; s++) begin
     if (!ev_used[who][s]) begin
       ev_used[who][s] = 1'b1;
@@ -416,6 +425,12 @@ task automatic model_reset();
   m_rejected = '0;
   m_primary_this_cycle = 1'b0;
   m_ready_reason = '0;
+  m_adjust_level = 1'b0;
+  m_interval_c = '0;
+  m_load_level = 1'b0;
+  m_load_value = '0;
+  m_last_tick = 0;
+  m_have_tick = 1'b0;
 endtask
 
 function automatic logic [31:0] model_status();
@@ -493,7 +508,7 @@ function automatic logic [31:0] record_data(pair_role_e prior, logic [3:0] reaso
   value[3:2] = prior;
   value[4] = m_ready;
   value[5] = m_side;
-  value[7:6] = m_link;
+  value[7:6] = m_link_after;
   value[11:8] = reason;
   value[31:16] = m_epoch;
   return value;
@@ -602,6 +617,18 @@ function automatic tg_t build_release();
   return words;
 endfunction
 
+function automatic logic [31:0] primary_fold(logic [31:0] group_trip, logic [1:0][31:0] applied,
+                                             pulse_cmd_t cmd);
+  tg_t words;
+  words = '0;
+  words[0] = group_trip;
+  words[1] = applied[0];
+  words[2] = applied[1];
+  words[3] = {cmd.valid, 26'd0, cmd.group};
+  words[4] = cmd.mask;
+  return fold(1088'(words[4:0]), 5 * 32);
+endfunction
+
 task automatic model_step();
   bit commit, enable_event, disable_event, id_event, auto_restart, startup_entry, relink;
   bit valid, invalid, expiry, echo_restart, fault, to_ok, acting, restart_wdog, tick_restart;
@@ -670,9 +697,16 @@ task automatic model_step();
   run_next = m_run == 8'hFF ? m_run : m_run + 8'd1;
   to_ok = valid && m_link == PEER_STARTUP && run_next >= cfg.startup_count &&
       (m_echo_seen || echo_restart) && !expiry;
-  acting = valid && (m_link == PEER_OK || to_ok) && !expiry;
+  acting = valid && (m_link == PEER_OK || to_ok);
 
   next_state = m_link;
+  if (disable_event) next_state = PEER_DISABLED;
+  else if (startup_entry) next_state = PEER_STARTUP;
+  else if (m_link == PEER_STARTUP || m_link == PEER_OK) begin
+    if (fault) next_state = PEER_FAILED;
+    else if (m_link == PEER_STARTUP && to_ok) next_state = PEER_OK;
+  end
+  m_link_after = next_state;
   if (disable_event) next_state = PEER_DISABLED;
   else if (startup_entry) next_state = PEER_STARTUP;
   else if (m_link == PEER_STARTUP || m_link == PEER_OK) begin
@@ -761,9 +795,15 @@ task automatic model_step();
             m_tick_corr = c;
             m_locked = e <= $signed({16'd0, cfg.lock}) && e >= -$signed({16'd0, cfg.lock});
             expect_event(EvTickAdjust, 64'(c));
+            m_interval_c = c;
+            m_adjust_level = 1'b1;
             if (trace) $display("[%0d] model tick error %0d correction %0d cycle %0d own %0d", clocks, e, c,
                                 own_cycle, cycle);
-            if (!m_ready && own_cycle != cycle) expect_event(EvCycleLoad, {32'd0, own_cycle + 32'd1});
+            if (!m_ready && own_cycle != cycle) begin
+              expect_event(EvCycleLoad, {32'd0, own_cycle + 32'd1});
+              m_load_level = 1'b1;
+              m_load_value = own_cycle + 32'd1;
+            end
           end else begin
             e = $signed(m_pending_since) - $signed(m_pending_words[4]) - $signed({16'd0, cfg.latency});
             half = $signed(period / 2);
@@ -804,6 +844,20 @@ task automatic model_step();
   // ticks: takeover, claim again, release of a handover
   if (tick) begin
     m_corrected = 1'b0;
+    m_load_level = 1'b0;
+    m_adjust_level = 1'b0;
+    if (m_have_tick && m_role == ROLE_STANDBY &&
+        longint'(clocks - m_last_tick) > longint'(period) + longint'(m_interval_c)) begin
+      m_interval_c = $signed(32'(period)) + m_interval_c - $signed(32'(clocks - m_last_tick));
+      m_tick_corr = m_interval_c;
+      m_adjust_level = 1'b1;
+      expect_event(EvTickAdjust, 64'(m_interval_c));
+    end else begin
+      m_interval_c = '0;
+    end
+    if (trace) $display("[%0d] model tick, interval %0d, carry %0d", clocks, clocks - m_last_tick, m_interval_c);
+    m_last_tick = clocks;
+    m_have_tick = 1'b1;
     if (m_ack_window) begin
       m_ack_ticks++;
       if (m_ack_ticks >= 2) begin
@@ -891,6 +945,18 @@ task automatic model_step();
       go = 1'b1;
     end
   end
+
+  // a vote pass that the unit started before the model went: taken as the model's own go when
+  // the model would have gone within the tolerance, and otherwise shown as a mismatch
+  if (vote_start && !m_go_done && !go) begin
+    go = 1'b1;
+    if (m_role == ROLE_STANDBY && m_kept_valid && m_kept[3] == m_wait_cycle && m_kept_clock < clocks &&
+        clocks < m_limit_clock + longint'(Tolerance)) begin
+      match = 1'b1;
+    end else if (!(m_role != ROLE_STANDBY || clocks + 1 + longint'(Tolerance) >= m_limit_clock)) begin
+      fail($sformatf("vote pass started on clock %0d, the model waits up to clock %0d", clocks, m_limit_clock - 1));
+    end
+  end
   if (go) begin
     m_go_done = 1'b1;
     expect_event(EvGo, 64'd1);
@@ -940,7 +1006,8 @@ task automatic model_step();
     expect_event(EvMirrorLoad, {32'd0, fold(1088'(mirror_of_words(m_kept)), $bits(peer_mirror_t))});
     m_primary_valid = 1'b1;
     m_primary_words = m_kept;
-    expect_event(EvPrimary, {32'd0, fold(1088'(m_kept[27:22]), 6 * 32)});
+    expect_event(EvPrimary, {32'd0, primary_fold(m_kept[22], {m_kept[24], m_kept[23]},
+                                                  pulse_cmd_t'({m_kept[26][31], m_kept[26][4:0], m_kept[27]}))});
 
     // acknowledgement of an announced handover
     if (m_kept[5][0] && m_kept[6] == m_ack_h && m_ack_window && m_ready && !tripped) begin
@@ -992,7 +1059,8 @@ task automatic model_step();
   m_plan = matched;
 
   // settling of a claim
-  if (m_settling && m_settle_cycle_valid && readback_good && readback_cycle == m_settle_cycle) begin
+  if (m_settling && m_settle_cycle_valid && (readback_good || readback_checked) &&
+      readback_cycle >= m_settle_cycle) begin
     m_settling = 1'b0;
     model_record(6'd7, record_data(m_role, 4'd0));
   end
@@ -1019,7 +1087,7 @@ task automatic model_step();
   built_len = 0;
   build_type = 0;
   if (cfg.enable && !disable_event) begin
-    if (m_role == ROLE_PRIMARY && trip_rise) begin
+    if (m_role == ROLE_PRIMARY && trip_rise && !vote_start) begin
       build = 1'b1;
       build_type = 32'(PT_TRIP);
       built = build_trip();
@@ -1129,9 +1197,10 @@ task automatic model_step();
     m_send_beat = 0;
     stat_sent++;
     expect_event(EvTelegram, 64'(m_send[0][31:24]));
-    mt_words[seq_base % 64] = m_send;
-    mt_seq[seq_base % 64] = seq_base;
-    mt_valid[seq_base % 64] = 1'b1;
+    mt_words[mt_next] = m_send;
+    mt_clock[mt_next] = clocks;
+    mt_valid[mt_next] = 1'b1;
+    mt_next = (mt_next + 1) % 64;
     if (m_ho == 2 && m_send[0][31:24] == type_code(PT_DECISION) && m_send[5][0]) begin
       m_ho_announce_started = 1'b1;
     end
@@ -1188,6 +1257,7 @@ task automatic model_step();
   m_boundary = cfg_boundary;
   m_tripped_before = tripped;
 endtask
+
 
 // outputs of the model for the level checks
 function automatic pair_role_e model_out_role();

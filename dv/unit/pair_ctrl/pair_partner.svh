@@ -103,6 +103,7 @@ logic [31:0]     p_rx_id;
 bit              p_rx_seq_known = 1'b0;
 logic [31:0]     p_rx_last_seq = '0;
 int unsigned     p_rx_since = 0;
+longint unsigned p_rx_start = 0;
 longint unsigned p_rx_count[PairTypes];
 tg_t             p_got[PairTypes];
 longint unsigned p_got_clock[PairTypes];
@@ -314,6 +315,7 @@ task automatic partner_receive();
   bit ok;
   if (!(view_m_tvalid && m_tready)) return;
   if (p_rx_beats == 0) begin
+    p_rx_start = clocks;
     p_rx_id = tx_id_of(cfg, m_side);
     p_rx_crc = p_rx_id;
     p_rx_words = '0;
@@ -373,19 +375,27 @@ task automatic partner_receive();
     if (p_link == PEER_OK) p_link = PEER_FAILED;
   end
 
-  // against the model, by the sequence number
-  slot = seq % 64;
+  // against the model's telegram of the same type that started nearest; the sequence number
+  // is the unit's, so that one telegram too many or too few is one error
+  slot = 64;
+  for (int s = 0; s < 64; s++) begin
+    if (mt_valid[s] && mt_words[s][0][31:24] == p_rx_words[0][31:24] &&
+        mt_clock[s] + longint'(2 * Tolerance) >= p_rx_start && p_rx_start + longint'(2 * Tolerance) >= mt_clock[s] &&
+        (slot == 64 || mt_clock[s] < mt_clock[slot])) slot = s;
+  end
+  for (int s = 0; s < 64; s++) begin
+    if (mt_valid[s] && mt_clock[s] + 2000 < clocks) mt_valid[s] = 1'b0;
+  end
   if (!model_only && ok) begin
     checks++;
-    if (!mt_valid[slot] || mt_seq[slot] != seq) begin
-      fail($sformatf("telegram type 0x%02h sequence %0d sent by the unit, none by the model",
-                     p_rx_words[0][31:24], seq));
+    if (slot == 64) begin
+      fail($sformatf("telegram type 0x%02h sequence %0d started on clock %0d by the unit, none by the model",
+                     p_rx_words[0][31:24], seq, p_rx_start));
     end else begin
       expected = mt_words[slot];
-      if (kind == 32'(PT_DECISION)) begin
-        expected[4] = p_rx_since;
-        expected[length-1] = telegram_crc(tx_id_of(cfg, m_side), expected, length);
-      end
+      expected[1] = seq;
+      if (kind == 32'(PT_DECISION)) expected[4] = p_rx_since;
+      expected[length-1] = telegram_crc(tx_id_of(cfg, m_side), expected, length);
       for (int w = 0; w < PairTelegramWords; w++) begin
         if (w < length) check32($sformatf("telegram 0x%02h seq %0d word %0d", p_rx_words[0][31:24], seq, w),
                                 p_rx_words[w], expected[w]);

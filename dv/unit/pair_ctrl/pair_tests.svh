@@ -100,6 +100,10 @@ task automatic bench_reset(bit hub_side);
     p_bank_crc[b] = bank_active[b];
   end
   bank_matched = '0;
+  for (int b = 0; b < NumCfgBanks; b++) begin
+    bank_swaps[b] = 0;
+    bank_rejects[b] = 0;
+  end
   tp_head = 0;
   tp_tail = 0;
   tp_cut = 1'b0;
@@ -507,6 +511,7 @@ task automatic test_tick_error();
   settle_check("wrap down");
 
   // unlock: the primary's tick jumps
+  while (p_since != EvalOffset + AgreedClocks + 100) next_clock();
   p_since = p_since + 600;
   wait_ticks(2);
   expect_true("unlocked", !m_locked);
@@ -689,6 +694,7 @@ initial begin
     bank_rejects[b] = 0;
   end
   model_reset();
+  #1;
 
   if (selected("pairing_off")) begin run("pairing_off"); test_pairing_off(); end
   if (selected("cold_start_a")) begin run("cold_start_a"); test_cold_start_a(); end

@@ -4,5 +4,11 @@
 -f rtl/ery_lib.f
 -f rtl/ery_sram_models.f
 rtl/ery_pkg.sv
+rtl/ery_safety_rx.sv
+rtl/ery_safety_tx.sv
+rtl/ery_safety_state.sv
+rtl/ery_pair_role.sv
+rtl/ery_pair_track.sv
+rtl/ery_pair_regs.sv
 rtl/ery_pair_ctrl.sv
 dv/unit/pair_ctrl/tb_pair_ctrl.sv

@@ -80,7 +80,7 @@ module tb_pair_ctrl;
   typedef logic [PairTelegramWords-1:0][31:0] tg_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = !clk;
 
