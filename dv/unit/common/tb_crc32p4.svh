@@ -2,12 +2,14 @@
 // starts from the connection ID, and the caller applies the final XOR with crc32p4_final.
 
 function automatic logic [31:0] crc32p4_reflect(logic [31:0] value);
+  /* verilator no_inline_task */
   logic [31:0] result;
   for (int b = 0; b < 32; b++) result[b] = value[31-b];
   return result;
 endfunction
 
 function automatic logic [31:0] crc32p4_byte(logic [31:0] crc, logic [7:0] data);
+  /* verilator no_inline_task */
   logic [31:0] value;
   value = crc ^ {24'd0, data};
   for (int b = 0; b < 8; b++) begin
@@ -18,6 +20,7 @@ function automatic logic [31:0] crc32p4_byte(logic [31:0] crc, logic [7:0] data)
 endfunction
 
 function automatic logic [31:0] crc32p4_word(logic [31:0] crc, logic [31:0] word);
+  /* verilator no_inline_task */
   logic [31:0] value;
   value = crc;
   for (int b = 0; b < 4; b++) value = crc32p4_byte(value, 8'(word >> (8 * b)));
@@ -25,5 +28,6 @@ function automatic logic [31:0] crc32p4_word(logic [31:0] crc, logic [31:0] word
 endfunction
 
 function automatic logic [31:0] crc32p4_final(logic [31:0] crc);
+  /* verilator no_inline_task */
   return crc ^ 32'hFFFF_FFFF;
 endfunction

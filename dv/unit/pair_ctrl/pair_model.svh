@@ -7,6 +7,8 @@ int unsigned     mt_next = 0;
 // pulses and levels of the model in place of the unit's, for +model_only
 bit              trace = 1'b0;
 peer_state_e     m_link_after;
+pair_role_e      m_role_start;
+bit              status_on_enable = 1'b1;
 bit              m_adjust_level;
 logic signed [31:0] m_interval_c;
 bit              m_load_level;
@@ -31,9 +33,11 @@ logic [63:0]      ev_value[2][EventSlots];
 longint unsigned  ev_clock[2][EventSlots];
 bit               ev_used[2][EventSlots];
 int unsigned      ev_pending[2] = '{0, 0};
+int unsigned      ev_next[2] = '{0, 0};
 longint unsigned  ev_count[NumEvents];
 
 function automatic string event_name(int unsigned kind);
+  /* verilator no_inline_task */
   case (kind)
     EvGo: return "vote go";
     EvHealthLoad: return "health load";
@@ -54,18 +58,19 @@ endfunction
 
 // side 0 is the model, side 1 the unit
 task automatic post_event(int unsigned who, int unsigned kind, logic [63:0] value);
+  int unsigned slot;
   if (trace) $display("[%0d] %s %s 0x%0h", clocks, who == 0 ? "model" : "unit", event_name(kind), value);
-  for (int s = 0; s < EventSlots; s++) begin
-    if (!ev_used[who][s]) begin
-      ev_used[who][s] = 1'b1;
-      ev_pending[who]++;
-      ev_kind[who][s] = kind;
-      ev_value[who][s] = value;
-      ev_clock[who][s] = clocks;
-      return;
-    end
+  slot = ev_next[who];
+  ev_next[who] = (slot + 1) % EventSlots;
+  if (ev_used[who][slot]) begin
+    fail("event slots full");
+    return;
   end
-  fail("event slots full");
+  ev_used[who][slot] = 1'b1;
+  ev_pending[who]++;
+  ev_kind[who][slot] = kind;
+  ev_value[who][slot] = value;
+  ev_clock[who][slot] = clocks;
 endtask
 
 task automatic expect_event(int unsigned kind, logic [63:0] value);
@@ -133,6 +138,7 @@ bit          lv_enable[NumLevels];
 longint unsigned lv_checks[NumLevels];
 
 function automatic string level_name(int unsigned kind);
+  /* verilator no_inline_task */
   case (kind)
     LvRole: return "role_o";
     LvEpoch: return "epoch_o";
@@ -243,6 +249,8 @@ bit              m_settling;
 bit              m_settle_cycle_valid;
 logic [31:0]     m_settle_cycle;
 bit              m_other_tripped;
+bit              m_shown_tripped;
+bit              m_tick_before;
 bit              m_status_ready;
 logic [31:0]     m_partner;
 bit              m_tripped_before;
@@ -377,6 +385,8 @@ task automatic model_reset();
   m_settle_cycle_valid = 1'b0;
   m_settle_cycle = '0;
   m_other_tripped = 1'b0;
+  m_shown_tripped = 1'b0;
+  m_tick_before = 1'b0;
   m_status_ready = 1'b0;
   m_partner = '0;
   m_tripped_before = 1'b0;
@@ -446,7 +456,7 @@ function automatic logic [31:0] model_status();
   value[9] = m_released;
   value[10] = m_ack;
   value[11] = m_ho_refused;
-  value[12] = m_other_tripped;
+  value[12] = m_shown_tripped;
   value[13] = m_wdog_expired;
   value[14] = m_status_ready;
   value[15] = m_settling;
@@ -619,6 +629,7 @@ endfunction
 
 function automatic logic [31:0] primary_fold(logic [31:0] group_trip, logic [1:0][31:0] applied,
                                              pulse_cmd_t cmd);
+  /* verilator no_inline_task */
   tg_t words;
   words = '0;
   words[0] = group_trip;
@@ -651,6 +662,7 @@ task automatic model_step();
   bit ready_before;
 
   ready_before = m_ready;
+  m_role_start = m_role;
   m_ready_reason = '0;
   mo_go = 1'b0;
   mo_adjust_valid = 1'b0;
@@ -750,6 +762,7 @@ task automatic model_step();
           m_kept = m_pending_words;
           m_kept_clock = clocks;
           m_other_tripped = m_pending_words[0][4];
+          m_shown_tripped = m_pending_words[0][4];
           m_corrected = 1'b1;
         end else if (tg_type == PT_STATUS && m_ho == 2 && m_ho_announce_started) begin
           m_ho_status_ok = m_pending_words[4][0] && m_pending_words[4][3] &&
@@ -762,6 +775,7 @@ task automatic model_step();
           if (m_released && tg_epoch > m_epoch) m_released = 1'b0;
           m_epoch = tg_epoch;
           m_other_tripped = m_pending_words[0][4];
+          m_shown_tripped = m_pending_words[0][4];
           if (m_voted_alone) begin
             clear_ready(4'd5);
             m_voted_alone = 1'b0;
@@ -813,29 +827,36 @@ task automatic model_step();
           end
         end else if (tg_type == PT_TRIP && tg_epoch >= m_epoch) begin
           m_other_tripped = m_pending_words[0][4];
+          m_shown_tripped = m_pending_words[0][4];
         end else if (tg_type == PT_RELEASE && tg_epoch == m_epoch) begin
           restart_wdog = 1'b1;
           m_other_tripped = m_pending_words[0][4];
+          m_shown_tripped = m_pending_words[0][4];
           if (m_ack && m_pending_words[3] == m_ack_h && cycle == m_ack_h && m_ack_window &&
               m_ready) begin
             change_role(ROLE_PRIMARY, next_epoch(m_side, tg_epoch), 4'd6);
             m_claims = sat8(m_claims, 1'b1);
             if (m_pending_words[0][4] || m_pending_words[4][0]) begin
               expect_event(EvTripPair, 64'd1);
-              model_record(6'd5, record_data(ROLE_PRIMARY, 4'd2));
+              model_record(6'd5, record_data(m_role_start, 4'd2));
             end
-          end else if (!(m_refused && m_refused_h == m_pending_words[3])) begin
+          end else begin
             m_refused = 1'b1;
+            m_cancels = sat8(m_cancels, 1'b1);
             m_refused_h = m_pending_words[3];
             m_ack = 1'b0;
-            model_record(6'd4, record_data(m_role, (m_ack_window && m_ack_h == m_pending_words[3]) ?
+            model_record(6'd4, record_data(m_role_start, (m_ack_window && m_ack_h == m_pending_words[3]) ?
                                                      4'd4 : 4'd5));
           end
         end else if (tg_type == PT_STATUS && epoch_of_side(m_side, tg_epoch) && tg_epoch >= m_epoch) begin
           restart_wdog = 1'b1;
         end
         if (tg_type == PT_STATUS && m_released && m_pending_words[4][4] &&
-            m_pending_words[5] == m_release_h) m_claim_again = 1'b1;
+            m_pending_words[5] == m_release_h) begin
+          m_claim_again = 1'b1;
+          m_refused = 1'b1;
+          m_refused_h = m_release_h;
+        end
       end
       default: ;
     endcase
@@ -873,7 +894,7 @@ task automatic model_step();
     change_role(ROLE_PRIMARY, next_epoch(m_side, m_epoch), ready_before ? 4'd3 : 4'd4);
     if (!ready_before) begin
       expect_event(EvTripPair, 64'd1);
-      model_record(6'd5, record_data(ROLE_PRIMARY, 4'd1));
+      model_record(6'd5, record_data(m_role_start, 4'd1));
     end
   end else if (m_role == ROLE_STANDBY && claim_again && !(restart_wdog && !m_claim_again)) begin
     change_role(ROLE_PRIMARY, m_epoch, 4'd8);
@@ -888,13 +909,13 @@ task automatic model_step();
     end else begin
       m_ho = 0;
       m_cancels = sat8(m_cancels, 1'b1);
-      model_record(6'd4, record_data(m_role, trip_new ? 4'd1 : 4'd2));
+      model_record(6'd4, record_data(m_role_start, trip_new ? 4'd1 : 4'd2));
     end
   end
   if (m_role == ROLE_PRIMARY && m_ho != 0 && trip_new) begin
     m_ho = 0;
     m_cancels = sat8(m_cancels, 1'b1);
-    model_record(6'd4, record_data(m_role, 4'd1));
+    model_record(6'd4, record_data(m_role_start, 4'd1));
   end
   if (m_released && tripped) m_release_trip = 1'b1;
 
@@ -918,9 +939,10 @@ task automatic model_step();
     m_ho_refused = not_ready_reason != 0;
     if (m_ho_refused) begin
       m_refusals = sat8(m_refusals, 1'b1);
-      model_record(6'd3, record_data(m_role, not_ready_reason));
+      model_record(6'd3, record_data(m_role_start, not_ready_reason));
     end else begin
       m_ho = 1;
+      m_refused = 1'b0;
     end
   end
 
@@ -1012,6 +1034,7 @@ task automatic model_step();
     // acknowledgement of an announced handover
     if (m_kept[5][0] && m_kept[6] == m_ack_h && m_ack_window && m_ready && !tripped) begin
       m_ack = 1'b1;
+      m_ho_latest_h = m_ack_h;
       m_refused = 1'b0;
     end
   end
@@ -1062,13 +1085,13 @@ task automatic model_step();
   if (m_settling && m_settle_cycle_valid && (readback_good || readback_checked) &&
       readback_cycle >= m_settle_cycle) begin
     m_settling = 1'b0;
-    model_record(6'd7, record_data(m_role, 4'd0));
+    model_record(6'd7, record_data(m_role_start, 4'd0));
   end
 
   // readback check
   if (readback_checked && readback_fault && m_role != ROLE_ALONE) begin
     expect_event(EvTripPair, 64'd1);
-    model_record(6'd5, record_data(m_role, 4'd3));
+    model_record(6'd5, record_data(m_role_start, 4'd3));
   end
 
   // jobs not run while standing by
@@ -1102,11 +1125,11 @@ task automatic model_step();
         m_ho_announce_started = 1'b0;
         m_ho_status_ok = 1'b0;
       end
-    end else if (m_role == ROLE_STANDBY && m_released && tick) begin
+    end else if (m_role == ROLE_STANDBY && m_released && m_tick_before) begin
       build = 1'b1;
       build_type = 32'(PT_RELEASE);
       built = build_release();
-    end else if (m_role == ROLE_STANDBY && !m_released && commit) begin
+    end else if (m_role == ROLE_STANDBY && !m_released && commit && (status_on_enable || !enable_event)) begin
       build = 1'b1;
       build_type = 32'(PT_STATUS);
       built = build_status();
@@ -1247,7 +1270,7 @@ task automatic model_step();
   // readiness record
   if (m_role != ROLE_ALONE || role_before != ROLE_ALONE) begin
     if (m_ready != ready_before) begin
-      model_record(6'd2, record_data(m_role, m_ready ? 4'd1 : m_ready_reason));
+      model_record(6'd2, record_data(m_role_start, m_ready ? 4'd1 : m_ready_reason));
     end
   end
 
@@ -1256,6 +1279,7 @@ task automatic model_step();
   m_id = cfg.id;
   m_boundary = cfg_boundary;
   m_tripped_before = tripped;
+  m_tick_before = tick;
 endtask
 
 

@@ -59,6 +59,7 @@ int unsigned tests_run = 0;
 string tests_done = "";
 
 function automatic pair_cfg_t default_cfg(bit enable);
+  /* verilator no_inline_task */
   pair_cfg_t value;
   value = '0;
   value.enable = enable;
@@ -684,6 +685,7 @@ initial begin
   if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 40;
   if ($test$plusargs("model_only")) model_only = 1'b1;
   if ($test$plusargs("trace")) trace = 1'b1;
+  if ($test$plusargs("no_status_on_enable")) status_on_enable = 1'b0;
   void'($urandom(seed));
   plant_salt = mix32(32'h5EED_0001, seed);
   for (int f = 0; f < NumFaults; f++) faults_sent[f] = 0;

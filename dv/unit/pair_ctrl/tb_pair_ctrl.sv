@@ -249,18 +249,22 @@ module tb_pair_ctrl;
   end
 
   function automatic logic [31:0] sat32(logic [31:0] value, bit step);
+    /* verilator no_inline_task */
     return (step && value != 32'hFFFF_FFFF) ? value + 32'd1 : value;
   endfunction
 
   function automatic logic [15:0] sat16(logic [15:0] value, bit step);
+    /* verilator no_inline_task */
     return (step && value != 16'hFFFF) ? value + 16'd1 : value;
   endfunction
 
   function automatic logic [7:0] sat8(logic [7:0] value, bit step);
+    /* verilator no_inline_task */
     return (step && value != 8'hFF) ? value + 8'd1 : value;
   endfunction
 
   function automatic logic [31:0] mix32(logic [31:0] a, logic [31:0] b);
+    /* verilator no_inline_task */
     logic [31:0] value;
     value = a * 32'h9E37_79B1 ^ (b + 32'h7F4A_7C15 + (a << 6) + (a >> 2));
     value = value ^ (value >> 15);
@@ -269,15 +273,18 @@ module tb_pair_ctrl;
   endfunction
 
   function automatic logic [7:0] type_code(pair_type_e kind);
+    /* verilator no_inline_task */
     return safety_type_byte(PairTypeCodes, kind);
   endfunction
 
   function automatic int unsigned type_words(pair_type_e kind);
+    /* verilator no_inline_task */
     return 32'(safety_type_byte(PairTypeWords, kind));
   endfunction
 
   // type index of a code, 4 for none
   function automatic int unsigned type_index(logic [7:0] code);
+    /* verilator no_inline_task */
     for (int t = 0; t < PairTypes; t++) begin
       if (code == type_code(pair_type_e'(t))) return t;
     end
@@ -285,6 +292,7 @@ module tb_pair_ctrl;
   endfunction
 
   function automatic logic [31:0] telegram_crc(logic [31:0] id, tg_t words, int unsigned length);
+    /* verilator no_inline_task */
     logic [31:0] crc;
     crc = id;
     for (int w = 0; w < PairTelegramWords; w++) begin
@@ -294,6 +302,7 @@ module tb_pair_ctrl;
   endfunction
 
   function automatic logic [31:0] fold(logic [1087:0] value, int unsigned bits);
+    /* verilator no_inline_task */
     logic [31:0] result;
     result = 32'h1234_5678;
     for (int w = 0; w < 34; w++) begin
@@ -303,10 +312,12 @@ module tb_pair_ctrl;
   endfunction
 
   function automatic logic [31:0] tx_id_of(pair_cfg_t value, bit hub_side);
+    /* verilator no_inline_task */
     return hub_side ? value.id ^ 32'd1 : value.id;
   endfunction
 
   function automatic logic [15:0] next_epoch(bit hub_side, logic [15:0] epoch);
+    /* verilator no_inline_task */
     logic [16:0] value;
     value = {1'b0, epoch} + 17'd1;
     if (value[0] != !hub_side) value = value + 17'd1;
@@ -315,11 +326,13 @@ module tb_pair_ctrl;
   endfunction
 
   function automatic bit epoch_of_side(bit hub_side, logic [15:0] epoch);
+    /* verilator no_inline_task */
     return epoch[0] == !hub_side;
   endfunction
 
   // health result in the words 10 to 13 of a decision telegram
   function automatic logic [3:0][31:0] health_words(health_result_t value);
+    /* verilator no_inline_task */
     logic [3:0][31:0] words;
     words = '0;
     words[0][2:0] = value.health.state[0];
@@ -345,6 +358,7 @@ module tb_pair_ctrl;
   endfunction
 
   function automatic health_result_t health_of_words(logic [3:0][31:0] words);
+    /* verilator no_inline_task */
     health_result_t value;
     value = '0;
     value.health.state[0] = chan_state_e'(words[0][2:0]);
@@ -370,6 +384,7 @@ module tb_pair_ctrl;
   endfunction
 
   function automatic peer_mirror_t mirror_of_words(tg_t words);
+    /* verilator no_inline_task */
     peer_mirror_t value;
     value.state = peer_state_e'(words[28][1:0]);
     value.marked = words[28][2];
