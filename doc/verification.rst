@@ -1938,6 +1938,100 @@ Icarus Verilog in 30 s. It keeps its telegrams in packed structs and its
 queues as plain vectors, because Icarus 13 supports neither unpacked
 structs nor queues of structs.
 
+Pairing control bench
+~~~~~~~~~~~~~~~~~~~~~
+
+``ery_pair_ctrl`` has a bench of its own, ``dv/unit/pair_ctrl``, run by
+``make run/unit/pair_ctrl``, which runs every test; ``+test=<name>``
+runs one. The bench plays the other hub of the pair on the pair link,
+with its own cycle, role, epoch, sequence numbers and CRC-32P4 under
+its connection ID, and with transport faults (short, long, CRC, wrong
+ID, type, repeated, lost, swapped and delayed telegrams). It checks
+every telegram of the unit for its length, CRC, sequence number and
+echo. Around the unit it models the cycle sequencer, which follows the
+tick correction, its carry and the cycle load and holds the vote pass
+for ``vote_go_o``, the safe state with ``TC_PAIR_PRIMARY`` and
+``TC_PAIR``, the three configuration banks, the readback and the
+decision, analog and peer link inputs of each cycle.
+
+The expected values come from a model of the unit written from the
+interface specification, stepped on every clock and compared at the
+level of events. Each telegram of the unit is compared word by word
+with the model's telegram of the same type that started within six
+clocks of it, under the unit's sequence number. Pulses and values
+(vote pass start, health, analog and peer link loads, the primary's
+vote words, tick correction, cycle load, ``TC_PAIR``, leaving PRIMARY,
+the resync isolate, swaps and rejects, ``EV_PAIR`` records) are paired
+within three clocks. The role, epoch, output role, standby level,
+``TC_PAIR_PRIMARY`` and ``primary_valid_o`` are compared wherever the
+model holds them for three clocks before and after. The pairing window
+is read and compared at the end of every test, and invariants (a valid
+role, an epoch that never falls while pairing is enabled, a PRIMARY at
+an epoch of its own side, no two hubs PRIMARY at one epoch) are checked
+on every clock. With ``+model_only`` the model stands in for the unit,
+which runs the other hub, the environment and the tests against the
+model alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus
+   * - ``pairing_off``
+     - telegrams, a commit and a readback fault with pairing disabled
+   * - ``cold_start_a``, ``cold_start_b``
+     - both hubs enabled at epoch 0; side A claims epoch 1 and trips,
+       side B waits, takes the cycle number and locks
+   * - ``takeover_ready``, ``takeover_not_ready``
+     - loss of the primary with the unit ready, and not ready
+   * - ``handover_accepted``, ``handover_refused``
+     - a handover to the other hub, and requests refused for each reason
+   * - ``handover_trip_tick``
+     - a trip on each clock from three before to two after tick h
+   * - ``release_lost``, ``ack_lost``
+     - a release that nobody takes, refused or unanswered, and a lost
+       acknowledgement
+   * - ``standby_claim``
+     - a handover to the unit, and a release after the window
+   * - ``split``
+     - both hubs claim with the pair link cut, then it returns
+   * - ``decision_timing``
+     - a decision telegram after L, one of the next cycle before the
+       vote pass, and one whose first beat falls on the unit's tick
+   * - ``tick_error``
+     - tick errors that wrap both ways, the slew limit, lock and unlock
+   * - ``commit``
+     - swaps as PRIMARY before and at the vote pass start, as STANDBY on
+       the primary's CRC, a reject, and a commit after the primary's
+   * - ``readback_trip``, ``primary_trip``, ``takeover_readback``
+     - the readback check, a tripped primary, and a takeover whose
+       settling frame reads back de-energized
+   * - ``relearn_stale``, ``watchdog_phase``, ``return_of_primary``
+     - cases of the pairing model: repeated copies of a lost hub's
+       telegram, a lost trip telegram with distant ticks, and a hub
+       that returns beside a running primary
+   * - ``random_faults``
+     - 40 cycles of tracking with 8 % transport faults and stalls on
+       the unit's transmit stream, seed 1
+
+Under Icarus Verilog the whole run (``make run/unit/pair_ctrl
+SIM=icarus``) takes 352 s for 1,261,940 clocks and 11.6 million checks
+at seed 1. It fails on four differences between the unit and the
+specification, listed as ``pair_ctrl`` in the known issues, of which the
+first (no ``TG_STATUS`` on the boundary that enables pairing) shifts
+every later sequence number and so shows in most tests. Run one test at
+a time with ``+no_status_on_enable``, which takes the other reading of
+that point, the tests ``pairing_off``, ``cold_start_a``,
+``cold_start_b``, ``handover_accepted``, ``handover_trip_tick``,
+``release_lost``, ``ack_lost``, ``split``, ``decision_timing``,
+``tick_error``, ``readback_trip``, ``watchdog_phase``,
+``return_of_primary`` and ``random_faults`` pass, and the others fail
+only on the remaining three differences. With ``+model_only`` every test
+passes. The Verilator build of the bench with the design needs about
+9 GB in the front end and did not finish within the time of this run.
+
+
 Formal
 ------
 
