@@ -2028,8 +2028,10 @@ that point, the tests ``pairing_off``, ``cold_start_a``,
 ``tick_error``, ``readback_trip``, ``watchdog_phase``,
 ``return_of_primary`` and ``random_faults`` pass, and the others fail
 only on the remaining three differences. With ``+model_only`` every test
-passes. The Verilator build of the bench with the design needs about
-9 GB in the front end and did not finish within the time of this run.
+passes. The Verilator build of the bench was stopped twice by the
+machine's memory limit with the front end at about 9 GB, so the bench
+has not yet run under Verilator with the design; its model-only build
+of an earlier state took 2.9 GB and 275 s.
 
 
 Formal
