@@ -25,6 +25,9 @@ SRAM_MACROS := $(basename $(notdir $(filter rtl/lib/sram/RM_IHPSG13_%,$(SRAM_MOD
 SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' -o -name '*.vlt' \))
 
 UNIT_BENCHES := $(patsubst dv/unit/%/tb.f,%,$(sort $(wildcard dv/unit/*/tb.f)))
+# benches that only make regress runs, each with its reason in the list
+REGRESS_ONLY := $(shell awk 'NF && $$1 !~ /^\#/ { print $$1 }' dv/unit/regress_only.txt 2>/dev/null)
+CI_BENCHES := $(filter-out $(REGRESS_ONLY),$(UNIT_BENCHES))
 TEST_LISTS := $(sort $(wildcard dv/top/tests*.list))
 LONG_LIST := dv/top/long_tests.list
 RUN_TIMES := dv/top/run_times.txt
@@ -137,13 +140,13 @@ run_timeout = $(if $(filter $(1),$(LONG_TESTS)),$(LONG_TIMEOUT),$(TEST_TIMEOUT))
 run/top/%: $(BUILD)/sim/top/$(SIM)/built
 	$(call run_test,top,$(word 1,$(subst :, ,$*)),$(word 2,$(subst :, ,$*)),$(call run_timeout,$*))
 
-# a suite of runs into the results folder $(1): the top-level runs $(2) and every unit bench go
-# in two makes that share the job slots, because one make would start every build before the
+# a suite of runs into the results folder $(1): the top-level runs $(2) and the unit benches $(3)
+# go in two makes that share the job slots, because one make would start every build before the
 # first run
 define suite
 	@rm -rf $(1)
 	@$(MAKE) --no-print-directory -k RESULT_DIR=$(1) $(addprefix run/top/,$(2)) & \
-	  $(MAKE) --no-print-directory -k RESULT_DIR=$(1) $(addprefix run/unit/,$(UNIT_BENCHES)) & wait
+	  $(MAKE) --no-print-directory -k RESULT_DIR=$(1) $(addprefix run/unit/,$(3)) & wait
 	@$(MAKE) --no-print-directory RESULT_DIR=$(1) tally
 endef
 
@@ -153,13 +156,14 @@ tally = cat $(RESULT_DIR)/* 2>/dev/null | awk ' \
   END { if (known) printf "known issues: %d run, %d of them passed\n", known, fixed; \
         printf "%d passed, %d failed\n", pass, fail; exit (fail > 0 || pass + known == 0) }'
 
-# the CI set: every unit bench and each top-level test at its first listed seed
+# the CI set: every unit bench but those of dv/unit/regress_only.txt, and each top-level test at
+# its first listed seed
 test:
-	$(call suite,$(RESULT_DIR),$(TOP_TESTS))
+	$(call suite,$(RESULT_DIR),$(TOP_TESTS),$(CI_BENCHES))
 
-# every seed of every list, the long campaign included, outside CI
+# every unit bench and every seed of every list, the long campaign included, outside CI
 regress:
-	$(call suite,$(REGRESS_DIR),$(REGRESS_TESTS))
+	$(call suite,$(REGRESS_DIR),$(REGRESS_TESTS),$(UNIT_BENCHES))
 
 # line, branch and cover-point coverage of the runs of the last make regress against the
 # targets, or of the last make test against the CI set's own thresholds, where the cover points
