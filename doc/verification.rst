@@ -2043,23 +2043,26 @@ model alone.
      - 40 cycles of tracking with 8 % transport faults and stalls on
        the unit's transmit stream, seed 1
 
-Under Icarus Verilog the whole run (``make run/unit/pair_ctrl
-SIM=icarus``) takes 352 s for 1,261,940 clocks and 11.6 million checks
-at seed 1. It fails on four differences between the unit and the
-specification, listed as ``pair_ctrl`` in the known issues, of which the
-first (no ``TG_STATUS`` on the boundary that enables pairing) shifts
-every later sequence number and so shows in most tests. Run one test at
-a time with ``+no_status_on_enable``, which takes the other reading of
-that point, the tests ``pairing_off``, ``cold_start_a``,
-``cold_start_b``, ``handover_accepted``, ``handover_trip_tick``,
-``release_lost``, ``ack_lost``, ``split``, ``decision_timing``,
-``tick_error``, ``readback_trip``, ``watchdog_phase``,
-``return_of_primary`` and ``random_faults`` pass, and the others fail
-only on the remaining three differences. With ``+model_only`` every test
-passes. The Verilator build of the bench was stopped twice by the
-machine's memory limit with the front end at about 9 GB, so the bench
-has not yet run under Verilator with the design; its model-only build
-of an earlier state took 2.9 GB and 275 s.
+The bench's first runs under Icarus Verilog found four differences
+between the unit and the specification (cases DV-1 to DV-4: no
+``TG_STATUS`` on the boundary that enables pairing, ``PAIR_STATUS`` bit 5
+cleared at a role change, a late release refused with reason 4 instead
+of 5, and ``TG_STATUS`` built one clock before its boundary). The RTL was
+fixed for all four. On the merged tree the whole run (``make
+run/unit/pair_ctrl SIM=icarus``, seed 1) passes all 22 tests in 371 s,
+with 11,614,733 checks and no error over 1,261,940 clocks. With
+``+model_only`` every test passes as well. The Verilator build of the
+bench grows past 9 GB in the front end and was not seen to finish on the
+shared machine, so the bench has not run under Verilator. It is listed
+in ``dv/unit/regress_only.txt``, which keeps it out of the CI set and in
+``make regress``, and in the known issues.
+
+``ery_pair_ctrl`` also has a smoke bench of its designer,
+``dv/unit/pair_smoke``, with cold start, lock, readiness, handover,
+takeover while ready, step-down, a trip of the primary, a commit swap and
+reject, and a refused release followed by the claim again. It passes
+under Verilator in the CI set and under Icarus Verilog, and the pairing
+role properties are bound on it in the simulator (``make formal-sim``).
 
 
 Formal
