@@ -859,36 +859,34 @@ unknown, and they do not fail the run.
 Results
 ~~~~~~~
 
-On this tree, ``.ci/run`` was started on a clean clone with an empty
-home folder pinned to two cores (``taskset -c 0,1 ./.ci/run``), while
-``make regress``, the layout of six units, ``make synth`` and ``make gls``
-ran pinned to the other six and other work ran unpinned for the first
-half hour. Lint passed in 4 s. The test step ran all 117 runs (31 unit
-benches and 86 top-level runs), every one passing, in 4,599 s (76 min
-39 s) with 126 min 43 s user and 3 min 16 s system processor time. Elab
-and coverage passed in a second each, and the formal step passed in
-274 s. The planted-fault step was still running when the run was
-stopped. That is no measurement of an idle machine, so the two-core
-time of this tree is not known, but the steps that ended took 81 min
-20 s together. The formal step (``make formal``) and the
-planted faults (``make mutants-ci``) were run on this tree apart from
-it (see Formal and Planted faults). The CI run of the tree before this
-one, pinned to two cores, passed all six steps in 72 min 52 s (test step
-3,698 s, formal 165 s, planted faults 499 s), with 134 min user and
-5 min system processor time.
+The tree of the health manager's exchange (commit ``a361c0c``) was run
+on a clean clone with an empty home folder, pinned to two cores on an
+otherwise idle machine (``taskset -c 0,1 ./.ci/run``). All six steps
+passed in 96 min 31 s, with 173 min user and 7 min system processor
+time: lint 3 s, test 4,092 s (117 runs), elab 1 s, coverage 2 s, formal
+363 s and planted faults 1,327 s (62 killed, 2 waived, 3 proved
+equivalent). That left 3.5 minutes of the 100-minute budget, so the way
+the steps run was changed, with every test, seed, row, proof and cover
+point of the CI set kept:
 
-``.ci/run`` was run on a clean clone of the tree with the peer link and
-an empty home folder, pinned to six cores (``taskset -c 2-7 ./.ci/run``,
-under which ``nproc`` gives 6), with the machine otherwise nearly idle. It took
-49 min 49 s with 223 min 4 s of user and 7 min 50 s of system processor
-time. The planted-fault step failed there on two stale rows, M042 and
-M043, whose drawn lines in ``rtl/ery_soe.sv`` had moved down one line
-with the seventh event source. Their line numbers were corrected after
-the run and the two rows were run again alone (``dv/mutants/run.sh
-soe``): M042 is killed by ``soe``, and M043 survives as the row already
-proved equivalent, its proof passing again on this tree (``dv/mutants/prove.sh M043``). The tree before
-the peer link was run pinned to two cores while other work used the
-other six, and its planted-fault step was not timed to its end.
+* the four planted faults whose test was a top-level test (M053, M055,
+  M056 and M067) are caught by the ``health`` and ``selftest`` unit
+  benches, which also kill them (see Planted faults), so no row builds
+  the top-level bench any more,
+* the proofs run side by side, longest first, beside the simulator
+  passes of their properties,
+* the top-level bench is compiled at ``-O1`` in place of ``-Os`` (see
+  Run time),
+* ``dv/top/run_times.txt`` now holds the processor time of every
+  top-level run, so the longest start first.
+
+The tree with these changes and the safety layer additions (commit
+``81feb54``) was then run the same way, pinned to cores 0 and 1, on a
+clean clone with an empty home folder. For its first 65 minutes the
+other six cores were busy with the builds and runs of the pairing work
+and later with ``make regress``, so it is no idle measurement. All six
+steps passed in 92 min 3 s, with 135 min 14 s user and 24 min 30 s
+system processor time.
 
 .. list-table::
    :header-rows: 1
@@ -896,16 +894,16 @@ other six, and its planted-fault step was not timed to its end.
 
    * - Step
      - Command
-     - Six cores, tree with the peer link
-     - Two cores, tree before the peer link
+     - ``a361c0c``, idle machine
+     - ``81feb54``, other cores busy
    * - lint
      - ``make lint``
-     - 9 s
-     - 8 s
+     - 3 s
+     - 4 s
    * - test
      - ``make test``
-     - 35 min 4 s, 197 min 53 s user and 4 min 43 s system
-     - 95 min 48 s, 177 min 9 s user and 4 min 27 s system
+     - 4,092 s, 117 runs
+     - 4,728 s, 117 runs, 7,133 s user and 1,303 s system
    * - elab
      - ``make elab``
      - 1 s
@@ -916,13 +914,28 @@ other six, and its planted-fault step was not timed to its end.
      - 2 s
    * - formal
      - ``make formal``
-     - 5 min 30 s, 5 min 42 s user
-     - 6 min 30 s, 6 min 26 s user
+     - 363 s
+     - 259 s, 335 s user
    * - planted faults
      - ``make mutants-ci``
-     - 8 min 59 s, 19 min 14 s user and 2 min 59 s system; 51 killed,
-       2 waived, 1 proved equivalent, 2 stale
-     - not timed to its end
+     - 1,327 s
+     - 527 s, 637 s user and 161 s system; 61 killed, 2 waived, 3
+       proved equivalent over the 66 rows
+
+The formal and planted-fault steps got shorter although the machine was
+busy, by 104 s and 800 s. The test step got longer, and its system time
+grew from about 4 minutes to 22. The same top-level runs also took more
+processor time on a busy machine (``smoke``, seed 1, 59.5 s in an
+eight-core ``make test`` beside other builds, against 47.5 s pinned to
+a core of its own), so the test step of this measurement is not comparable with
+the idle one. Its share of the time saved, the ``-O1`` build, is 485 s
+of processor time (see Run time). Taking the idle test step less half
+of that, and the formal and planted-fault steps as measured here, gives
+about 77 minutes for two idle cores. That is an estimate, not a
+measurement. The current tree adds the ``pair_smoke`` bench, the
+``pair_ctrl`` proof and the changed cycle sequencer to the CI set. A
+second pinned run of it (cores 4 and 5, with ``make regress`` on the
+other cores) was not run to its end.
 
 On the tree with the peer link the six-core test step ran 114 runs (30
 unit benches and 84 top-level runs, each test at the first seed of its
@@ -3176,28 +3189,23 @@ measured, the checks not yet run and the weaknesses found so far.
        gls``)
    * - CI time
      - ``.ci/run`` must stay under 100 minutes pinned to two cores, and
-       the aim is under 30 minutes on eight. The CI run of the tree
-       before this one, on a clean clone with an empty home folder and
-       pinned to two cores (``taskset -c 0,1 ./.ci/run``), passed all six
-       steps in 72 min 52 s with 134 min user and 5 min system processor
-       time (test step 3,698 s, formal 165 s, planted faults 499 s). The
-       earlier estimate that two cores would need over 110 minutes was
-       wrong. The two-core time of this tree was not measured on an idle
-       machine. A pinned run on cores 0 and 1, while the regression, the
-       layout and the gate-level runs used the other six and other work
-       ran unpinned for its first half hour, passed lint, test (76 min
-       39 s), elab, coverage and formal (274 s) in 81 min 20 s together
-       and was stopped during the planted-fault step, which took 499 s
-       on the tree before (see Run time). This tree adds the ``safety``
-       unit bench, the top-level runs ``peer_replace`` and
-       ``selftest_restore``, the ``peer_seq`` proof and eleven planted
-       faults to the CI set. The half-hour aim on eight cores is missed:
-       the last eight-core figure is 53 min 50 s, on the tree before the
-       peer link. The top-level runs take most of the time, mostly in the
-       design's own logic (see Run time). Not tried: the top-level bench
-       at ``-O2``, one evaluation of the ``ery_xcheck`` logic each clock
-       in place of two, and a smaller test program for the ``regfile``
-       and ``soe`` benches
+       the aim is under 30 minutes on eight. Before the pairing's runs
+       join the CI set it is to be brought to 80 minutes on two cores.
+       The tree at ``a361c0c`` took 96 min 31 s pinned to two cores of
+       an idle machine (``taskset -c 0,1 ./.ci/run`` on a clean clone
+       with an empty home folder). After the changes of Results, the
+       best two-core figure is 92 min 3 s, from the same command on the
+       tree at ``81feb54`` while the other six cores were busy for its
+       first 65 minutes, so the 80 minutes are not shown by a
+       measurement. The per-step figures give an estimate of about 77
+       minutes on an idle machine (see Results). The two-core run of the
+       current tree was not run to its end. The half-hour aim on eight
+       cores is missed: the last eight-core figure is 53 min 50 s, on
+       the tree before the peer link. The top-level runs take most of
+       the time. Not tried: one evaluation of the ``ery_xcheck`` logic
+       each clock in place of two, testbench functions whose locals are
+       not cleared on every clock, and smaller generated code for the
+       ``regfile`` bench, whose build is the longest of the unit benches
    * - Icarus Verilog
      - every unit bench passes there on this tree (seed 1). The four
        top-level tests of ``make test-icarus`` last ran to their end and

@@ -16,11 +16,14 @@ the later work, added. Every feature below is built, wired into
 `ery_top` and tested at the top level. The targets still missed are marked in the
 results table below, and `doc/verification.rst` lists them with every
 known weakness. Hot-standby pairing of two hubs, the next item, is
-specified in `doc/interface.rst` and its role and handover rules are
-model-checked (`make model`), but its RTL is not built yet. Its first
-step is in place: the safety layer of the peer link is taken out into
-receive, transmit and link state units that the pair link will instance
-with telegram types of its own.
+specified in `doc/interface.rst`, and its role and handover rules are
+model-checked (`make model`). Its control unit `ery_pair_ctrl` is built
+and passes its own bench under Icarus Verilog and a formal proof of its
+role rules, the
+safety layer units carry the pair link's four telegram types, and the
+cycle sequencer takes tick corrections, cycle loads and a held vote
+pass. The pairing is not yet wired into `ery_top`, so a hub still runs
+alone.
 
 ```
  ch_rx[0..3] -> chan_rx x4 -> image_store x4 -> sweep -+-> compare ---+
@@ -82,7 +85,7 @@ with telegram types of its own.
 
 | command | what it does |
 |---|---|
-| `make test` | the CI set under Verilator: every unit bench and each top-level test at the first seed of its list |
+| `make test` | the CI set under Verilator: every unit bench but those listed in `dv/unit/regress_only.txt`, and each top-level test at the first seed of its list |
 | `make regress` | every unit bench, every seed of every top-level list and the long campaign (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, from the runs of the last `make regress` |
 | `make coverage-ci` | the same from the runs of the last `make test`, against the CI set's thresholds in `doc/verification.rst` |
@@ -130,14 +133,14 @@ lists.
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 91.08% (copy A, 17,848 of 19,596), 91.24% (copy B, 18,336 of 20,096) with an exchange pair of exchange, held clock and exchange, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
 | line and branch coverage of `rtl/` | 90% each | 98.9% of lines (6,418 of 6,492) and 98.7% of branches (1,569 of 1,590) over the 184 passing runs of `make regress` on this tree, the safety layer units at 100% | `make regress`, `make coverage` |
 | test-plan cover points | every point hit | 97 of 97 over the same runs, the 28 peer link points included | `make coverage` |
-| synthesis estimate | 15.625 ns | 237,923 cells, 0.35 ns slack | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | every unit passes, each proved equal to its RTL; every unit whose RTL changed since release 1.0 was laid out again on this tree (`cfg_crc`, `march`, `proof_track`, `diag_sched`, `resync`, `regfile`, `out_ctrl`, `health`, `selftest`, `dup_cmp`, `peer_link` with the safety layer units, `safe_state`, `soe`), the others on the release 1.0 tree or, for `voter`, with the peer AND; worst setup slack 0.533 ns (`ery_soe`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
-| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known | `make gls` |
+| synthesis estimate | 15.625 ns | 237,923 cells, 0.35 ns slack, on the tree before the pairing units; `ery_pair_ctrl` alone 27,793 cells, 0.23 ns slack (`make synth TOP=ery_pair_ctrl`) | `make synth` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | every unit passes, each proved equal to its RTL; `cycle_seq`, `peer_link` and the safety layer units changed since and were not laid out again, and the pairing units have not been laid out; every unit whose RTL changed since release 1.0 was laid out again on the tree before the pairing units (`cfg_crc`, `march`, `proof_track`, `diag_sched`, `resync`, `regfile`, `out_ctrl`, `health`, `selftest`, `dup_cmp`, `peer_link` with the safety layer units, `safe_state`, `soe`), the others on the release 1.0 tree or, for `voter`, with the peer AND; worst setup slack 0.533 ns (`ery_soe`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
+| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of the tree before the pairing units | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
-| formal proofs | every proof passes | 13 of 13 on this tree (three of them cover runs), the peer link proof and the proof of its sequence numbers across 2^32 unbounded, and the seven unit benches with the properties bound pass in the simulator | `make formal` |
-| planted faults | every row killed, at most two waived | 62 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 67 rows on this tree | `make mutants-ci` |
-| Icarus Verilog | every bench and four top tests | all 31 unit benches pass on this tree (`make run/unit/<bench> SIM=icarus`, seed 1), after the peer map fields of the package were rewritten in a form Icarus indexes; `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each, and were not run on this tree; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
-| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim | not measured on an idle machine for this tree: pinned to two cores while other runs used the other six, lint, test (76 min 39 s, 117 runs), elab, coverage and formal (274 s) passed in 81 min 20 s together, and the run was stopped in the planted-fault step; the tree before took 72 min 52 s for all six steps pinned to two cores; the eight-core aim is **missed** (53 min 50 s on the tree before the peer link, known issue) | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
+| formal proofs | every proof passes | 14 of 14 on this tree (three of them cover runs): the pairing role proof (`make formal-proofs`, k-induction) on its own and the other 13 within the two-core CI run of the tree before the pairing units; the peer link proof and the proof of its sequence numbers across 2^32 are unbounded; the eight unit benches with the properties bound pass in the simulator | `make formal` |
+| planted faults | every row killed, at most two waived | 61 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 66 rows, in the two-core CI run of the tree before the pairing units (M070 left the table with its line) | `make mutants-ci` |
+| Icarus Verilog | every bench and four top tests | `pair_ctrl` (seeds 1 to 3) and `pair_smoke` pass on this tree, and `safety`, `peer_link` and `cycle_seq` on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
+| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 96 min 31 s for the tree at `a361c0c` on two cores of an idle machine; after the planted faults moved to unit benches, the side-by-side proofs, the `-O1` top-level build and the ordered runs, 92 min 3 s for the tree at `81feb54` on two cores while the other six were busy for its first 65 minutes (formal 259 s against 363 s, planted faults 527 s against 1,327 s); 80 minutes **not shown** by a measurement, about 77 minutes estimated for an idle machine; the eight-core aim is **missed** (53 min 50 s on the tree before the peer link, known issue) | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
 | tests | all pass | `make regress` passes on this tree: 184 runs, every unit bench (31) and every seed of every top-level list with the long campaign (153), none failed | `make regress` |
 
 The known issues, with the targets missed and the checks not yet run,
