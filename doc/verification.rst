@@ -459,7 +459,8 @@ Run time
 ~~~~~~~~
 
 The runs are split into a CI set and a regression. ``make test`` runs
-the CI set: every unit bench and each top-level test at the first seed
+the CI set: every unit bench but those listed, each with its reason, in
+``dv/unit/regress_only.txt``, and each top-level test at the first seed
 that its list gives. ``make regress`` runs every
 unit bench, every seed of every top-level list and the long campaign of
 ``dv/top/long_tests.list``, with results in
@@ -3207,7 +3208,10 @@ measured, the checks not yet run and the weaknesses found so far.
        not cleared on every clock, and smaller generated code for the
        ``regfile`` bench, whose build is the longest of the unit benches
    * - Icarus Verilog
-     - every unit bench passes there on this tree (seed 1). The four
+     - every unit bench passed there (seed 1) on the tree before the
+       pairing units, and ``pair_ctrl`` (seeds 1 to 3), ``pair_smoke``,
+       ``safety``, ``peer_link`` and ``cycle_seq`` pass on their current
+       RTL. The four
        top-level tests of ``make test-icarus`` last ran to their end and
        passed on the tree before the health manager's exchange and the
        safety layer units (``make test-icarus-top``) and were not run
