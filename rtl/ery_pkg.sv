@@ -517,6 +517,12 @@ package ery_pkg;
     return value;
   endfunction
 
+  // the index of the last word of a telegram of this type, from a table of word counts
+  function automatic logic [7:0] safety_last_word(logic [8*4-1:0] word_table,
+                                                  logic [SafetyTypeWidth-1:0] kind);
+    return safety_type_byte(word_table, kind) - 8'd1;
+  endfunction
+
   // secured diagnostic port
   localparam int unsigned IvWidth = 80;
   localparam int unsigned OtpKeyWidth = 80;

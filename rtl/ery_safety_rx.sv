@@ -47,10 +47,6 @@ module ery_safety_rx
     return found;
   endfunction
 
-  function automatic logic [CountWidth-1:0] last_of(type_index_t kind);
-    return CountWidth'(safety_type_byte(32'(TypeWords), kind) - 8'd1);
-  endfunction
-
   function automatic logic lengths_fit();
     logic fit;
     fit = 1'b1;
@@ -82,7 +78,8 @@ module ery_safety_rx
 
   // The header beat gives the length of its own telegram, so it is judged against the length
   // of the type it carries. A code of no type is framed with the length of the first type.
-  assign last = (count_q == '0) ? last_of(type_of(s_tdata_i[31:24])) : last_of(type_q);
+  assign last = CountWidth'(safety_last_word(32'(TypeWords),
+                                             (count_q == '0) ? type_of(s_tdata_i[31:24]) : type_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,7 +158,8 @@ module ery_safety_rx
   `ERY_ASSERT_INIT(LengthsFit_A, lengths_fit())
   `ERY_ASSERT_KNOWN(BeatKnown_A, beat, clk_i, rst_ni)
   `ERY_ASSERT(CountInRange_A, 32'(count_q) <= MaxWords, clk_i, rst_ni)
-  `ERY_ASSERT(CountWithinType_A, count_q <= last_of(type_q) + 1'b1, clk_i, rst_ni)
+  `ERY_ASSERT(CountWithinType_A,
+              count_q <= CountWidth'(safety_last_word(32'(TypeWords), type_q)) + 1'b1, clk_i, rst_ni)
   `ERY_ASSERT(TypeKnownOrFirst_A, !known_q |-> type_q == '0, clk_i, rst_ni)
   `ERY_COVER(Long_C, done_q && long_q, clk_i, rst_ni)
 

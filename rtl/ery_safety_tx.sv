@@ -45,10 +45,6 @@ module ery_safety_tx
     logic [31:0] echo;
   } telegram_t;
 
-  function automatic logic [BeatWidth-1:0] last_of(type_index_t kind);
-    return BeatWidth'(safety_type_byte(32'(TypeWords), kind) - 8'd1);
-  endfunction
-
   function automatic logic [31:0] inc32(logic [31:0] value, logic step);
     return (step && value != '1) ? value + 32'd1 : value;
   endfunction
@@ -77,7 +73,7 @@ module ery_safety_tx
   assign built.header = {safety_type_byte(32'(TypeCodes), build_type_i), header_i};
   assign built.echo   = echo_i;
 
-  assign send_last_beat = last_of(send_q.kind);
+  assign send_last_beat = BeatWidth'(safety_last_word(32'(TypeWords), send_q.kind));
 
   // A telegram starts when its first beat is first offered, since an offered beat must stay
   // until it is taken. Only a telegram queued behind one in flight can be replaced.
