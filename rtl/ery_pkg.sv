@@ -167,19 +167,21 @@ package ery_pkg;
 
   // trip causes, bit positions of TRIP_CAUSE
   typedef enum int unsigned {
-    TC_NO_VOTER   = 0,
-    TC_DEGRADED   = 1,
-    TC_HASH_SPLIT = 2,
-    TC_WATCHDOG   = 3,
-    TC_DUP        = 4,
-    TC_ECC        = 5,
-    TC_CFG_CRC    = 6,
-    TC_SOFTWARE   = 7,
-    TC_RESET      = 8,
-    TC_PEER       = 9
+    TC_NO_VOTER     = 0,
+    TC_DEGRADED     = 1,
+    TC_HASH_SPLIT   = 2,
+    TC_WATCHDOG     = 3,
+    TC_DUP          = 4,
+    TC_ECC          = 5,
+    TC_CFG_CRC      = 6,
+    TC_SOFTWARE     = 7,
+    TC_RESET        = 8,
+    TC_PEER         = 9,
+    TC_PAIR_PRIMARY = 10,
+    TC_PAIR         = 11
   } trip_cause_e;
 
-  localparam int unsigned NumTripCauses = 10;
+  localparam int unsigned NumTripCauses = 12;
 
   // vote pass inputs of one clock
   typedef struct packed {
@@ -357,10 +359,11 @@ package ery_pkg;
     WIN_SOE    = 2,
     WIN_PROOF  = 3,
     WIN_PORT   = 4,
-    WIN_PEER   = 5
+    WIN_PEER   = 5,
+    WIN_PAIR   = 6
   } window_e;
 
-  localparam int unsigned NumWindows = 6;
+  localparam int unsigned NumWindows = 7;
   localparam int unsigned WindowIndexWidth = 6;
   localparam logic [15:0] WindowBase = 16'h0400;
 

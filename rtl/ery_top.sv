@@ -915,6 +915,9 @@ module ery_top
     .state_change_o  (peer_state_change)
   );
 
+  // pairing window, answered as an unmapped window until the pairing control is instanced
+  assign win_rsp[WIN_PAIR] = '{ready: 1'b1, rdata: '0, err: 1'b1};
+
   ery_dup_cmp u_dup_cmp (
     .clk_i                 (clk_i),
     .rst_ni                (rst_n),
@@ -1428,7 +1431,7 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    sec_tick, since_tick, vote_ready
+    sec_tick, since_tick, vote_ready, win_req[WIN_PAIR]
   };
 
   // every RAM is clear before the first tick
