@@ -38,6 +38,17 @@ module ery_top
   output logic [WordWidth-1:0]              peer_tx_tdata_o,
   output logic                              peer_tx_tlast_o,
 
+  // hot-standby pair link
+  input  logic                              pair_side_i,
+  input  logic                              pair_rx_tvalid_i,
+  output logic                              pair_rx_tready_o,
+  input  logic [WordWidth-1:0]              pair_rx_tdata_i,
+  input  logic                              pair_rx_tlast_i,
+  output logic                              pair_tx_tvalid_o,
+  input  logic                              pair_tx_tready_i,
+  output logic [WordWidth-1:0]              pair_tx_tdata_o,
+  output logic                              pair_tx_tlast_o,
+
   // de-energize pair
   output logic                              out_enable_o,
   output logic                              out_enable_n_o,
@@ -385,6 +396,43 @@ module ery_top
   event_req_t peer_event;
   logic peer_state_change;
 
+  // hot-standby pairing
+  logic pair_side;
+  health_result_t pair_health;
+  logic pair_vote_wait;
+  logic pair_vote_go;
+  logic pair_tick_adjust_valid;
+  logic signed [PairTickWidth:0] pair_tick_adjust;
+  logic pair_cycle_load_valid;
+  logic [31:0] pair_cycle_load;
+  logic pair_health_load;
+  health_result_t pair_health_load_result;
+  logic pair_analog_load;
+  logic [NumAnalog-1:0] pair_analog_trip;
+  logic pair_primary_valid;
+  logic [NumGroups-1:0] pair_primary_group_trip;
+  logic [PeerCrossWords-1:0][31:0] pair_primary_applied;
+  pulse_cmd_t pair_primary_pulse;
+  logic pair_mirror_load;
+  peer_mirror_t pair_mirror;
+  logic [NumCfgBanks-1:0] pair_swap_allow;
+  logic [NumCfgBanks-1:0] pair_swap_reject;
+  pair_role_e pair_role;
+  logic [PairEpochWidth-1:0] pair_epoch;
+  logic pair_side_held;
+  pair_role_e pair_out_role;
+  logic pair_standby;
+  logic pair_leave_primary;
+  logic pair_isolate_resync;
+  logic pair_trip_primary;
+  logic pair_trip;
+  logic pair_event_valid;
+  event_req_t pair_event;
+  logic pair_irq;
+
+  // Pairing stays off until the register file gives the pairing fields of the core bank.
+  localparam pair_cfg_t PairCfgOff = '0;
+
   // register file ports of the units
   logic [1:0] dap_err_reason;
   win_req_t [NumWindows-1:0] win_req;
@@ -428,10 +476,10 @@ module ery_top
     .win_close_i        (core_cfg.win_close),
     .rx_done_i          (rx_done),
     .expected_i         (expected),
-    .tick_adjust_valid_i(1'b0),
-    .tick_adjust_i      ('0),
-    .cycle_load_valid_i (1'b0),
-    .cycle_load_i       ('0),
+    .tick_adjust_valid_i(pair_tick_adjust_valid),
+    .tick_adjust_i      (pair_tick_adjust),
+    .cycle_load_valid_i (pair_cycle_load_valid),
+    .cycle_load_i       (pair_cycle_load),
     .tick_o             (tick),
     .cycle_o            (cycle),
     .since_tick_o       (since_tick),
@@ -450,8 +498,8 @@ module ery_top
     .decide_o           (decide),
     .decide_done_i      (decide_done),
     .vote_done_i        (vote_done),
-    .vote_wait_i        (1'b0),
-    .vote_go_i          (1'b0),
+    .vote_wait_i        (pair_vote_wait),
+    .vote_go_i          (pair_vote_go),
     .vote_ready_o       (vote_ready),
     .cfg_boundary_o     (cfg_boundary),
     .idle_o             (idle),
@@ -915,8 +963,109 @@ module ery_top
     .state_change_o  (peer_state_change)
   );
 
-  // pairing window, answered as an unmapped window until the pairing control is instanced
-  assign win_rsp[WIN_PAIR] = '{ready: 1'b1, rdata: '0, err: 1'b1};
+  // The side synchronizer has no reset, so the side has settled by the clock on which the
+  // domain leaves reset, which is where the pairing control takes it.
+  ery_sync_bit u_pair_side_sync (
+    .clk_i (clk_i),
+    .rst_ni(1'b1),
+    .d_i   (pair_side_i),
+    .q_o   (pair_side)
+  );
+
+  // own decision, as held during a self-test
+  always_comb begin
+    pair_health.health    = health_a;
+    pair_health.probation = probation_count_a;
+    pair_health.persist   = persist_count_a;
+    pair_health.remaining = degraded_remaining_a;
+  end
+
+  // pairing control
+  ery_pair_ctrl u_pair_ctrl (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .s_tvalid_i          (pair_rx_tvalid_i),
+    .s_tready_o          (pair_rx_tready_o),
+    .s_tdata_i           (pair_rx_tdata_i),
+    .s_tlast_i           (pair_rx_tlast_i),
+    .m_tvalid_o          (pair_tx_tvalid_o),
+    .m_tready_i          (pair_tx_tready_i),
+    .m_tdata_o           (pair_tx_tdata_o),
+    .m_tlast_o           (pair_tx_tlast_o),
+    .side_i              (pair_side),
+    .cfg_i               (PairCfgOff),
+    .period_i            (core_cfg.period),
+    .cfg_boundary_i      (cfg_boundary),
+    .us_tick_i           (us_tick),
+    .tick_i              (tick),
+    .cycle_i             (cycle),
+    .since_tick_i        (since_tick),
+    .eval_start_i        (eval_start),
+    .eval_cycle_i        (eval_cycle),
+    .vote_ready_i        (vote_ready),
+    .vote_start_i        (vote_start),
+    .vote_wait_o         (pair_vote_wait),
+    .vote_go_o           (pair_vote_go),
+    .tick_adjust_valid_o (pair_tick_adjust_valid),
+    .tick_adjust_o       (pair_tick_adjust),
+    .cycle_load_valid_o  (pair_cycle_load_valid),
+    .cycle_load_o        (pair_cycle_load),
+    .health_i            (pair_health),
+    .health_load_o       (pair_health_load),
+    .health_load_result_o(pair_health_load_result),
+    .analog_trip_i       ('0),
+    .analog_group_trip_i (group_trip),
+    .analog_load_o       (pair_analog_load),
+    .analog_trip_o       (pair_analog_trip),
+    .primary_valid_o     (pair_primary_valid),
+    .primary_group_trip_o(pair_primary_group_trip),
+    .primary_applied_o   (pair_primary_applied),
+    .primary_pulse_o     (pair_primary_pulse),
+    .peer_mirror_i       ('0),
+    .peer_applied_i      ('0),
+    .peer_mirror_load_o  (pair_mirror_load),
+    .peer_mirror_o       (pair_mirror),
+    .payload_crc_i       ('0),
+    .pulse_i             ('0),
+    .readback_good_i     (1'b0),
+    .readback_cycle_i    ('0),
+    .readback_checked_i  (1'b0),
+    .readback_fault_i    (1'b0),
+    .tripped_i           (tripped),
+    .trip_new_i          (trip_new),
+    .trip_latched_i      (trip_latched),
+    .crc_active_i        (cfg_crc_ref),
+    .crc_pending_i       ('0),
+    .matched_i           ('0),
+    .swap_allow_o        (pair_swap_allow),
+    .swap_reject_o       (pair_swap_reject),
+    .skip_pulse_i        (1'b0),
+    .skip_loopback_i     (1'b0),
+    .role_o              (pair_role),
+    .epoch_o             (pair_epoch),
+    .side_o              (pair_side_held),
+    .out_role_o          (pair_out_role),
+    .standby_o           (pair_standby),
+    .leave_primary_o     (pair_leave_primary),
+    .isolate_resync_o    (pair_isolate_resync),
+    .trip_primary_o      (pair_trip_primary),
+    .trip_pair_o         (pair_trip),
+    .win_req_i           (win_req[WIN_PAIR]),
+    .win_rsp_o           (win_rsp[WIN_PAIR]),
+    .event_valid_o       (pair_event_valid),
+    .event_o             (pair_event),
+    .irq_o               (pair_irq)
+  );
+
+  // pairing outputs that no unit takes yet
+  logic unused_pair;
+  assign unused_pair = ^{
+    pair_health_load, pair_health_load_result, pair_analog_load, pair_analog_trip,
+    pair_primary_valid, pair_primary_group_trip, pair_primary_applied, pair_primary_pulse,
+    pair_mirror_load, pair_mirror, pair_swap_allow, pair_swap_reject, pair_role, pair_epoch,
+    pair_side_held, pair_out_role, pair_standby, pair_leave_primary, pair_isolate_resync,
+    pair_event_valid, pair_event, pair_irq
+  };
 
   ery_dup_cmp u_dup_cmp (
     .clk_i                 (clk_i),
@@ -987,18 +1136,20 @@ module ery_top
 
   // trip causes
   always_comb begin
-    trip_cause                = '0;
-    trip_cause[TC_NO_VOTER]   = health_a.trip_no_voter;
-    trip_cause[TC_DEGRADED]   = health_a.trip_degraded;
-    trip_cause[TC_HASH_SPLIT] = health_a.trip_hash_split;
-    trip_cause[TC_DUP]        = dup_mismatch || selftest_port_fault || restore_fault_q;
-    trip_cause[TC_ECC]        = sweep_ecc_trip || xcheck_uncorr || analog_uncorr ||
-                                agreed_uncorr || atab_uncorr || regfile_uncorr ||
-                                march_trip || proof_ecc_uncorr || resync_ecc_uncorr ||
-                                soe_ecc_uncorr;
-    trip_cause[TC_CFG_CRC]    = cfg_crc_trip;
-    trip_cause[TC_SOFTWARE]   = sw_trip;
-    trip_cause[TC_PEER]       = peer_trip;
+    trip_cause                  = '0;
+    trip_cause[TC_NO_VOTER]     = health_a.trip_no_voter;
+    trip_cause[TC_DEGRADED]     = health_a.trip_degraded;
+    trip_cause[TC_HASH_SPLIT]   = health_a.trip_hash_split;
+    trip_cause[TC_DUP]          = dup_mismatch || selftest_port_fault || restore_fault_q;
+    trip_cause[TC_ECC]          = sweep_ecc_trip || xcheck_uncorr || analog_uncorr ||
+                                  agreed_uncorr || atab_uncorr || regfile_uncorr ||
+                                  march_trip || proof_ecc_uncorr || resync_ecc_uncorr ||
+                                  soe_ecc_uncorr;
+    trip_cause[TC_CFG_CRC]      = cfg_crc_trip;
+    trip_cause[TC_SOFTWARE]     = sw_trip;
+    trip_cause[TC_PEER]         = peer_trip;
+    trip_cause[TC_PAIR_PRIMARY] = pair_trip_primary;
+    trip_cause[TC_PAIR]         = pair_trip;
   end
 
   ery_safe_state u_safe_state (
@@ -1431,7 +1582,7 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    sec_tick, since_tick, vote_ready, win_req[WIN_PAIR]
+    sec_tick, unused_pair
   };
 
   // every RAM is clear before the first tick
@@ -1443,7 +1594,8 @@ module ery_top
   // Receivers raise tready on the first clock after reset and keep it high. The attempt is
   // gated by the sampled reset, because disable iff reads the current value and so does not
   // cover the attempt on the release edge, which would demand tready one clock early.
-  `ERY_ASSERT(a_rx_ready, rst_n |=> (&ch_rx_tready_o) && peer_rx_tready_o, clk_i, rst_n)
+  `ERY_ASSERT(a_rx_ready, rst_n |=> (&ch_rx_tready_o) && peer_rx_tready_o && pair_rx_tready_o,
+              clk_i, rst_n)
   `ERY_ASSERT(a_enable_pair, out_enable_o == !out_enable_n_o, clk_i, rst_n)
   `ERY_ASSERT(a_tripped_disabled, tripped |-> ##2 !out_enable_o, clk_i, rst_n)
 

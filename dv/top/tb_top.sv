@@ -39,6 +39,15 @@ module tb_top;
   logic peer_tx_tready;
   logic [WordWidth-1:0] peer_tx_tdata;
   logic peer_tx_tlast;
+  logic pair_side;
+  logic pair_rx_tvalid;
+  logic pair_rx_tready;
+  logic [WordWidth-1:0] pair_rx_tdata;
+  logic pair_rx_tlast;
+  logic pair_tx_tvalid;
+  logic pair_tx_tready;
+  logic [WordWidth-1:0] pair_tx_tdata;
+  logic pair_tx_tlast;
   logic out_enable;
   logic out_enable_n;
   logic psel;
@@ -97,6 +106,15 @@ module tb_top;
     .peer_tx_tready_i(peer_tx_tready),
     .peer_tx_tdata_o (peer_tx_tdata),
     .peer_tx_tlast_o (peer_tx_tlast),
+    .pair_side_i     (pair_side),
+    .pair_rx_tvalid_i(pair_rx_tvalid),
+    .pair_rx_tready_o(pair_rx_tready),
+    .pair_rx_tdata_i (pair_rx_tdata),
+    .pair_rx_tlast_i (pair_rx_tlast),
+    .pair_tx_tvalid_o(pair_tx_tvalid),
+    .pair_tx_tready_i(pair_tx_tready),
+    .pair_tx_tdata_o (pair_tx_tdata),
+    .pair_tx_tlast_o (pair_tx_tlast),
     .out_enable_o    (out_enable),
     .out_enable_n_o  (out_enable_n),
     .psel_i          (psel),
@@ -177,6 +195,13 @@ module tb_top;
     .tx_tdata_i (peer_tx_tdata),
     .tx_tlast_i (peer_tx_tlast)
   );
+
+  // a hub without a partner: side A, pair link idle
+  assign pair_side      = 1'b0;
+  assign pair_rx_tvalid = 1'b0;
+  assign pair_rx_tdata  = '0;
+  assign pair_rx_tlast  = 1'b0;
+  assign pair_tx_tready = 1'b1;
 
   ery_tb_apb_bfm u_apb (
     .clk_i    (clk),

@@ -17,7 +17,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/ery_sram_*_block.sv" -match "*read_w
 lint_off -rule UNUSEDPARAM -file "*rtl/ery_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/lib/ery_crc_pkg.sv"
 
-// Outputs with no consumer at the top: copy B records, ECC counts, spare timing pulses.
+// Outputs with no consumer at the top: copy B records, ECC counts, spare timing pulses and
+// the pairing outputs that no unit takes yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_top.sv" -match "*unused_outputs*"
 
 // The health manager reads its record only in the stored form, on the output.
