@@ -139,29 +139,29 @@ Units
        change records, register window; the mirror of the primary's
        state on a paired standby
    * - ``ery_safety_rx``
-     - 1 (2 with the pair link)
+     - 2
      - safety layer receiver of the peer and pair links: framing with
        the length of the telegram type, CRC-32P4 under the expected ID,
        length, CRC and type verdict
    * - ``ery_safety_tx``
-     - 1 (2 with the pair link)
+     - 2
      - safety layer transmitter: type code and length per telegram,
        sequence number of started telegrams, echo, CRC-32P4 from the
        sending ID, one waiting telegram that a newer one replaces, body
        words read by slot and index from the user, mirror load of the
        next sequence number
    * - ``ery_safety_state``
-     - 1 (2 with the pair link)
+     - 2
      - safety layer link state: configuration and restart events,
        sequence check with relearn, round-trip watchdog with its mark,
        link states, acting verdict, mirror load of the state, mark and
        watchdog count
    * - ``ery_pair_ctrl``
      - 1
-     - hot-standby pairing (built, not yet in the top): role, epoch, pair
-       watchdog, takeover, handover, settling and pair trip causes
-       (``ery_pair_role``), decision telegram store, match point, loads,
-       readiness, tick error and correction, commit gating
+     - hot-standby pairing: role, epoch, pair watchdog, takeover,
+       handover, settling and pair trip causes (``ery_pair_role``),
+       decision telegram store, match point, loads, readiness, tick
+       error and correction, commit gating
        (``ery_pair_track``), register window, counters and ``EV_PAIR``
        records (``ery_pair_regs``), telegram build and body slots
    * - ``ery_diag_port``
