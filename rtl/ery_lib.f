@@ -2,6 +2,7 @@
 rtl/lib/ery_ecc_pkg.sv
 rtl/lib/ery_crc_pkg.sv
 rtl/lib/ery_sync_bit.sv
+rtl/lib/ery_sync_bit_free.sv
 rtl/lib/ery_rst_sync.sv
 rtl/lib/ery_clk_gate.sv
 rtl/lib/ery_async_fifo.sv

@@ -963,11 +963,10 @@ module ery_top
     .state_change_o  (peer_state_change)
   );
 
-  // The side synchronizer has no reset, so the side has settled by the clock on which the
-  // domain leaves reset, which is where the pairing control takes it.
-  ery_sync_bit u_pair_side_sync (
+  // pair side
+  ery_sync_bit_free u_pair_side_sync (
     .clk_i (clk_i),
-    .rst_ni(1'b1),
+    .rst_ni(rst_n),
     .d_i   (pair_side_i),
     .q_o   (pair_side)
   );

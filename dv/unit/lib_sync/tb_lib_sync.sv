@@ -6,6 +6,7 @@ module tb_lib_sync;
   logic q2;
   logic q3;
   logic q3_set;
+  logic q2_free;
   logic async_rst_n;
   logic sync_rst_n;
   logic enable;
@@ -14,6 +15,7 @@ module tb_lib_sync;
 
   logic [7:0] history;
   logic [7:0] set_history;
+  logic [7:0] free_history;
   logic model_enable;
   time last_rise;
   time last_fall;
@@ -47,6 +49,13 @@ module tb_lib_sync;
       .q_o   (q3_set)
   );
 
+  ery_sync_bit_free u_sync2_free (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .d_i   (d),
+      .q_o   (q2_free)
+  );
+
   ery_rst_sync u_rst_sync (
       .clk_i (clk),
       .rst_ni(async_rst_n),
@@ -75,6 +84,7 @@ module tb_lib_sync;
   always @(posedge clk) begin
     history <= {history[6:0], d};
     set_history <= {set_history[6:0], d};
+    free_history <= {free_history[6:0], d};
   end
 
   task automatic check_sync(input int unsigned length);
@@ -85,6 +95,7 @@ module tb_lib_sync;
       if (q2 !== history[1]) fail("two-stage output");
       if (q3 !== history[2]) fail("three-stage output");
       if (q3_set !== set_history[2]) fail("three-stage set output");
+      if (q2_free !== free_history[1]) fail("two-stage output without reset");
       d = 1'($urandom());
     end
   endtask
@@ -160,6 +171,16 @@ module tb_lib_sync;
     @(posedge clk);
     #1;
     if (q2 !== 1'b0 || q3 !== 1'b0 || q3_set !== 1'b1) fail("synchronizer moved in reset");
+    checks++;
+    if (q2_free !== 1'b0) fail("synchronizer without reset not settled in reset");
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    checks++;
+    if (q2_free !== 1'b1) fail("synchronizer without reset held in reset");
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
     rst_n = 1'b1;
     @(posedge clk);
     #1;
