@@ -132,6 +132,8 @@ module ery_health
   health_cfg_t                                       current_cfg;
   logic                                              pattern_state;
   logic                                              sample_load;
+  logic                                              load;
+  result_t                                           held;
   health_state_t                                     live_state;
   health_state_t                                     current;
   sample_t                                           sample_d;
@@ -199,15 +201,20 @@ module ery_health
   // pattern is all zero outside one.
   assign sel_in                   = in_i | test_in_i;
   assign sample_load              = sel_in.decide;
+  assign load                     = sel_in.load;
   assign cmd_taken_o              = in_i.decide ^ Complement;
+
+  // A decision sampled on the clock of a load starts from the loaded state, so that the load
+  // is not lost when the decision commits.
+  assign held                     = load ? sel_in.load_result : live;
 
   // decision state, the held live registers or a pattern
   always_comb begin
     live_state                    = '0;
-    live_state.state              = live.health.state;
-    live_state.persist            = live.persist;
-    live_state.probation          = live.probation;
-    live_state.degraded_remaining = live.remaining;
+    live_state.state              = held.health.state;
+    live_state.persist            = held.persist;
+    live_state.probation          = held.probation;
+    live_state.degraded_remaining = held.remaining;
     live_state.pending            = events.pending;
     live_state.drops              = events.drops;
   end
@@ -361,10 +368,12 @@ module ery_health
   assign pipe_d.done    = pipe.decided;
   assign commit         = pipe.decided;
 
-  // a test decision commits like a live one
+  // a load replaces a commit of the same clock, and a test decision commits like a live one
   always_comb begin
     live_d = live;
-    if (commit) begin
+    if (load) begin
+      live_d = sel_in.load_result;
+    end else if (commit) begin
       live_d = result;
     end
   end
@@ -455,10 +464,11 @@ module ery_health
   assign decide_done_o        = pipe_q.done;
   assign event_valid_o        = events_q.valid;
   assign event_o              = events_q.record;
-  assign next_o.result        = result_t'(result ^ ResultFlip);
+  // the load shows as a commit of the loaded state
+  assign next_o.result        = result_t'((load ? sel_in.load_result : result) ^ ResultFlip);
   assign next_o.events        = events_next;
   assign next_o.exchange      = exchange ^ Complement;
-  assign next_o.commit        = commit ^ Complement;
+  assign next_o.commit        = (commit || load) ^ Complement;
 
   // checks
   logic busy;
@@ -475,9 +485,12 @@ module ery_health
   `ERY_ASSERT(DonePulse_A, pipe.done |=> !pipe.done, clk_i, rst_ni)
   `ERY_ASSERT(ExchangeOnlyInTest_A, test_xchg_i |-> test_en_i, clk_i, rst_ni)
   `ERY_ASSERT(NoCommitOnExchange_A, !(exchange && commit), clk_i, rst_ni)
+  `ERY_ASSERT(NoLoadOnExchange_A, !(exchange && load), clk_i, rst_ni)
+  `ERY_ASSERT(LoadWrites_A, load && !exchange |=> live == $past(sel_in.load_result), clk_i, rst_ni)
   `ERY_ASSERT(ExchangeSaves_A, exchange |=> bank_q == $past(live_stored), clk_i, rst_ni)
   `ERY_ASSERT(ExchangeLoads_A, exchange |=> live_stored == $past(bank_q), clk_i, rst_ni)
-  `ERY_ASSERT(LiveOnlyAtCommit_A, !$past(commit || exchange) |-> $stable(live_q), clk_i, rst_ni)
+  `ERY_ASSERT(LiveOnlyAtCommit_A, !$past(commit || exchange || load) |-> $stable(live_q), clk_i,
+              rst_ni)
   `ERY_ASSERT(BankOnlyOnExchange_A, !$past(exchange) |-> $stable(bank_q), clk_i, rst_ni)
 
   // where the live state of the start of the job is, moved by every exchange
@@ -505,7 +518,7 @@ module ery_health
   `ERY_ASSERT(CloseWithExchange_A, !test_en_i && test_q |-> exchange_q, clk_i, rst_ni)
   // The saved state is never committed over. In a test it waits in the live registers only
   // for the held clock between the two exchanges of a pair.
-  `ERY_ASSERT(CommitOverBank_A, test_en_i && commit |-> saved_in_bank_q, clk_i, rst_ni)
+  `ERY_ASSERT(CommitOverBank_A, test_en_i && (commit || load) |-> saved_in_bank_q, clk_i, rst_ni)
   `ERY_ASSERT(SavedStateMoves_A, test_en_i && !saved_in_bank_q && !exchange |-> exchange_q, clk_i,
               rst_ni)
   `ERY_ASSERT(SavedStateReturns_A, test_en_i && !saved_in_bank_q && !exchange |=> exchange, clk_i,
@@ -530,6 +543,8 @@ module ery_health
               rst_ni)
   `ERY_ASSERT_KNOWN(OutputsKnown_A, {health_o, decide_done_o, event_valid_o, next_o}, clk_i, rst_ni)
   `ERY_COVER(EventDropped_C, events.drops != '0, clk_i, rst_ni)
+  `ERY_COVER(LoadOnCommit_C, load && commit, clk_i, rst_ni)
+  `ERY_COVER(LoadOnDecide_C, load && sample_load, clk_i, rst_ni)
 
   for (genvar c = 0; c < NumChan; c++) begin : g_check
     // states rise only along isolated, resync, probation, active

@@ -708,8 +708,11 @@ package ery_pkg;
     logic           commit;
   } health_next_t;
 
-  // health manager inputs of one decision
+  // Health manager inputs of one decision. The load leads, so that the self-test table's
+  // patterns, written for the narrower word, still mean the same with it zero.
   typedef struct packed {
+    logic                              load;
+    health_result_t                    load_result;
     logic                              decide;
     logic [NumChan-1:0][RxStatusWidth-1:0] rx_status;
     cmp_result_t                       cmp;

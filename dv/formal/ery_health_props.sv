@@ -81,6 +81,34 @@ module ery_health_props
     return count;
   endfunction
 
+  // a result that a decision can leave, as a primary loads it
+  function automatic logic loadable(health_result_t value);
+    logic [NumChan-1:0] voting;
+    logic ok;
+    ok = 1'b1;
+    for (int c = 0; c < NumChan; c++) begin
+      voting[c] = value.health.state[c] inside {CH_ACTIVE, CH_SUSPECT};
+      ok &= value.health.state[c] inside {CH_ACTIVE, CH_SUSPECT, CH_ISOLATED, CH_RESYNC,
+                                          CH_PROBATION};
+      ok &= value.probation[c] <= 5'(ProbationCycles);
+      ok &= (value.health.state[c] == CH_SUSPECT) || (value.persist[c] == '0);
+    end
+    ok &= value.health.voting == voting;
+    case (count_chan(voting))
+      CountWidth'(4): ok &= value.health.mode == MODE_2OO4;
+      CountWidth'(3): ok &= value.health.mode == MODE_2OO3;
+      CountWidth'(2): ok &= value.health.mode == MODE_1OO2;
+      CountWidth'(1): ok &= value.health.mode == MODE_1OO1;
+      default:        ok &= value.health.mode == MODE_NONE;
+    endcase
+    ok &= value.health.startup == (voting == '0);
+    ok &= value.health.trip_no_voter == (voting == '0);
+    ok &= (value.health.mode == MODE_1OO1) || (value.remaining == '0);
+    ok &= value.health.trip_degraded ==
+        ((value.health.mode == MODE_1OO1) && (value.remaining == '0));
+    return ok;
+  endfunction
+
   // a channel leaves the vote only for a fault, a disagreement or a command
   for (genvar c = 0; c < NumChan; c++) begin : g_lost
     assign rx_status[c] = rx_status_t'(in_i.rx_status[c]);
@@ -102,8 +130,9 @@ module ery_health_props
       start_mode_q  <= health_o.mode;
       lost_q        <= lost;
       restart_q     <= in_i.cmd.restart && in_i.tripped;
-      pending_q     <= 1'b1;
-    end else if (decide_done_o) begin
+      // a decision that meets a load does not start from the outputs, so it is left out
+      pending_q     <= !in_i.load;
+    end else if (decide_done_o || in_i.load) begin
       pending_q <= 1'b0;
     end
   end
@@ -172,6 +201,12 @@ module ery_health_props
     end
     if (in_i.decide) begin
       assume (started_q && quiet_q >= 5'(Spacing) && !test_en_i && test_q == '0);
+    end
+    if (in_i.load) begin
+      assume (!test_en_i && test_q == '0 && loadable(in_i.load_result));
+    end
+    if (test_in_i.load) begin
+      assume (test_in_i.decide);
     end
     if (rst_ni && decide_done_o && pending_q) begin
       RiseInOrder : assert (rise_ok == '1);

@@ -8,6 +8,7 @@ module tb_health;
   localparam int unsigned EventWindow = 12;
   localparam int unsigned StepClocks = 3;
   localparam int unsigned JobSteps = 6;
+  localparam int unsigned LoadRounds = 24;
 
   // model rules, counted so that the test fails when one is never taken
   localparam int RuleRestart = 0;
@@ -119,6 +120,9 @@ module tb_health;
   int restores;
   int pairs;
   int stop_offsets;
+  int live_loads;
+  int test_loads;
+  logic load_last;
   expect_t model;
   expect_t predicted;
   expect_t test_result;
@@ -660,6 +664,7 @@ module tb_health;
     @(negedge clk);
     #1;
     in.decide = 1'b0;
+    in.load = 1'b0;
     waited = 1;
     while (done_a !== 1'b1 && waited <= DoneTimeout) begin
       @(negedge clk);
@@ -790,7 +795,8 @@ module tb_health;
   // One decision through the test port. It commits into the live registers of both copies,
   // which restore the state saved when the test port came on once it is released.
   task automatic test_decide(input health_state_t start, input health_in_t x,
-                             input health_cfg_t cfg);
+                             input health_cfg_t cfg, input bit load = 1'b0,
+                             input expect_t loaded = '0);
     expect_t next;
     event_req_t record;
     logic [HealthEvents-1:0] mask;
@@ -815,6 +821,13 @@ module tb_health;
       from = live_registers_a();
       from_cfg = live_cfg();
       live_start_tests++;
+      // a load on the decide clock is the start of the decision
+      if (load) begin
+        from.state = loaded.health.state;
+        from.persist = loaded.persist;
+        from.probation = loaded.probation;
+        from.degraded_remaining = loaded.remaining;
+      end
     end
     queued = expected_events.size();
     model_decide(from, x, from_cfg, 1'b0, next);
@@ -838,14 +851,27 @@ module tb_health;
     test_cfg = cfg;
     test_in = x;
     test_in.decide = 1'b1;
+    test_in.load = load;
+    test_in.load_result = loaded;
     #1;
     check(taken_a === 1'b0 && taken_b === 1'b1, "cmd_taken raised by a test decision");
+    if (load) begin
+      check(next_a.result === loaded && next_a.commit === 1'b1, $sformatf(
+            "test load: next state %h, expected %h", next_a.result, loaded));
+    end
     check(next_a.events.pending === '0 && next_a.events.drops === 8'(dropped) &&
           next_a.events.valid === (from.pending != '0),
           $sformatf("test decide: next events %h, expected drops %0d", next_a.events, dropped));
     @(negedge clk);
     #1;
     test_in.decide = 1'b0;
+    test_in.load = 1'b0;
+    if (load) begin
+      check(outputs_a() === loaded, $sformatf(
+            "test load: outputs %h, expected %h", outputs_a(), loaded));
+      check(u_health_b.live_q === ~loaded, "test load: copy B does not hold the complement");
+      test_loads++;
+    end
     @(negedge clk);
     #1;
     check(next_a.result === next, $sformatf(
@@ -950,6 +976,7 @@ module tb_health;
   // the test port as the last three edges saw it; live outputs and records of the copies
   // belong to the test until the third edge after its release, as the top reads them
   always @(posedge clk) test_history <= {test_history[1:0], test_en};
+  always @(posedge clk) load_last <= in.load;
   assign test_en_last = test_history[0];
   assign in_window = test_en || (test_history != '0);
 
@@ -974,7 +1001,7 @@ module tb_health;
       check(taken_a === (in.decide && !test_en), "cmd_taken does not follow decide");
       check(next_a.exchange === (test_en && test_xchg), "exchange control not decoded");
       check(!(next_a.exchange && next_a.commit), "commit on an exchange clock");
-      if (!in_window && outputs_a() !== outputs_last && done_a !== 1'b1)
+      if (!in_window && outputs_a() !== outputs_last && done_a !== 1'b1 && load_last !== 1'b1)
         fail($sformatf(
              "outputs changed outside a decision after %0d decisions: %h to %h",
              decisions,
@@ -1613,6 +1640,144 @@ module tb_health;
     end
   endtask
 
+  // a result as a primary would send it, with every live invariant kept
+  function automatic expect_t random_result();
+    expect_t value;
+    chan_state_e [NumChan-1:0] states;
+    int voters;
+    value = '0;
+    voters = 0;
+    for (int c = 0; c < NumChan; c++) begin
+      states[c] = chan_state_e'($urandom_range(1, 5));
+      value.health.voting[c] = votes(states[c]);
+      if (votes(states[c])) voters++;
+      if (states[c] == CH_PROBATION) value.probation[c] = 5'($urandom_range(0, ProbationCycles));
+      if (states[c] == CH_SUSPECT) value.persist[c] = 8'($urandom_range(1, 255));
+    end
+    value.health.state = states;
+    value.health.mode = mode_of(voters);
+    value.health.startup = voters == 0;
+    value.health.trip_no_voter = voters == 0;
+    if (voters == 1) value.remaining = ($urandom_range(0, 3) == 0) ? 32'd0 : $urandom;
+    value.health.trip_degraded = (voters == 1) && (value.remaining == '0);
+    value.health.trip_hash_split = $urandom_range(0, 3) == 0;
+    return value;
+  endfunction
+
+  // Drive a live load on the next clock, with a decide strobe if x has one. The load must show
+  // on next_o in both copies on its own clock and in the live registers on the next, copy B
+  // complemented.
+  task automatic live_load(input expect_t loaded, input health_in_t x, input string what);
+    @(negedge clk);
+    #1;
+    in = x;
+    in.load = 1'b1;
+    in.load_result = loaded;
+    #1;
+    check(next_a.result === loaded && next_a.commit === 1'b1 && next_a.exchange === 1'b0,
+          $sformatf("%s: next state %h, expected %h", what, next_a.result, loaded));
+    @(negedge clk);
+    #1;
+    in = '0;
+    check(outputs_a() === loaded, $sformatf("%s: outputs %h, expected %h", what, outputs_a(),
+                                            loaded));
+    check(u_health_a.live_q === loaded && u_health_b.live_q === ~loaded, $sformatf(
+          "%s: stored live registers %h and %h", what, u_health_a.live_q, u_health_b.live_q));
+    live_loads++;
+  endtask
+
+  // Loads alone, with a decide strobe, on the commit clock of a decision and between its
+  // strobe and its commit, each followed by a decision from the live state.
+  task automatic load_cases();
+    expect_t loaded;
+    expect_t next;
+    health_in_t x;
+
+    bring_up();
+
+    // alone, then a decision from the loaded state; the load writes no record
+    for (int n = 0; n < LoadRounds; n++) begin
+      loaded = random_result();
+      live_load(loaded, '0, $sformatf("load %0d alone", n));
+      model = loaded;
+      repeat (EventWindow) @(negedge clk);
+      compare_events();
+      decide(random_in(40));
+    end
+
+    // with a decide strobe, the decision starts from the loaded state
+    for (int n = 0; n < LoadRounds; n++) begin
+      loaded = random_result();
+      x = random_in(60);
+      x.decide = 1'b1;
+      model_decide(state_of(loaded), x, live_cfg(), 1'b1, next);
+      live_load(loaded, x, $sformatf("load %0d with a decide strobe", n));
+      @(negedge clk);
+      #1;
+      check(u_health_a.commit === 1'b1 && outputs_a() === loaded, $sformatf(
+            "load %0d with a decide strobe: not held until the commit", n));
+      @(negedge clk);
+      #1;
+      check(done_a === 1'b1 && outputs_a() === next, $sformatf(
+            "load %0d with a decide strobe: outputs %h, expected %h", n, outputs_a(), next));
+      model = next;
+      decisions++;
+      repeat (EventWindow) @(negedge clk);
+      compare_events();
+    end
+
+    // on the commit clock the load wins, and the records of the decision still go out
+    for (int n = 0; n < LoadRounds; n++) begin
+      loaded = random_result();
+      x = random_in(60);
+      model_decide(state_of(model), x, live_cfg(), 1'b1, next);
+      @(negedge clk);
+      #1;
+      in = x;
+      in.decide = 1'b1;
+      @(negedge clk);
+      #1;
+      in = '0;
+      check(u_health_a.commit === 1'b0, "commit a clock early");
+      live_load(loaded, '0, $sformatf("load %0d on a commit", n));
+      check(done_a === 1'b1, $sformatf("load %0d on a commit: not on the commit clock", n));
+      model = loaded;
+      decisions++;
+      repeat (EventWindow) @(negedge clk);
+      compare_events();
+      decide(random_in(40));
+    end
+
+    // between the strobe and the commit, the decision commits over the load
+    for (int n = 0; n < LoadRounds / 4; n++) begin
+      loaded = random_result();
+      x = random_in(60);
+      model_decide(state_of(model), x, live_cfg(), 1'b1, next);
+      @(negedge clk);
+      #1;
+      in = x;
+      in.decide = 1'b1;
+      live_load(loaded, '0, $sformatf("load %0d before a commit", n));
+      @(negedge clk);
+      #1;
+      check(done_a === 1'b1 && outputs_a() === next, $sformatf(
+            "load %0d before a commit: outputs %h, expected %h", n, outputs_a(), next));
+      model = next;
+      decisions++;
+      repeat (EventWindow) @(negedge clk);
+      compare_events();
+    end
+
+    // through the test port while a self-test runs, restored at its end
+    for (int n = 0; n < LoadRounds; n++) begin
+      health_state_t st;
+      st = random_state();
+      if (n % 2 == 0) st.state = '0;
+      test_decide(st, random_in(300), random_cfg(), 1'b1, random_result());
+      decide(random_in(40));
+    end
+  endtask
+
   initial begin
     seed = Seed;
     if ($value$plusargs("seed=%d", plus_seed)) seed = seed + plus_seed;
@@ -1626,6 +1791,8 @@ module tb_health;
     restores = 0;
     pairs = 0;
     stop_offsets = 0;
+    live_loads = 0;
+    test_loads = 0;
     test_history = '0;
     events_seen = 0;
     for (int r = 0; r < NumRules; r++) rule_hits[r] = 0;
@@ -1649,6 +1816,7 @@ module tb_health;
     directed();
     stop_everywhere();
     random_phase();
+    load_cases();
 
     for (int r = 0; r < NumRules; r++) begin
       if (rule_hits[r] == 0) fail($sformatf("rule %0d never exercised", r));
@@ -1656,6 +1824,8 @@ module tb_health;
     check(live_start_tests >= 8, "no test decision started from the live state");
     check(stop_offsets == 3 * JobSteps, "a job length was not tried");
     check(pairs > 0, "no exchange pair was run");
+    check(live_loads == 3 * LoadRounds + LoadRounds / 4, "a live load case was skipped");
+    check(test_loads == LoadRounds, "a test load was skipped");
     $display("decisions %0d, test decisions %0d, restores %0d, pairs %0d, events %0d, checks %0d, errors %0d",
              decisions, test_decisions, restores, pairs, events_seen, checks, errors);
     if (errors == 0) $display("TEST PASSED");
