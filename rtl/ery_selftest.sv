@@ -259,7 +259,9 @@ module ery_selftest
 
   // Test ports of both copies. The copies OR a pattern into their live inputs, so every
   // pattern port is held at zero outside a test of its unit. The health test enable also
-  // covers the exchange clocks and the held clock of a pair, which carry no pattern.
+  // covers the exchange clocks and the held clock of a pair, which carry no pattern. A load
+  // goes with the decide strobe, so that a row from the live state starts its decision from
+  // the loaded state.
   assign health_step = (state_q == ST_STEP) && health_q;
   assign exchange_state = (state_q == ST_OPEN) || ((state_q == ST_PAIR) && !pair_hold) ||
       (state_q == ST_CLOSE);
@@ -271,6 +273,7 @@ module ery_selftest
     health_test_xchg_o      = health_q && exchange_state;
     health_test_in_o        = health_step ? table_health_in : '0;
     health_test_in_o.decide = decide && health_q;
+    health_test_in_o.load   = decide && health_q && table_health_in.load;
     health_test_cfg_o       = health_step ? table_health_cfg : '0;
     health_test_state_o     = health_step ? table_health_state : '0;
   end
@@ -343,6 +346,7 @@ module ery_selftest
   `ERY_ASSERT(HealthStateIdle_A, !health_test_en_o |-> (health_test_state_o == '0), clk_i, rst_ni)
   `ERY_ASSERT(ExchangeInTest_A, health_test_xchg_o |-> health_test_en_o, clk_i, rst_ni)
   `ERY_ASSERT(NoDecideOnExchange_A, health_test_xchg_o |-> !health_test_in_o.decide, clk_i, rst_ni)
+  `ERY_ASSERT(LoadWithDecide_A, health_test_in_o.load |-> health_test_in_o.decide, clk_i, rst_ni)
   `ERY_ASSERT(JobOpensWithExchange_A, health_test_en_o && !health_tail_q |-> health_test_xchg_o,
               clk_i, rst_ni)
   `ERY_ASSERT(JobClosesWithExchange_A,

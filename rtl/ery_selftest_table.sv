@@ -25,1559 +25,1560 @@ module ery_selftest_table
     case (index_i)
       8'd0: begin
         vote_o         = vote_in_t'(176'h000000008ffc03fc03c3c3c3c333333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16920000000050000000000000000);
         health_xchg_o  = 1'b1;
       end
       8'd1: begin
         vote_o         = vote_in_t'(176'h00000000e1fe01fe01e1e1e1e19999999955555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_in_o    = health_in_t'(203'h5965508000000000000000000003003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16920000000037800000000000000);
+        health_state_o = health_state_t'(113'h169200000000f5000000000000000);
       end
       8'd2: begin
         vote_o         = vote_in_t'(176'h00000000d8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c1c1e000000);
+        health_in_o    = health_in_t'(203'h532e90000001f800000000000003003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da0000000100000000000000000);
+        health_state_o = health_state_t'(113'h16920000000037800000000000000);
       end
       8'd3: begin
         vote_o         = vote_in_t'(176'h00000000847f807f807878787a6666666555555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c381e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da00000000921ce000000000000);
-      end
-      8'd4: begin
-        vote_o         = vote_in_t'(176'h00000000dc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c1c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da000000002439c000000000000);
-      end
-      8'd5: begin
-        vote_o         = vote_in_t'(176'h00000000ec1fe01fe21e1e1e1d9999999955555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c0c1e000001);
+        health_in_o    = health_in_t'(203'h63552e4fc135df9d8a5f889f558b003003003003c0c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h16da0000000007420000000000000);
       end
+      8'd4: begin
+        vote_o         = vote_in_t'(176'h00000000dc3fc03fc03c3c3c3f33333332aaaaaaa9f0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h02000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
+      end
+      8'd5: begin
+        vote_o         = vote_in_t'(176'h00000000ec1fe01fe21e1e1e1d9999999955555555ec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3cb4000001);
+        health_cfg_o   = health_cfg_t'(44'h01000003e80);
+        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
+      end
       8'd6: begin
         vote_o         = vote_in_t'(176'h000000009c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400aa000000000000000000000);
+        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
         health_xchg_o  = 1'b1;
       end
       8'd7: begin
         vote_o         = vote_in_t'(176'h00000000f007f807fb878787866666666555555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
-      end
-      8'd8: begin
-        vote_o         = vote_in_t'(176'h00000000b803fc03ffc3c3c3c333333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h051400ae000400000000000000000);
-      end
-      8'd9: begin
-        vote_o         = vote_in_t'(176'h00000000b201fe01fde1e1e1e19999999955555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+        health_in_o    = health_in_t'(203'h6e03fc7b5dc7dca132018b0d26fb003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'h04000003e80);
         health_state_o = health_state_t'(113'h051400ac000600000000000000000);
       end
-      8'd10: begin
-        vote_o         = vote_in_t'(176'h000000008700ff00fcf0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'h40000003e80);
-        health_state_o = health_state_t'(113'h051400d4007e00000000000000000);
+      8'd8: begin
+        vote_o         = vote_in_t'(176'h00000000b803fc03ffc3c3c3c333333332aaaaaaabf0);
+        health_in_o    = health_in_t'(203'h42c0df49c287334224baab6b666b003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'h20000003e80);
+        health_state_o = health_state_t'(113'h05140094003e00000000000000000);
       end
-      8'd11: begin
-        vote_o         = vote_in_t'(176'h00000000a7807f807c7878787a6666666555555557ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514005400fe00000000000000000);
-      end
-      8'd12: begin
-        vote_o         = vote_in_t'(176'h00000000a7c03fc03c3c3c3c3f33333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
+      8'd9: begin
+        vote_o         = vote_in_t'(176'h00000000b201fe01fde1e1e1e19999999955555555ec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3cb4000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015601fc00000000000000000);
+        health_xchg_o  = 1'b1;
       end
-      8'd13: begin
-        vote_o         = vote_in_t'(176'h00000000d3e01fe01e1e1e1e1d9999999955555557ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+      8'd10: begin
+        vote_o         = vote_in_t'(176'h000000008700ff00fcf0f0f0f0ccccccceaaaaaaa9f0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
         health_xchg_o  = 1'b1;
       end
-      8'd14: begin
-        vote_o         = vote_in_t'(176'h00000000f3f00ff00f0f0f0f0cccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000001);
+      8'd11: begin
+        vote_o         = vote_in_t'(176'h00000000a7807f807c7878787a6666666555555557ec);
+        health_in_o    = health_in_t'(203'h525a7a4e18c692ef7ccf938550fb003003003003c3cb4000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
+      end
+      8'd12: begin
+        vote_o         = vote_in_t'(176'h00000000a7c03fc03c3c3c3c3f33333332aaaaaaabf0);
+        health_in_o    = health_in_t'(203'h6925d80c00000000000000000003003003003003c3cb4000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
+      end
+      8'd13: begin
+        vote_o         = vote_in_t'(176'h00000000d3e01fe01e1e1e1e1d9999999955555557ec);
+        health_in_o    = health_in_t'(203'h517c382b11081e4b469eb1828d4b003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0db20000000000000000000220000);
+      end
+      8'd14: begin
+        vote_o         = vote_in_t'(176'h00000000f3f00ff00f0f0f0f0cccccccceaaaaaaa9f0);
+        health_in_o    = health_in_t'(203'h598d0800000000000005f6f3a08b003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000000400000);
       end
       8'd15: begin
         vote_o         = vote_in_t'(176'h000000009ff807f807878787866666666555555555ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3cb4000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0514015401fe00000000000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c0000000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0d960000000000000000000420000);
       end
       8'd16: begin
         vote_o         = vote_in_t'(176'h00000000bf7bdef7bfbdef7bdfdef7bdedef7bdef7e8);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000001000000);
+        health_state_o = health_state_t'(113'h0d960000000000000000004000000);
       end
       8'd17: begin
         vote_o         = vote_in_t'(176'h00000000e3bdef7bdfdef7bdedef7bdef6f7bdef79e4);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
+        health_in_o    = health_in_t'(203'h5526d8002003f800000000000003003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000001020000);
+        health_state_o = health_state_t'(113'h0d960000000000000000004020000);
       end
       8'd18: begin
         vote_o         = vote_in_t'(176'h0000000093def7bdedef7bdef6f7bdef7b7bdef7bfe8);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_in_o    = health_in_t'(203'h6b4c883000000001f8032d20f973003003003003c0000000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000000000010000000);
+        health_state_o = health_state_t'(113'h05b60000000000000010000020000);
       end
       8'd19: begin
         vote_o         = vote_in_t'(176'h00000000ddef7bdef6f7bdef7b7bdef7bfbdef7bdfe4);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000008000000000);
-      end
-      8'd20: begin
-        vote_o         = vote_in_t'(176'h000000008af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_in_o    = health_in_t'(203'h7ad7df6d48507bccbf184ee728d3003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h0d960000000000000400000020000);
       end
+      8'd20: begin
+        vote_o         = vote_in_t'(176'h000000008af7bdef7b7bdef7bfbdef7bdfdef7bdede8);
+        health_in_o    = health_in_t'(203'h5935900000400000000000000003003003003003c0000000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0cb60000000000000800000000000);
+      end
       8'd21: begin
         vote_o         = vote_in_t'(176'h000000009ffffffffffffffffffffffffffffffffde0);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h0cb60000000000000800000020000);
-      end
-      8'd22: begin
-        vote_o         = vote_in_t'(176'h0000000083fffffffffffffffffffffffffffffffff4);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c0000000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h05b60000000000001000000000000);
       end
+      8'd22: begin
+        vote_o         = vote_in_t'(176'h0000000083fffffffffffffffffffffffffffffffff4);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h15a20000000000000000000018057);
+        health_xchg_o  = 1'b1;
+      end
       8'd23: begin
         vote_o         = vote_in_t'(176'h00000000e3fffffffffffffffffffffffffffffffff8);
-        health_in_o    = health_in_t'(95'h3003003003003c0000000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h05b60000000000001000000020000);
-      end
-      8'd24: begin
-        vote_o         = vote_in_t'(176'h00000000a7fffffffffffffffffffffffffffffffdfc);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h15a20000000000000000000010027);
       end
-      8'd25: begin
-        vote_o         = vote_in_t'(176'h00000000d3fffffffffffffffffffffffc00000001c8);
-        health_in_o    = health_in_t'(95'h2264dabacece9c353e018e01);
+      8'd24: begin
+        vote_o         = vote_in_t'(176'h00000000a7fffffffffffffffffffffffffffffffdfc);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002264dabacece9c353e018e01);
         health_cfg_o   = health_cfg_t'(44'h00aae7771bc);
         health_state_o = health_state_t'(113'h00003e7efe06d635bcee8fb2833f5);
       end
-      8'd26: begin
-        vote_o         = vote_in_t'(176'h00000000ef6db6db6db6db6db6db6db6d800000003cc);
-        health_in_o    = health_in_t'(95'h210a102d22ac3c9c6da86c08);
+      8'd25: begin
+        vote_o         = vote_in_t'(176'h00000000d3fffffffffffffffffffffffc00000001c8);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000210a102d22ac3c9c6da86c08);
         health_cfg_o   = health_cfg_t'(44'hdde807912cb);
         health_state_o = health_state_t'(113'h0001fc003f94c7c060000010088f5);
       end
-      8'd27: begin
-        vote_o         = vote_in_t'(176'h00000000a5b6db6db6db6db6db6db6db6c00000001cc);
-        health_in_o    = health_in_t'(95'h2e0a05b13d0408345e006801);
+      8'd26: begin
+        vote_o         = vote_in_t'(176'h00000000ef6db6db6db6db6db6db6db6d800000003cc);
+        health_in_o    = health_in_t'(203'h49ab58000e000000007800000002e0a05b13d0408345e006801);
         health_cfg_o   = health_cfg_t'(44'h01978cba700);
         health_state_o = health_state_t'(113'h0001fe1efffe8639c000000041207);
       end
-      8'd28: begin
-        vote_o         = vote_in_t'(176'h000000008adb6db6db6db6db6db6db6db400000003cc);
-        health_in_o    = health_in_t'(95'h20a25be223c17438113c4c31);
+      8'd27: begin
+        vote_o         = vote_in_t'(176'h00000000a5b6db6db6db6db6db6db6db6c00000001cc);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000020a25be223c17438113c4c31);
         health_cfg_o   = health_cfg_t'(44'h114f5cb3b52);
         health_state_o = health_state_t'(113'h0001fcfe040307b9e008000010182);
       end
-      8'd29: begin
-        vote_o         = vote_in_t'(176'h00000000cffffffffffffffffffffffffd5555555424);
-        health_in_o    = health_in_t'(95'h2200f3a28103343d1e019800);
+      8'd28: begin
+        vote_o         = vote_in_t'(176'h000000008adb6db6db6db6db6db6db6db400000003cc);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002200f3a28103343d1e019800);
         health_cfg_o   = health_cfg_t'(44'hcea249da4b1);
         health_state_o = health_state_t'(113'h000003ff3404b81dc001000003c1f);
       end
-      8'd30: begin
-        vote_o         = vote_in_t'(176'h000000009bfffffffffffffffc00000003ffffffffa8);
-        health_in_o    = health_in_t'(95'h1802913702b0411d1c01c001);
+      8'd29: begin
+        vote_o         = vote_in_t'(176'h00000000cffffffffffffffffffffffffd5555555424);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000001802913702b0411d1c01c001);
         health_cfg_o   = health_cfg_t'(44'h02a6da73506);
         health_state_o = health_state_t'(113'h00010406af3ce715e000000023a7f);
       end
-      8'd31: begin
-        vote_o         = vote_in_t'(176'h00000000b76db6db6db6db6db400000002db6db6dbac);
-        health_in_o    = health_in_t'(95'h3a8f3b78ca0030300e804c00);
+      8'd30: begin
+        vote_o         = vote_in_t'(176'h000000009bfffffffffffffffc00000003ffffffffa8);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003a8f3b78ca0030300e804c00);
         health_cfg_o   = health_cfg_t'(44'h2cfdfcf3dc8);
         health_state_o = health_state_t'(113'h00000006023f06b98000000081007);
       end
-      8'd32: begin
-        vote_o         = vote_in_t'(176'h0000000099b6db6db6db6db6d8000000036db6db6fac);
-        health_in_o    = health_in_t'(95'h22664728082cfc748e224002);
+      8'd31: begin
+        vote_o         = vote_in_t'(176'h00000000b76db6db6db6db6db400000002db6db6dbac);
+        health_in_o    = health_in_t'(203'h4a6f1080000007f00000000000022664728082cfc748e224002);
         health_cfg_o   = health_cfg_t'(44'h043dbfa2a76);
         health_state_o = health_state_t'(113'h000116f60efec6b9c00000004203e);
       end
-      8'd33: begin
-        vote_o         = vote_in_t'(176'h00000000dedb6db6db6db6db6c00000001b6db6db7ac);
-        health_in_o    = health_in_t'(95'h345307a7822cb02436045800);
+      8'd32: begin
+        vote_o         = vote_in_t'(176'h0000000099b6db6db6db6db6d8000000036db6db6fac);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000345307a7822cb02436045800);
         health_cfg_o   = health_cfg_t'(44'hff8672b85d7);
         health_state_o = health_state_t'(113'h000006fe3ffec735bfffffffee87f);
       end
-      8'd34: begin
-        vote_o         = vote_in_t'(176'h00000000affffffffffffffffeaaaaaaabfffffffe44);
-        health_in_o    = health_in_t'(95'h30920322facd242025004800);
+      8'd33: begin
+        vote_o         = vote_in_t'(176'h00000000dedb6db6db6db6db6c00000001b6db6db7ac);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000030920322facd242025004800);
         health_cfg_o   = health_cfg_t'(44'h00fa1b3df19);
         health_state_o = health_state_t'(113'h0001fe7ffc3ef741800080000a2fe);
       end
-      8'd35: begin
-        vote_o         = vote_in_t'(176'h00000000a3fffffffc00000003ffffffffffffffff68);
-        health_in_o    = health_in_t'(95'h0020c02413923c2c1d507c01);
+      8'd34: begin
+        vote_o         = vote_in_t'(176'h00000000affffffffffffffffeaaaaaaabfffffffe44);
+        health_in_o    = health_in_t'(203'h55b60800cb0ff8000005bcfe9988020c02413923c2c1d507c01);
         health_cfg_o   = health_cfg_t'(44'h01930023e7d);
         health_state_o = health_state_t'(113'h0000821e06045731de0d76a8445da);
       end
-      8'd36: begin
-        vote_o         = vote_in_t'(176'h00000000db6db6db6c00000001b6db6db6db6db6db6c);
-        health_in_o    = health_in_t'(95'h263a383006d28c1404086c00);
+      8'd35: begin
+        vote_o         = vote_in_t'(176'h00000000a3fffffffc00000003ffffffffffffffff68);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000263a383006d28c1404086c00);
         health_cfg_o   = health_cfg_t'(44'h0115ef524e4);
         health_state_o = health_state_t'(113'h00000436fe1ed135a0040000126b9);
       end
-      8'd37: begin
-        vote_o         = vote_in_t'(176'h000000009db6db6db400000002db6db6db6db6db6d6c);
-        health_in_o    = health_in_t'(95'h205209e243c4c43e06003400);
+      8'd36: begin
+        vote_o         = vote_in_t'(176'h00000000db6db6db6c00000001b6db6db6db6db6db6c);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000205209e243c4c43e06003400);
         health_cfg_o   = health_cfg_t'(44'h0558de09da0);
         health_state_o = health_state_t'(113'h000003fc0e0507a44aed9c900731f);
       end
-      8'd38: begin
-        vote_o         = vote_in_t'(176'h00000000f6db6db6d8000000036db6db6db6db6db76c);
-        health_in_o    = health_in_t'(95'h32ca06686ed638341e11a401);
+      8'd37: begin
+        vote_o         = vote_in_t'(176'h000000009db6db6db400000002db6db6db6db6db6d6c);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000032ca06686ed638341e11a401);
         health_cfg_o   = health_cfg_t'(44'h02c97ab8e8a);
         health_state_o = health_state_t'(113'h00003e0e0004c3ba146c49d5a41a4);
       end
-      8'd39: begin
-        vote_o         = vote_in_t'(176'h00000000f7fffffffd55555557fffffffffffffffe84);
-        health_in_o    = health_in_t'(95'h202240220a001c3006119801);
+      8'd38: begin
+        vote_o         = vote_in_t'(176'h00000000f6db6db6d8000000036db6db6db6db6db76c);
+        health_in_o    = health_in_t'(203'h493798000010000000000000000202240220a001c3006119801);
         health_cfg_o   = health_cfg_t'(44'h63b02bdb839);
         health_state_o = health_state_t'(113'h00007e0ffe0216bde770941c82054);
       end
-      8'd40: begin
-        vote_o         = vote_in_t'(176'h000000008800000003fffffffffffffffffffffffee8);
-        health_in_o    = health_in_t'(95'h19674c30540408ac06026c00);
+      8'd39: begin
+        vote_o         = vote_in_t'(176'h00000000f7fffffffd55555557fffffffffffffffe84);
+        health_in_o    = health_in_t'(203'h596950000000000003f8000000019674c30540408ac06026c00);
         health_cfg_o   = health_cfg_t'(44'h02a80c6b79d);
         health_state_o = health_state_t'(113'h0000fe1ee6050535a0000080148ff);
       end
-      8'd41: begin
-        vote_o         = vote_in_t'(176'h00000000cc000000036db6db6db6db6db6db6db6d8ec);
-        health_in_o    = health_in_t'(95'h360b4d20368914141e006400);
+      8'd40: begin
+        vote_o         = vote_in_t'(176'h000000008800000003fffffffffffffffffffffffee8);
+        health_in_o    = health_in_t'(203'h492f98000000000000000000000360b4d20368914141e006400);
         health_cfg_o   = health_cfg_t'(44'he91a3056414);
         health_state_o = health_state_t'(113'h00007e0e0f3ee841e00000003cb01);
       end
-      8'd42: begin
-        vote_o         = vote_in_t'(176'h000000008000000001b6db6db6db6db6db6db6db6cec);
-        health_in_o    = health_in_t'(95'h21272a8c0300182c74086c02);
+      8'd41: begin
+        vote_o         = vote_in_t'(176'h00000000cc000000036db6db6db6db6db6db6db6d8ec);
+        health_in_o    = health_in_t'(203'h51a758800b0008000000000000021272a8c0300182c74086c02);
         health_cfg_o   = health_cfg_t'(44'h059af44be6a);
         health_state_o = health_state_t'(113'h00001e001e0e5689a57e5369b0887);
       end
-      8'd43: begin
-        vote_o         = vote_in_t'(176'h00000000e800000002db6db6db6db6db6db6db6db6ec);
-        health_in_o    = health_in_t'(95'h208021c00a449c089a04e800);
+      8'd42: begin
+        vote_o         = vote_in_t'(176'h000000008000000001b6db6db6db6db6db6db6db6cec);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000208021c00a449c089a04e800);
         health_cfg_o   = health_cfg_t'(44'h02300c00f92);
         health_state_o = health_state_t'(113'h0000000e1e7ec6407e56c3c400003);
       end
-      8'd44: begin
-        vote_o         = vote_in_t'(176'h00000000c6aaaaaaabfffffffffffffffffffffffd04);
-        health_in_o    = health_in_t'(95'h091240612020681d13116400);
+      8'd43: begin
+        vote_o         = vote_in_t'(176'h00000000e800000002db6db6db6db6db6db6db6db6ec);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000091240612020681d13116400);
         health_cfg_o   = health_cfg_t'(44'h1f5de18d064);
         health_state_o = health_state_t'(113'h000006047e0ec7896d865793694f8);
       end
-      8'd45: begin
-        vote_o         = vote_in_t'(176'h000000009ffffffffffffffffffffffffffffffffc10);
-        health_in_o    = health_in_t'(95'h228b8a224721189c16092400);
+      8'd44: begin
+        vote_o         = vote_in_t'(176'h00000000c6aaaaaaabfffffffffffffffffffffffd04);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000228b8a224721189c16092400);
         health_cfg_o   = health_cfg_t'(44'he563c485878);
         health_state_o = health_state_t'(113'h000003fc03fcd73a00000000488f6);
       end
-      8'd46: begin
-        vote_o         = vote_in_t'(176'h00000000e77bdef7bfbdef7bdfdef7bdedef7bdef5f2);
-        health_in_o    = health_in_t'(95'h240884605282683c0d458100);
+      8'd45: begin
+        vote_o         = vote_in_t'(176'h000000009ffffffffffffffffffffffffffffffffc10);
+        health_in_o    = health_in_t'(203'h5945d80000000007f0000000000240884605282683c0d458100);
         health_cfg_o   = health_cfg_t'(44'hc3099fccdb2);
         health_state_o = health_state_t'(113'h000002fffe02d78600866747c02bf);
       end
-      8'd47: begin
-        vote_o         = vote_in_t'(176'h0000000083bdef7bdfdef7bdedef7bdef6f7bdef79f2);
-        health_in_o    = health_in_t'(95'h2047c1090a94003c1c002c01);
+      8'd46: begin
+        vote_o         = vote_in_t'(176'h00000000e77bdef7bfbdef7bdfdef7bdedef7bdef5f2);
+        health_in_o    = health_in_t'(203'h5346d8000003f807f00000000002047c1090a94003c1c002c01);
         health_cfg_o   = health_cfg_t'(44'h3509575f11c);
         health_state_o = health_state_t'(113'h00000e001e1ed7b53507bb00c209d);
       end
-      8'd48: begin
-        vote_o         = vote_in_t'(176'h00000000cbdef7bdedef7bdef6f7bdef7b7bdef7bff2);
-        health_in_o    = health_in_t'(95'h3202886a43c5683c04030c01);
+      8'd47: begin
+        vote_o         = vote_in_t'(176'h0000000083bdef7bdfdef7bdedef7bdef6f7bdef79f2);
+        health_in_o    = health_in_t'(203'h5629727cea7d3599eebb0d55a803202886a43c5683c04030c01);
         health_cfg_o   = health_cfg_t'(44'h023f93f3415);
         health_state_o = health_state_t'(113'h0000fe02063ec19a0000000040f27);
       end
-      8'd49: begin
-        vote_o         = vote_in_t'(176'h00000000edef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
-        health_in_o    = health_in_t'(95'h261ab125c28020282921c803);
+      8'd48: begin
+        vote_o         = vote_in_t'(176'h00000000cbdef7bdedef7bdef6f7bdef7b7bdef7bff2);
+        health_in_o    = health_in_t'(203'h4b6650000000000000000000000261ab125c28020282921c803);
         health_cfg_o   = health_cfg_t'(44'h02c9b153d2e);
         health_state_o = health_state_t'(113'h000003fddc0506a54000000801301);
       end
-      8'd50: begin
-        vote_o         = vote_in_t'(176'h00000000a6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
-        health_in_o    = health_in_t'(95'h300782744210383e1c200c00);
+      8'd49: begin
+        vote_o         = vote_in_t'(176'h00000000edef7bdef6f7bdef7b7bdef7bfbdef7bdff2);
+        health_in_o    = health_in_t'(203'h56f527614e6338c9ea108a4d524b00782744210383e1c200c00);
         health_cfg_o   = health_cfg_t'(44'h03fe13c00da);
         health_state_o = health_state_t'(113'h00000e027e7ea61da004000004afa);
       end
-      8'd51: begin
-        vote_o         = vote_in_t'(176'h00000000a7fffffffffffffffffffffffffffffffdf1);
-        health_in_o    = health_in_t'(95'h2001336006610c3005224801);
+      8'd50: begin
+        vote_o         = vote_in_t'(176'h00000000a6f7bdef7b7bdef7bfbdef7bdfdef7bdedf2);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002001336006610c3005224801);
         health_cfg_o   = health_cfg_t'(44'ha04153a9ab1);
         health_state_o = health_state_t'(113'h000001fffc2ee83c4fe8ca7180102);
       end
-      8'd52: begin
-        vote_o         = vote_in_t'(176'h0000000023fc03fc03c3c3c3c333333332aaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h380619c9102938201e091040);
+      8'd51: begin
+        vote_o         = vote_in_t'(176'h00000000a7fffffffffffffffffffffffffffffffdf1);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000380619c9102938201e091040);
         health_cfg_o   = health_cfg_t'(44'h00bce50b0fd);
         health_state_o = health_state_t'(113'h00000002041ef70d3449dcdbc08fe);
       end
-      8'd53: begin
-        vote_o         = vote_in_t'(176'h00000000707f807f807878787a6666666555555557f0);
-        health_in_o    = health_in_t'(95'h208a0d218601a4383601d801);
+      8'd52: begin
+        vote_o         = vote_in_t'(176'h0000000023fc03fc03c3c3c3c333333332aaaaaaa9f0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000208a0d218601a4383601d801);
         health_cfg_o   = health_cfg_t'(44'h335349403b4);
         health_state_o = health_state_t'(113'h00016601dc1ee7bccf974964f5003);
       end
-      8'd54: begin
-        vote_o         = vote_in_t'(176'h55555555fbfffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h04c4026e0b08202ca3005401);
+      8'd53: begin
+        vote_o         = vote_in_t'(176'h00000000707f807f807878787a6666666555555557f0);
+        health_in_o    = health_in_t'(203'h4a47e0000000007ff000000000004c4026e0b08202ca3005401);
         health_cfg_o   = health_cfg_t'(44'he84fedb7fd4);
         health_state_o = health_state_t'(113'h0001fc3f906ee7bdc000ec0f3e4a1);
       end
-      8'd55: begin
-        vote_o         = vote_in_t'(176'haaaaaaaa83fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h252a90600a047412c64cc023);
+      8'd54: begin
+        vote_o         = vote_in_t'(176'h55555555fbfffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h4b46d8000000000010000000000252a90600a047412c64cc023);
         health_cfg_o   = health_cfg_t'(44'h85fe27fc263);
         health_state_o = health_state_t'(113'h0000040e0206f680dffffffffa077);
       end
-      8'd56: begin
-        vote_o         = vote_in_t'(176'hffffffffd7fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h312a58099a0da8341e006401);
+      8'd55: begin
+        vote_o         = vote_in_t'(176'haaaaaaaa83fffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h75c6fb65c0255fb486a6211e4d3b12a58099a0da8341e006401);
         health_cfg_o   = health_cfg_t'(44'h07a76b6e3b3);
         health_state_o = health_state_t'(113'h0000043e0204f83180000004101f4);
       end
-      8'd57: begin
-        vote_o         = vote_in_t'(176'h0000ffff9ffffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
+      8'd56: begin
+        vote_o         = vote_in_t'(176'hffffffffd7fffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'had000003e80);
         health_state_o = health_state_t'(113'h04943e2a9f5600000000000000000);
         health_xchg_o  = 1'b1;
       end
-      8'd58: begin
-        vote_o         = vote_in_t'(176'hffff0000f3fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
+      8'd57: begin
+        vote_o         = vote_in_t'(176'h0000ffff9ffffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h7b46cab85d80afad677ac2b6e22b003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'hac000003e80);
         health_state_o = health_state_t'(113'h0494020dc55800000000000000000);
       end
-      8'd59: begin
-        vote_o         = vote_in_t'(176'h33333333affffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000000);
+      8'd58: begin
+        vote_o         = vote_in_t'(176'hffff0000f3fffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000000);
         health_cfg_o   = health_cfg_t'(44'hb0000003e80);
         health_state_o = health_state_t'(113'h04950e8efb6200000000000000000);
       end
-      8'd60: begin
-        vote_o         = vote_in_t'(176'hcccccccce3fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
+      8'd59: begin
+        vote_o         = vote_in_t'(176'h33333333affffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'he8000003e80);
         health_state_o = health_state_t'(113'h04952b9fc9d600000000000000000);
       end
+      8'd60: begin
+        vote_o         = vote_in_t'(176'hcccccccce3fffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000000);
+        health_cfg_o   = health_cfg_t'(44'h0f000003e80);
+        health_state_o = health_state_t'(113'h0494fa1b7e0c00000000000000000);
+      end
       8'd61: begin
         vote_o         = vote_in_t'(176'h0f0f0f0feffffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000000);
-        health_cfg_o   = health_cfg_t'(44'hd6000003e80);
-        health_state_o = health_state_t'(113'h049533f8578a00000000000000000);
-        health_xchg_o  = 1'b1;
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000000);
+        health_cfg_o   = health_cfg_t'(44'hc6000003e80);
+        health_state_o = health_state_t'(113'h04942ef731aa00000000000000000);
       end
       8'd62: begin
         vote_o         = vote_in_t'(176'hf0f0f0f0e3fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'hc6000003e80);
         health_state_o = health_state_t'(113'h0495b9eca30a00000000000000000);
       end
       8'd63: begin
         vote_o         = vote_in_t'(176'h00ff00ffa7fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
-        health_cfg_o   = health_cfg_t'(44'h86000003e80);
-        health_state_o = health_state_t'(113'h049401397d8a00000000000000000);
+        health_in_o    = health_in_t'(203'h6a4d903000000018380000000003003003003003c3c3c000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h0494acb3390400000000000000000);
       end
       8'd64: begin
         vote_o         = vote_in_t'(176'hff00ff00cbfffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
-        health_cfg_o   = health_cfg_t'(44'h25000003e80);
-        health_state_o = health_state_t'(113'h04a322f6476400000000000000000);
-        health_xchg_o  = 1'b1;
-      end
-      8'd65: begin
-        vote_o         = vote_in_t'(176'h55555555fffffffffffffffffffffffffffffffffdec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000000);
         health_cfg_o   = health_cfg_t'(44'h24000003e80);
         health_state_o = health_state_t'(113'h04a3b39849ea00000000000000000);
       end
+      8'd65: begin
+        vote_o         = vote_in_t'(176'h55555555fffffffffffffffffffffffffffffffffdec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000001);
+        health_cfg_o   = health_cfg_t'(44'hfb000003e80);
+        health_state_o = health_state_t'(113'h04a34bedf03400000000000000000);
+        health_xchg_o  = 1'b1;
+      end
       8'd66: begin
         vote_o         = vote_in_t'(176'haaaaaaaa9ffffffffffffffffffffffffffffffffdec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000001);
         health_cfg_o   = health_cfg_t'(44'hf9000003e80);
         health_state_o = health_state_t'(113'h04a24c89f47a00000000000000000);
       end
       8'd67: begin
         vote_o         = vote_in_t'(176'hffffffffd7fffffffffffffffffffffffffffffffdec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
-        health_cfg_o   = health_cfg_t'(44'hd5000003e80);
-        health_state_o = health_state_t'(113'h04a260a9b83c00000000000000000);
+        health_in_o    = health_in_t'(203'h4b960800006000000001bb87184b003003003003c3c5a000001);
+        health_cfg_o   = health_cfg_t'(44'h91000003e80);
+        health_state_o = health_state_t'(113'h04a2547f294400000000000000000);
       end
       8'd68: begin
         vote_o         = vote_in_t'(176'h0000ffffc3ffffffffffffffffffffffffffffffffec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000001);
+        health_cfg_o   = health_cfg_t'(44'hd5000003e80);
+        health_state_o = health_state_t'(113'h04a260a9b83c00000000000000000);
+      end
+      8'd69: begin
+        vote_o         = vote_in_t'(176'hffff0000ffffffffffffffffffffffffffffffffffec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000000);
         health_cfg_o   = health_cfg_t'(44'hde000003e80);
         health_state_o = health_state_t'(113'h04a381b53ac000000000000000000);
         health_xchg_o  = 1'b1;
       end
-      8'd69: begin
-        vote_o         = vote_in_t'(176'hffff0000ffffffffffffffffffffffffffffffffffec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
+      8'd70: begin
+        vote_o         = vote_in_t'(176'h33333333f7ffffffffffffffffffffffffffffffffec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000001);
         health_cfg_o   = health_cfg_t'(44'h9e000003e80);
         health_state_o = health_state_t'(113'h04a2c769bab800000000000000000);
       end
-      8'd70: begin
-        vote_o         = vote_in_t'(176'h33333333f7ffffffffffffffffffffffffffffffffec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e400001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04a20001fc0000000000000000000);
-      end
       8'd71: begin
         vote_o         = vote_in_t'(176'hccccccccc7ffffffffffffffffffffffffffffffffec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
-        health_cfg_o   = health_cfg_t'(44'h42000003e80);
-        health_state_o = health_state_t'(113'h0513ec8422d200000000000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000000);
+        health_cfg_o   = health_cfg_t'(44'h5f000003e80);
+        health_state_o = health_state_t'(113'h04a26a09bca000000000000000000);
       end
       8'd72: begin
         vote_o         = vote_in_t'(176'h0f0f0f0f8ffffffffffffffffffffffffffffffffdec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c96000001);
-        health_cfg_o   = health_cfg_t'(44'h68000003e80);
-        health_state_o = health_state_t'(113'h051250bf33ac00000000000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e400001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h04a20001fc0000000000000000000);
       end
       8'd73: begin
         vote_o         = vote_in_t'(176'hf0f0f0f093ffffffffffffffffffffffffffffffffec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e800000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051201fe000000000000000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c96000000);
+        health_cfg_o   = health_cfg_t'(44'h42000003e80);
+        health_state_o = health_state_t'(113'h0513ec8422d200000000000000000);
       end
       8'd74: begin
         vote_o         = vote_in_t'(176'h00ff00ffb7ffffffffffffffffffffffffffffffffec);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e800000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051201fc000000000000000000000);
+        health_in_o    = health_in_t'(203'h6a5190a00000001bf80000000003003003003003c3c96000001);
+        health_cfg_o   = health_cfg_t'(44'h68000003e80);
+        health_state_o = health_state_t'(113'h051250bf33ac00000000000000000);
       end
       8'd75: begin
         vote_o         = vote_in_t'(176'hff00ff00e7ffffffffffffffffffffffffffffffffec);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
-        health_cfg_o   = health_cfg_t'(44'ha9000003e80);
-        health_state_o = health_state_t'(113'h08934fd1fe0800000000000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c96000001);
+        health_cfg_o   = health_cfg_t'(44'h10000003e80);
+        health_state_o = health_state_t'(113'h0512ba9e3d7c00000000000000000);
       end
       8'd76: begin
         vote_o         = vote_in_t'(176'h0000000193fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
-        health_cfg_o   = health_cfg_t'(44'h10000003e80);
-        health_state_o = health_state_t'(113'h089222bf91be00000000000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e800000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051201fe000000000000000000000);
       end
       8'd77: begin
         vote_o         = vote_in_t'(176'hfffffffeb3fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e800000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051201fc000000000000000000000);
+      end
+      8'd78: begin
+        vote_o         = vote_in_t'(176'h00000008f7fffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e800000);
+        health_cfg_o   = health_cfg_t'(44'h05000003e80);
+        health_state_o = health_state_t'(113'h05120008000000000000000000000);
+      end
+      8'd79: begin
+        vote_o         = vote_in_t'(176'hfffffff78ffffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000000);
+        health_cfg_o   = health_cfg_t'(44'h10000003e80);
+        health_state_o = health_state_t'(113'h089222bf91be00000000000000000);
+      end
+      8'd80: begin
+        vote_o         = vote_in_t'(176'h00000040e7fffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'hf7000003e80);
         health_state_o = health_state_t'(113'h0893e557c27200000000000000000);
         health_xchg_o  = 1'b1;
       end
-      8'd78: begin
-        vote_o         = vote_in_t'(176'h00000008f7fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
+      8'd81: begin
+        vote_o         = vote_in_t'(176'hffffffbfbffffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'hf3000003e80);
         health_state_o = health_state_t'(113'h0893edea65a000000000000000000);
       end
-      8'd79: begin
-        vote_o         = vote_in_t'(176'hfffffff78ffffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
-        health_cfg_o   = health_cfg_t'(44'h46000003e80);
-        health_state_o = health_state_t'(113'h08929b2cea4c00000000000000000);
+      8'd82: begin
+        vote_o         = vote_in_t'(176'h00000200cffffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000000);
+        health_cfg_o   = health_cfg_t'(44'h4e000003e80);
+        health_state_o = health_state_t'(113'h08928b9a885e00000000000000000);
       end
-      8'd80: begin
-        vote_o         = vote_in_t'(176'h00000040e7fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
+      8'd83: begin
+        vote_o         = vote_in_t'(176'hfffffdffe7fffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'h0f000003e80);
         health_state_o = health_state_t'(113'h08923de8860400000000000000000);
       end
-      8'd81: begin
-        vote_o         = vote_in_t'(176'hffffffbfbffffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
+      8'd84: begin
+        vote_o         = vote_in_t'(176'h00001000a7fffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000001);
+        health_cfg_o   = health_cfg_t'(44'h04000003e80);
+        health_state_o = health_state_t'(113'h0892862adde600000000000000000);
+      end
+      8'd85: begin
+        vote_o         = vote_in_t'(176'hffffefffe7fffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h4967580000000000000000000003003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'hec000003e80);
         health_state_o = health_state_t'(113'h0892d75f04b600000000000000000);
         health_xchg_o  = 1'b1;
       end
-      8'd82: begin
-        vote_o         = vote_in_t'(176'h00000200cffffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
+      8'd86: begin
+        vote_o         = vote_in_t'(176'h00008000d7fffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'h6c000003e80);
         health_state_o = health_state_t'(113'h0893d6ad93fe00000000000000000);
       end
-      8'd83: begin
-        vote_o         = vote_in_t'(176'hfffffdffe7fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1f000001);
+      8'd87: begin
+        vote_o         = vote_in_t'(176'hffff7fffc3fffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1f000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h0893fc00000000000000000000000);
       end
-      8'd84: begin
-        vote_o         = vote_in_t'(176'h00001000a7fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+      8'd88: begin
+        vote_o         = vote_in_t'(176'h000400008ffffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
         health_state_o = health_state_t'(113'h04da00000000bd61e000000000000);
       end
-      8'd85: begin
-        vote_o         = vote_in_t'(176'hffffefffe7fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h04da0000000008fe6000000000000);
-      end
-      8'd86: begin
-        vote_o         = vote_in_t'(176'h00008000d7fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da00000000ec54e000000000000);
-      end
-      8'd87: begin
-        vote_o         = vote_in_t'(176'hffff7fffc3fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da000000006b81e000000000000);
-      end
-      8'd88: begin
-        vote_o         = vote_in_t'(176'h000400008ffffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h055200000001eaa16000000000000);
-      end
       8'd89: begin
         vote_o         = vote_in_t'(176'hfffbffffc7fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_in_o    = health_in_t'(203'h4927e00000000000000000000003003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h04d2000000001abc6000000000000);
+        health_state_o = health_state_t'(113'h04da000000011bae2000000000000);
       end
       8'd90: begin
         vote_o         = vote_in_t'(176'h0020000087fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da000000013b3f8000000000000);
+        health_state_o = health_state_t'(113'h16da00000000ec54e000000000000);
       end
       8'd91: begin
         vote_o         = vote_in_t'(176'hffdfffffdffffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h169200000001204e8000000000000);
+        health_state_o = health_state_t'(113'h055200000001a701a000000000000);
       end
       8'd92: begin
         vote_o         = vote_in_t'(176'h01000000cbfffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h149a00000000f43b6000000000000);
+        health_state_o = health_state_t'(113'h16da000000007e000000000000000);
+        health_xchg_o  = 1'b1;
       end
       8'd93: begin
         vote_o         = vote_in_t'(176'hfeffffff8ffffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h16da0000000077f9c000000000000);
+        health_state_o = health_state_t'(113'h16da000000013b3f8000000000000);
       end
       8'd94: begin
         vote_o         = vote_in_t'(176'h08000000d3fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h225082ea2a1816111c031e05);
-        health_cfg_o   = health_cfg_t'(44'h014043e9323);
-        health_state_o = health_state_t'(113'h1655f202f61e08340000000000801);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h169200000001204e8000000000000);
       end
       8'd95: begin
         vote_o         = vote_in_t'(176'hf7ffffffabfffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h208c10a40248103c1c119c12);
-        health_cfg_o   = health_cfg_t'(44'h004621efeb6);
-        health_state_o = health_state_t'(113'h00003e040c3f01b5ce40d9ce72c00);
+        health_in_o    = health_in_t'(203'h5a750800006801f8000000000013003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h1492000000003e946000000000000);
       end
       8'd96: begin
         vote_o         = vote_in_t'(176'h40000000d3fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h22c605f0a220cc3c1e054c00);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000000f92f2000000000000);
+      end
+      8'd97: begin
+        vote_o         = vote_in_t'(176'hbfffffffb7fffffffffffffffffffffffffffffffff0);
+        health_in_o    = health_in_t'(203'h4dae08018b00000000021875d37b003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da000000010270c000000000000);
+      end
+      8'd98: begin
+        vote_o         = vote_in_t'(176'h55555555f3fc03fc03c3c3c3c333333332aaaaaaa9f0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h16da00000001ff5e2000000000000);
+      end
+      8'd99: begin
+        vote_o         = vote_in_t'(176'haaaaaaaae9fe01fe01e1e1e1e19999999955555557ec);
+        health_in_o    = health_in_t'(203'h698d08c0000000000006ad74494a25082ea2a1816111c031e05);
+        health_cfg_o   = health_cfg_t'(44'h014043e9323);
+        health_state_o = health_state_t'(113'h1655f202f61e08340000000000801);
+      end
+      8'd100: begin
+        vote_o         = vote_in_t'(176'h55555555c8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000208c10a40248103c1c119c12);
+        health_cfg_o   = health_cfg_t'(44'h004621efeb6);
+        health_state_o = health_state_t'(113'h00003e040c3f01b5ce40d9ce72c00);
+      end
+      8'd101: begin
+        vote_o         = vote_in_t'(176'haaaaaaaac47f807f807878787a6666666555555557ec);
+        health_in_o    = health_in_t'(203'h69a55000070000000000000000022c605f0a220cc3c1e054c00);
         health_cfg_o   = health_cfg_t'(44'h90c08102dd9);
         health_state_o = health_state_t'(113'h16ca001e7e7ee735e0800000002fe);
         health_xchg_o  = 1'b1;
       end
-      8'd97: begin
-        vote_o         = vote_in_t'(176'hbfffffffb7fffffffffffffffffffffffffffffffff0);
-        health_in_o    = health_in_t'(95'h044a85232a59123e1e81c001);
+      8'd102: begin
+        vote_o         = vote_in_t'(176'h03752b458c3fc03fc03c3c3c3f33333332aaaaaaabf0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000044a85232a59123e1e81c001);
         health_cfg_o   = health_cfg_t'(44'h05a5b984784);
         health_state_o = health_state_t'(113'h000003fdfc06e639a0000000066f4);
       end
-      8'd98: begin
-        vote_o         = vote_in_t'(176'h55555555f3fc03fc03c3c3c3c333333332aaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h24122321fe75242854016c0d);
+      8'd103: begin
+        vote_o         = vote_in_t'(176'hab53038cf81fe01fe21e1e1e1d9999999955555555ec);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000024122321fe75242854016c0d);
         health_cfg_o   = health_cfg_t'(44'h485c15c5521);
         health_state_o = health_state_t'(113'h16a5fe7f6bfc063180000000285d9);
       end
-      8'd99: begin
-        vote_o         = vote_in_t'(176'haaaaaaaae9fe01fe01e1e1e1e19999999955555557ec);
-        health_in_o    = health_in_t'(95'h2068a1600560143c7d803800);
+      8'd104: begin
+        vote_o         = vote_in_t'(176'h74f05b5c8c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
+        health_in_o    = health_in_t'(203'h4d369000004000000000000000001beb0a18220202cb201bc01);
+        health_cfg_o   = health_cfg_t'(44'h8f898399233);
+        health_state_o = health_state_t'(113'h0001fc02063ef639c000800010e0b);
+      end
+      8'd105: begin
+        vote_o         = vote_in_t'(176'h0ee5073ce807f807fb878787866666666555555557ec);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000001388bb8bc8203c1f841400);
+        health_cfg_o   = health_cfg_t'(44'hdc6a7316012);
+        health_state_o = health_state_t'(113'h0000c7fe023ed801a00000001e895);
+      end
+      8'd106: begin
+        vote_o         = vote_in_t'(176'hffffffff97fffffffffffffffffffffffffffffffff1);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002068a1600560143c7d803800);
         health_cfg_o   = health_cfg_t'(44'h00aaa28d5e7);
         health_state_o = health_state_t'(113'h11d4c1fe2604c6421fffffffe54fc);
         health_xchg_o  = 1'b1;
       end
-      8'd100: begin
-        vote_o         = vote_in_t'(176'h55555555c8ff00ff00f0f0f0f0ccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h20a330001b10f23fde004001);
+      8'd107: begin
+        vote_o         = vote_in_t'(176'hffffffffd000000000000000000000000000000001f0);
+        health_in_o    = health_in_t'(203'h4b665000000000000000000000020a330001b10f23fde004001);
         health_cfg_o   = health_cfg_t'(44'h01df2a9a312);
         health_state_o = health_state_t'(113'h12dae3fe027ed33190440b3890ef5);
       end
-      8'd101: begin
-        vote_o         = vote_in_t'(176'haaaaaaaac47f807f807878787a6666666555555557ec);
-        health_in_o    = health_in_t'(95'h200280e4128ca02c8e007000);
+      8'd108: begin
+        vote_o         = vote_in_t'(176'h55555555f7fffffffffffffffffffffffffffffffdf1);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000200280e4128ca02c8e007000);
         health_cfg_o   = health_cfg_t'(44'h8bbd2e5aa25);
         health_state_o = health_state_t'(113'h12b201fefe7ed6308100000015002);
       end
-      8'd102: begin
-        vote_o         = vote_in_t'(176'h03752b458c3fc03fc03c3c3c3f33333332aaaaaaabf0);
-        health_in_o    = health_in_t'(95'h10445028b348141456021400);
+      8'd109: begin
+        vote_o         = vote_in_t'(176'h55555555ec00000000000000000000000000000003f0);
+        health_in_o    = health_in_t'(203'h6d017edcd0235af695d5d489e1110445028b348141456021400);
         health_cfg_o   = health_cfg_t'(44'h3fa3b64ae01);
         health_state_o = health_state_t'(113'h0001fc0e0ec5043a08a338c678403);
       end
-      8'd103: begin
-        vote_o         = vote_in_t'(176'hab53038cf81fe01fe21e1e1e1d9999999955555555ec);
-        health_in_o    = health_in_t'(95'h020042002a113c000aa17401);
+      8'd110: begin
+        vote_o         = vote_in_t'(176'haaaaaaaa07fffffffffffffffffffffffffffffffdf0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000020042002a113c000aa17401);
         health_cfg_o   = health_cfg_t'(44'h3f5ecd28d23);
         health_state_o = health_state_t'(113'h00001e060242d72e00000000022b8);
       end
-      8'd104: begin
-        vote_o         = vote_in_t'(176'h74f05b5c8c0ff00ff30f0f0f0cccccccceaaaaaaa9f0);
-        health_in_o    = health_in_t'(95'h30220922409bb82aca019001);
-        health_cfg_o   = health_cfg_t'(44'h8737e04af18);
-        health_state_o = health_state_t'(113'h000003fc8c7f0039a000000002001);
-      end
-      8'd105: begin
-        vote_o         = vote_in_t'(176'h0ee5073ce807f807fb878787866666666555555557ec);
-        health_in_o    = health_in_t'(95'h22202434c200982c17055040);
+      8'd111: begin
+        vote_o         = vote_in_t'(176'hffffffff93b6abab38eaf9a59879624fdaa598e169e4);
+        health_in_o    = health_in_t'(203'h6b24d008000000000000000000022202434c200982c17055040);
         health_cfg_o   = health_cfg_t'(44'h014c43e69b0);
         health_state_o = health_state_t'(113'h16dbfc0e1e1ee498000000004451f);
       end
-      8'd106: begin
-        vote_o         = vote_in_t'(176'hffffffff97fffffffffffffffffffffffffffffffff1);
-        health_in_o    = health_in_t'(95'h28234801a000243216000c00);
-        health_cfg_o   = health_cfg_t'(44'h3f950b28120);
-        health_state_o = health_state_t'(113'h00000007fc00b64020000100044eb);
-      end
-      8'd107: begin
-        vote_o         = vote_in_t'(176'hffffffffd000000000000000000000000000000001f0);
-        health_in_o    = health_in_t'(95'h39d180e11b20742e12115400);
-        health_cfg_o   = health_cfg_t'(44'h012c32dbdb3);
-        health_state_o = health_state_t'(113'h00000207fd5483b9a000000042201);
-      end
-      8'd108: begin
-        vote_o         = vote_in_t'(176'h55555555f7fffffffffffffffffffffffffffffffdf1);
-        health_in_o    = health_in_t'(95'h304220727205b42c24014800);
+      8'd112: begin
+        vote_o         = vote_in_t'(176'h0000000089e569124ee24667c8a209b7a8b103e6ddf0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000304220727205b42c24014800);
         health_cfg_o   = health_cfg_t'(44'h1206615f84f);
         health_state_o = health_state_t'(113'h16d203d61e3f03a4e00000002091f);
         health_xchg_o  = 1'b1;
       end
-      8'd109: begin
-        vote_o         = vote_in_t'(176'h55555555ec00000000000000000000000000000003f0);
-        health_in_o    = health_in_t'(95'h207410300420b12c5c94b001);
+      8'd113: begin
+        vote_o         = vote_in_t'(176'h5a8fdd71b167472f6ec269c6e470f1766319c753a8e4);
+        health_in_o    = health_in_t'(203'h5426d8000001f80000000000000207410300420b12c5c94b001);
         health_cfg_o   = health_cfg_t'(44'h6f4182a360e);
         health_state_o = health_state_t'(113'h00003efe07c0f7c18edcbf55e1c79);
       end
-      8'd110: begin
-        vote_o         = vote_in_t'(176'haaaaaaaa07fffffffffffffffffffffffffffffffdf0);
-        health_in_o    = health_in_t'(95'h00061954ec6470204c016200);
-        health_cfg_o   = health_cfg_t'(44'h01c10b41920);
-        health_state_o = health_state_t'(113'h0d12fe0f73fe5841c000002002402);
-      end
-      8'd111: begin
-        vote_o         = vote_in_t'(176'hffffffff93b6abab38eaf9a59879624fdaa598e169e4);
-        health_in_o    = health_in_t'(95'h2002113a0781943c1c800081);
-        health_cfg_o   = health_cfg_t'(44'h36be83008c1);
-        health_state_o = health_state_t'(113'h00007e0e02fe64b87dd53d8231159);
-      end
-      8'd112: begin
-        vote_o         = vote_in_t'(176'h0000000089e569124ee24667c8a209b7a8b103e6ddf0);
-        health_in_o    = health_in_t'(95'h026200aa0302801d11002041);
+      8'd114: begin
+        vote_o         = vote_in_t'(176'hffffffffd40904c080344003113fe7f3b829800193e0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000026200aa0302801d11002041);
         health_cfg_o   = health_cfg_t'(44'h0193d06cea1);
         health_state_o = health_state_t'(113'h1694067e0200e0419fffffffec2e2);
       end
-      8'd113: begin
-        vote_o         = vote_in_t'(176'h5a8fdd71b167472f6ec269c6e470f1766319c753a8e4);
-        health_in_o    = health_in_t'(95'h266915a146549c358e202c22);
-        health_cfg_o   = health_cfg_t'(44'h3fe8cd2041a);
-        health_state_o = health_state_t'(113'h0001fe0ffe1f0709e000000000501);
-      end
-      8'd114: begin
-        vote_o         = vote_in_t'(176'hffffffffd40904c080344003113fe7f3b829800193e0);
-        health_in_o    = health_in_t'(95'h2003836c125cb41c18406402);
-        health_cfg_o   = health_cfg_t'(44'h055251a0bfe);
-        health_state_o = health_state_t'(113'h0001fdd27eceb83e0cb52c15061fe);
-      end
       8'd115: begin
         vote_o         = vote_in_t'(176'h00000000d64604a06335d41d925a721194ee25ffe490);
-        health_in_o    = health_in_t'(95'h260418a28020001e0c006b03);
-        health_cfg_o   = health_cfg_t'(44'h7f71ac72544);
-        health_state_o = health_state_t'(113'h00000001fe7f05b5e0000200021f4);
-      end
-      8'd116: begin
-        vote_o         = vote_in_t'(176'h46a5f543c2e206a957fd4d0bb7accde7fb74b627b6a8);
-        health_in_o    = health_in_t'(95'h280a0123575020198a003401);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000280a0123575020198a003401);
         health_cfg_o   = health_cfg_t'(44'h049b9953fcf);
         health_state_o = health_state_t'(113'h162bfd723ecad421a000040012817);
       end
-      8'd117: begin
-        vote_o         = vote_in_t'(176'h6ef9cf4f22908897c2dbbfdfff9b89fffeb39bdfdea4);
-        health_in_o    = health_in_t'(95'h260342a586c53c3c6e021800);
+      8'd116: begin
+        vote_o         = vote_in_t'(176'h46a5f543c2e206a957fd4d0bb7accde7fb74b627b6a8);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000260342a586c53c3c6e021800);
         health_cfg_o   = health_cfg_t'(44'h0f13815bc91);
         health_state_o = health_state_t'(113'h00001ef404fed81e0000000040033);
       end
-      8'd118: begin
-        vote_o         = vote_in_t'(176'h00000000d555dcea9f23166afc0a03d98468dfaaf43c);
-        health_in_o    = health_in_t'(95'h2345b231922608100c115403);
+      8'd117: begin
+        vote_o         = vote_in_t'(176'h6ef9cf4f22908897c2dbbfdfff9b89fffeb39bdfdea4);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002345b231922608100c115403);
         health_cfg_o   = health_cfg_t'(44'h01b39b6dd92);
         health_state_o = health_state_t'(113'h00000006fe02c739ba93874cb88f1);
       end
-      8'd119: begin
-        vote_o         = vote_in_t'(176'hffffffff20521c09233d15e4d6f95ab44c7a1d0db025);
-        health_in_o    = health_in_t'(95'h3c7202b452e0003f0e017403);
+      8'd118: begin
+        vote_o         = vote_in_t'(176'h00000000d555dcea9f23166afc0a03d98468dfaaf43c);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003c7202b452e0003f0e017403);
         health_cfg_o   = health_cfg_t'(44'h025a6844f7b);
         health_state_o = health_state_t'(113'h16ca0744aa0301bcca3ee17c4287f);
         health_xchg_o  = 1'b1;
       end
-      8'd120: begin
-        vote_o         = vote_in_t'(176'hffffffffa557e93f939858d977d569cb0d88647d11ea);
-        health_in_o    = health_in_t'(95'h08632d28a770e8341a011480);
+      8'd119: begin
+        vote_o         = vote_in_t'(176'hffffffff20521c09233d15e4d6f95ab44c7a1d0db025);
+        health_in_o    = health_in_t'(203'h4a675800000000080000000000008632d28a770e8341a011480);
         health_cfg_o   = health_cfg_t'(44'h0160a9a0f6b);
         health_state_o = health_state_t'(113'h00007e3e02fec83a0001000004590);
       end
-      8'd121: begin
-        vote_o         = vote_in_t'(176'hf9a91d1a8b486013f33238a05f4b78fcc71e38963312);
-        health_in_o    = health_in_t'(95'h2a025728c34555090e885c00);
+      8'd120: begin
+        vote_o         = vote_in_t'(176'hffffffffa557e93f939858d977d569cb0d88647d11ea);
+        health_in_o    = health_in_t'(203'h4d0bf54b64089df864a7d5278a42a025728c34555090e885c00);
         health_cfg_o   = health_cfg_t'(44'h05498c254b9);
         health_state_o = health_state_t'(113'h08947ffffe04f635c008000004c6e);
       end
-      8'd122: begin
-        vote_o         = vote_in_t'(176'he0803b499d76643e71c6baa27ae83b1f73acf5f10430);
-        health_in_o    = health_in_t'(95'h00054020825c1c295e001c01);
+      8'd121: begin
+        vote_o         = vote_in_t'(176'hf9a91d1a8b486013f33238a05f4b78fcc71e38963312);
+        health_in_o    = health_in_t'(203'h6d740620601800000000000000000054020825c1c295e001c01);
         health_cfg_o   = health_cfg_t'(44'h02382c4d4f4);
         health_state_o = health_state_t'(113'h00000efe1e7e36b55fffffffe4202);
       end
-      8'd123: begin
-        vote_o         = vote_in_t'(176'h0000000086bbdf1efe9314025212920658100c045804);
-        health_in_o    = health_in_t'(95'h026904390af1181c08032c00);
+      8'd122: begin
+        vote_o         = vote_in_t'(176'he0803b499d76643e71c6baa27ae83b1f73acf5f10430);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000026904390af1181c08032c00);
         health_cfg_o   = health_cfg_t'(44'h0193869de88);
         health_state_o = health_state_t'(113'h00003e06fe02903195227929e3c8a);
       end
-      8'd124: begin
-        vote_o         = vote_in_t'(176'h00000000b75dc900a76f7ae6d8f7b6fa546269a89c8a);
-        health_in_o    = health_in_t'(95'h250272048388612c1e204c01);
+      8'd123: begin
+        vote_o         = vote_in_t'(176'h0000000086bbdf1efe9314025212920658100c045804);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000250272048388612c1e204c01);
         health_cfg_o   = health_cfg_t'(44'h03f2becae76);
         health_state_o = health_state_t'(113'h00000ffffe0506be000020001246b);
       end
-      8'd125: begin
-        vote_o         = vote_in_t'(176'h000000008b787b690653efb3472a3fa69e51b9df436a);
-        health_in_o    = health_in_t'(95'h209685911294948e15107c00);
+      8'd124: begin
+        vote_o         = vote_in_t'(176'h00000000b75dc900a76f7ae6d8f7b6fa546269a89c8a);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000209685911294948e15107c00);
         health_cfg_o   = health_cfg_t'(44'h0153db1e917);
         health_state_o = health_state_t'(113'h15241e7f26c40838a000000093881);
       end
-      8'd126: begin
-        vote_o         = vote_in_t'(176'hc0524e99bba6cb4f7c8083026abacffe7eecdff37cf2);
-        health_in_o    = health_in_t'(95'h31ca27eb52c620029e414c01);
+      8'd125: begin
+        vote_o         = vote_in_t'(176'h000000008b787b690653efb3472a3fa69e51b9df436a);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000031ca27eb52c620029e414c01);
         health_cfg_o   = health_cfg_t'(44'hb472931258d);
         health_state_o = health_state_t'(113'h0000fffe90010629dd6a6979e6cff);
       end
-      8'd127: begin
-        vote_o         = vote_in_t'(176'hffffffffbd21ca4c012043402001c9882121438023e8);
-        health_in_o    = health_in_t'(95'h308a9453c80d9c347c00d001);
+      8'd126: begin
+        vote_o         = vote_in_t'(176'hc0524e99bba6cb4f7c8083026abacffe7eecdff37cf2);
+        health_in_o    = health_in_t'(203'h653488014008000000000000001308a9453c80d9c347c00d001);
         health_cfg_o   = health_cfg_t'(44'h026f107a8a9);
         health_state_o = health_state_t'(113'h00006c61fc0420414010000000022);
       end
-      8'd128: begin
-        vote_o         = vote_in_t'(176'hfdffffff3a6caa478305a5713710e996144a173e6dec);
-        health_in_o    = health_in_t'(95'h31348028428874341c80d409);
+      8'd127: begin
+        vote_o         = vote_in_t'(176'hffffffffbd21ca4c012043402001c9882121438023e8);
+        health_in_o    = health_in_t'(203'h4d4e9000400000003800000000031348028428874341c80d409);
         health_cfg_o   = health_cfg_t'(44'h036847a51c0);
         health_state_o = health_state_t'(113'h000004303e0506b1a0000000000fa);
       end
-      8'd129: begin
-        vote_o         = vote_in_t'(176'h3d8d353ffd7b5b135b3713d5e08115651264811652b0);
-        health_in_o    = health_in_t'(95'h2a169a24281608140a536900);
+      8'd128: begin
+        vote_o         = vote_in_t'(176'hfdffffff3a6caa478305a5713710e996144a173e6dec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002a169a24281608140a536900);
         health_cfg_o   = health_cfg_t'(44'h02a54b6fc4a);
         health_state_o = health_state_t'(113'h092bfc0005fd06a2164a5cfc64018);
       end
+      8'd129: begin
+        vote_o         = vote_in_t'(176'h3d8d353ffd7b5b135b3713d5e08115651264811652b0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002e002e36436c0c381a01c000);
+        health_cfg_o   = health_cfg_t'(44'h00eb34def1e);
+        health_state_o = health_state_t'(113'h16d61ff8020ee4b200000000046ff);
+      end
       8'd130: begin
         vote_o         = vote_in_t'(176'h3d21dbe3f77f7f0b4ba84bac90f8ec3b1be06ab5611c);
-        health_in_o    = health_in_t'(95'h3102092162223c0908840820);
-        health_cfg_o   = health_cfg_t'(44'h02b376c9788);
-        health_state_o = health_state_t'(113'h06d7fc3e06025815f8a3a711e983f);
-        health_xchg_o  = 1'b1;
+        health_in_o    = health_in_t'(203'h00000000000000000000000000009025a1a0a3e14383040bc03);
+        health_cfg_o   = health_cfg_t'(44'hff4cdb9b2a6);
+        health_state_o = health_state_t'(113'h000074000002c73dd9f96693001f2);
       end
       8'd131: begin
         vote_o         = vote_in_t'(176'hbd3e274e90f476f0542189d12a4459440924d640ad4c);
-        health_in_o    = health_in_t'(95'h320f0a34c81c383c5201000a);
-        health_cfg_o   = health_cfg_t'(44'h04512495cb0);
-        health_state_o = health_state_t'(113'h0001fe0e3e2507b8f000000003876);
+        health_in_o    = health_in_t'(203'h44007579c2b376682de675621d13102092162223c0908840820);
+        health_cfg_o   = health_cfg_t'(44'h02b376c9788);
+        health_state_o = health_state_t'(113'h06d7fc3e06025815f8a3a711e983f);
       end
       8'd132: begin
         vote_o         = vote_in_t'(176'h53c004479e7d1ff7fe000d920a25018203efaff7bae8);
-        health_in_o    = health_in_t'(95'h30d604418b87d97d96001400);
-        health_cfg_o   = health_cfg_t'(44'h9dfc949bffc);
-        health_state_o = health_state_t'(113'h0c95e800fe050111a000400013827);
+        health_in_o    = health_in_t'(203'h6aa55000020000f800000000000320f0a34c81c383c5201000a);
+        health_cfg_o   = health_cfg_t'(44'h04512495cb0);
+        health_state_o = health_state_t'(113'h0001fe0e3e2507b8f000000003876);
       end
       8'd133: begin
         vote_o         = vote_in_t'(176'h8fb327c3c0162388160e1d26e1d3c84cf9f96673fb64);
-        health_in_o    = health_in_t'(95'h29029268aec0381c0600a000);
-        health_cfg_o   = health_cfg_t'(44'h02e4e46758f);
-        health_state_o = health_state_t'(113'h10c61e061ef045418775f65acc6f1);
+        health_in_o    = health_in_t'(203'h49a758000f0000000000000000030d604418b87d97d96001400);
+        health_cfg_o   = health_cfg_t'(44'h9dfc949bffc);
+        health_state_o = health_state_t'(113'h0c95e800fe050111a000400013827);
       end
       8'd134: begin
         vote_o         = vote_in_t'(176'h4fd9718bb05d12dfe013370e179cc1cbdd5e2f5b7948);
-        health_in_o    = health_in_t'(95'h200a0344590050149e014400);
-        health_cfg_o   = health_cfg_t'(44'h03cd68fa560);
-        health_state_o = health_state_t'(113'h00000404021e7711c0000000291f2);
+        health_in_o    = health_in_t'(203'h5b548800003800001802c862a10a803202c2a2c907c0d9b4801);
+        health_cfg_o   = health_cfg_t'(44'h135819319ca);
+        health_state_o = health_state_t'(113'h0000fffc7e02c6399fffffffe5a07);
       end
       8'd135: begin
         vote_o         = vote_in_t'(176'h00000000fa6faa384476e21cf954cb18fce04e5426a4);
-        health_in_o    = health_in_t'(95'h283104a91b0aec382e111c01);
-        health_cfg_o   = health_cfg_t'(44'h007a4f628ad);
-        health_state_o = health_state_t'(113'h0001fffefe3e13b5c0010000100d1);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000300603a01080983dd8001001);
+        health_cfg_o   = health_cfg_t'(44'h042b48affeb);
+        health_state_o = health_state_t'(113'h00008c00fe7ef831e000000020062);
       end
       8'd136: begin
         vote_o         = vote_in_t'(176'hc8ae8a4666e7b23df64502381641101953fff77bf5f0);
-        health_in_o    = health_in_t'(95'h200b19a0a2520c147f90a800);
-        health_cfg_o   = health_cfg_t'(44'h2814efa06db);
-        health_state_o = health_state_t'(113'h0523da0fbe00c53e074a58bfb14f3);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000029029268aec0381c0600a000);
+        health_cfg_o   = health_cfg_t'(44'h02e4e46758f);
+        health_state_o = health_state_t'(113'h10c61e061ef045418775f65acc6f1);
       end
       8'd137: begin
         vote_o         = vote_in_t'(176'h88ea413ec25163c7cbaffc98d2044059244aa64f172c);
-        health_in_o    = health_in_t'(95'h20c6a822420130239620f804);
-        health_cfg_o   = health_cfg_t'(44'h00197bd166b);
-        health_state_o = health_state_t'(113'h00001e3ffefef6ba00000400118fd);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000200b19a0a2520c147f90a800);
+        health_cfg_o   = health_cfg_t'(44'h2814efa06db);
+        health_state_o = health_state_t'(113'h0523da0fbe00c53e074a58bfb14f3);
+        health_xchg_o  = 1'b1;
       end
       8'd138: begin
         vote_o         = vote_in_t'(176'h00000000e967df04e0b806cbda7f7b48e05aaf04c8e1);
-        health_in_o    = health_in_t'(95'h23c6b0700aa8aa101b005400);
-        health_cfg_o   = health_cfg_t'(44'h0ff06892551);
-        health_state_o = health_state_t'(113'h08c23e0e000ee7bc7c7fc4b8d02f2);
+        health_in_o    = health_in_t'(203'h52af10800c07f0780000000000020c6a822420130239620f804);
+        health_cfg_o   = health_cfg_t'(44'h00197bd166b);
+        health_state_o = health_state_t'(113'h00001e3ffefef6ba00000400118fd);
       end
       8'd139: begin
         vote_o         = vote_in_t'(176'h00000000edf2869034a9931d2d54248e0825db1553c8);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04940000000600000000000000000);
+        health_in_o    = health_in_t'(203'h6d2c8838e000000000062bc57b423c6b0700aa8aa101b005400);
+        health_cfg_o   = health_cfg_t'(44'h0ff06892551);
+        health_state_o = health_state_t'(113'h08c23e0e000ee7bc7c7fc4b8d02f2);
       end
       8'd140: begin
         vote_o         = vote_in_t'(176'h00100040e0c2559127f0550f0df439a0d22e801549a4);
-        health_in_o    = health_in_t'(95'h3003003003002c343c017800);
-        health_cfg_o   = health_cfg_t'(44'h82d815fe0c3);
-        health_state_o = health_state_t'(113'h00000ffe7e7ed7a606bbc8e7c701e);
+        health_in_o    = health_in_t'(203'h75a384319c97f6b90528b30846ab05726a61e0154387e61c001);
+        health_cfg_o   = health_cfg_t'(44'h05cc7f116bb);
+        health_state_o = health_state_t'(113'h00003fb2046c7735dfffffffe90fd);
       end
       8'd141: begin
         vote_o         = vote_in_t'(176'hffffffff5277dd7aff3bcd72fffacf77fe22401219aa);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04940000000e00000000000000000);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000205a28a202c84c308a811000);
+        health_cfg_o   = health_cfg_t'(44'h02e5173c8f3);
+        health_state_o = health_state_t'(113'h0000020e1e7ed0bc801f3623d4fff);
       end
       8'd142: begin
         vote_o         = vote_in_t'(176'h284a7584fb7699dde8008888abfce9fde930880c6b70);
-        health_in_o    = health_in_t'(95'h300300300300143c3c007001);
-        health_cfg_o   = health_cfg_t'(44'ha0cd2b6266d);
-        health_state_o = health_state_t'(113'h0001fffc0ffe87b9d9020d40c00f3);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0494000000a400000000000000000);
       end
       8'd143: begin
         vote_o         = vote_in_t'(176'h962a8df4980a14014a4a58044e6fdfdd5eeefd6f7f28);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000000);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000300300300300183c3c016001);
+        health_cfg_o   = health_cfg_t'(44'h63690dcaac2);
+        health_state_o = health_state_t'(113'h00003e01fe02f8194002000011201);
+      end
+      8'd144: begin
+        vote_o         = vote_in_t'(176'hd4a9f1bf9b9e734aa66888b97c2a5a8bdf5dbbf412ca);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h04940000000200000000000000000);
+      end
+      8'd145: begin
+        vote_o         = vote_in_t'(176'h0000000096e8936cd2c8b90587a6d64a79bb3f10ffe8);
+        health_in_o    = health_in_t'(203'h6b4c88000000000018000400000300300300300383e3c002c01);
+        health_cfg_o   = health_cfg_t'(44'h041b75c5470);
+        health_state_o = health_state_t'(113'h0001fffefe0ed639f95c9e4ff1062);
+      end
+      8'd146: begin
+        vote_o         = vote_in_t'(176'heff7fffdc8f3f08e6ba3aadcc99bb2293d38057596f5);
+        health_in_o    = health_in_t'(203'h59a9500004000000003800000003003003003003c3c3c000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h04940000000600000000000000000);
+      end
+      8'd147: begin
+        vote_o         = vote_in_t'(176'hffffffffc17d0e154180ed5b00e590ee75b2c605ffe4);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003002c343c017800);
+        health_cfg_o   = health_cfg_t'(44'h82d815fe0c3);
+        health_state_o = health_state_t'(113'h00000ffe7e7ed7a606bbc8e7c701e);
+      end
+      8'd148: begin
+        vote_o         = vote_in_t'(176'hffeffabd800ecd5f6a1eb856604f43999bbc963daec4);
+        health_in_o    = health_in_t'(203'h6929d8180000000001f800000003003003003003c3c3c000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h04940000000e00000000000000000);
+      end
+      8'd149: begin
+        vote_o         = vote_in_t'(176'ha3f97979b82e5db2be6cd4db1b65dc9a3b43618c21ee);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000300300300300143c3c007001);
+        health_cfg_o   = health_cfg_t'(44'ha0cd2b6266d);
+        health_state_o = health_state_t'(113'h0001fffc0ffe87b9d9020d40c00f3);
+      end
+      8'd150: begin
+        vote_o         = vote_in_t'(176'h20400400bd428a3bad436aa29510125ac7d38e3409e4);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h04940000001e00000000000000000);
         health_xchg_o  = 1'b1;
       end
-      8'd144: begin
-        vote_o         = vote_in_t'(176'hd4a9f1bf9b9e734aa66888b97c2a5a8bdf5dbbf412ca);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
+      8'd151: begin
+        vote_o         = vote_in_t'(176'h80000800f7dbffdbee0204ca08880998420805da44ac);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h04940000003e00000000000000000);
       end
-      8'd145: begin
-        vote_o         = vote_in_t'(176'h0000000096e8936cd2c8b90587a6d64a79bb3f10ffe8);
-        health_in_o    = health_in_t'(95'h30030030030008343c000000);
+      8'd152: begin
+        vote_o         = vote_in_t'(176'hffffffffddb29ee6afd7f20389f2c43479db669e89e4);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000030030030030008343c000000);
         health_cfg_o   = health_cfg_t'(44'h027a81c986e);
         health_state_o = health_state_t'(113'h000094fffcaee02d8000000022d13);
       end
-      8'd146: begin
-        vote_o         = vote_in_t'(176'heff7fffdc8f3f08e6ba3aadcc99bb2293d38057596f5);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04940000007e00000000000000000);
-      end
-      8'd147: begin
-        vote_o         = vote_in_t'(176'hffffffffc17d0e154180ed5b00e590ee75b2c605ffe4);
-        health_in_o    = health_in_t'(95'h30030030030038383c014401);
-        health_cfg_o   = health_cfg_t'(44'h0756293ae6d);
-        health_state_o = health_state_t'(113'h0000fe06040ee838800001000b58d);
-      end
-      8'd148: begin
-        vote_o         = vote_in_t'(176'hffeffabd800ecd5f6a1eb856604f43999bbc963daec4);
-        health_in_o    = health_in_t'(95'h3003003003003c3c3c000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0494000000fe00000000000000000);
-      end
-      8'd149: begin
-        vote_o         = vote_in_t'(176'ha3f97979b82e5db2be6cd4db1b65dc9a3b43618c21ee);
-        health_in_o    = health_in_t'(95'h3003003003002c0c3c006001);
-        health_cfg_o   = health_cfg_t'(44'h030469262e8);
-        health_state_o = health_state_t'(113'h00007e67fffec13da5801abb00346);
-      end
-      8'd150: begin
-        vote_o         = vote_in_t'(176'h20400400bd428a3bad436aa29510125ac7d38e3409e4);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h049a0000000000002000000000000);
-      end
-      8'd151: begin
-        vote_o         = vote_in_t'(176'h80000800f7dbffdbee0204ca08880998420805da44ac);
-        health_in_o    = health_in_t'(95'h300300300300243c1e010c01);
-        health_cfg_o   = health_cfg_t'(44'h04f7ec8ca48);
-        health_state_o = health_state_t'(113'h000002067e046639cfcf30d546800);
-      end
-      8'd152: begin
-        vote_o         = vote_in_t'(176'hffffffffddb29ee6afd7f20389f2c43479db669e89e4);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h049a000000000001c000000000000);
-      end
       8'd153: begin
         vote_o         = vote_in_t'(176'h4222d4229f9959bc06b1ea72e9e7a1c4578dcc0281e4);
-        health_in_o    = health_in_t'(95'h30030030030024041e006000);
-        health_cfg_o   = health_cfg_t'(44'hf19f1b26a47);
-        health_state_o = health_state_t'(113'h0001fe0e027e5639cb2cf68b50001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h04940000007e00000000000000000);
+        health_xchg_o  = 1'b1;
       end
       8'd154: begin
         vote_o         = vote_in_t'(176'hfef7efffdacc0cb842571cb5f1e0e350f8cbfc5a97f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c3c000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04a20001b60000000000000000000);
+        health_state_o = health_state_t'(113'h0494000000fe00000000000000000);
       end
       8'd155: begin
         vote_o         = vote_in_t'(176'h0000000081126f993d4b376e78c9180ef36e1cfdb2d0);
-        health_in_o    = health_in_t'(95'h30030030030024185a01a801);
-        health_cfg_o   = health_cfg_t'(44'h0306721b109);
-        health_state_o = health_state_t'(113'h0001fcfffffed7c20000000020650);
+        health_in_o    = health_in_t'(203'h69b508340230000000066db1bba3003003003002c0c3c006001);
+        health_cfg_o   = health_cfg_t'(44'h030469262e8);
+        health_state_o = health_state_t'(113'h00007e67fffec13da5801abb00346);
       end
       8'd156: begin
         vote_o         = vote_in_t'(176'h800050c0e2028508439eb78ff40a050026009008e6ce);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04a20000020000000000000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h049a0000000000006000000000000);
       end
       8'd157: begin
         vote_o         = vote_in_t'(176'hffffffffde310022c3f9c1736eb5f148cafc03b52e00);
-        health_in_o    = health_in_t'(95'h30030030030010225a014000);
-        health_cfg_o   = health_cfg_t'(44'h0497b14f168);
-        health_state_o = health_state_t'(113'h00000e3e06fee6bd808000000c836);
+        health_in_o    = health_in_t'(203'h5ca848000200000000380000400300300300300003c1e006801);
+        health_cfg_o   = health_cfg_t'(44'h04d9e93de35);
+        health_state_o = health_state_t'(113'h00003efe3eff06347822518a0a016);
       end
       8'd158: begin
         vote_o         = vote_in_t'(176'hf621cfb9b9c210060406902a21421022a480902ca250);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04a20000060000000000000000000);
+        health_in_o    = health_in_t'(203'h5127e00000000800000000000003003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h049a000000000001c000000000000);
       end
       8'd159: begin
         vote_o         = vote_in_t'(176'h00000000de41420003ffdbff9a62410a93ffefffdde4);
-        health_in_o    = health_in_t'(95'h3003003003002c1c5a003800);
-        health_cfg_o   = health_cfg_t'(44'h02aac9a8b0b);
-        health_state_o = health_state_t'(113'h0000bbfdfc1f07b0700000000167b);
+        health_in_o    = health_in_t'(203'h6925d800000000000000000000030030030030024041e006000);
+        health_cfg_o   = health_cfg_t'(44'hf19f1b26a47);
+        health_state_o = health_state_t'(113'h0001fe0e027e5639cb2cf68b50001);
       end
       8'd160: begin
         vote_o         = vote_in_t'(176'h00000000cb90408b778c21662ccfc5641293d7f104ca);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04a200000e0000000000000000000);
+        health_state_o = health_state_t'(113'h04a20000060000000000000000000);
       end
       8'd161: begin
         vote_o         = vote_in_t'(176'hffffffffda8bac996acee0d30a17cfcf9553c3c99c30);
-        health_in_o    = health_in_t'(95'h3003003003003c2c5a003401);
-        health_cfg_o   = health_cfg_t'(44'h05c1c71024b);
-        health_state_o = health_state_t'(113'h0000ffe8901ee2b9800000002803a);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003002c1c5a003800);
+        health_cfg_o   = health_cfg_t'(44'h02aac9a8b0b);
+        health_state_o = health_state_t'(113'h0000bbfdfc1f07b0700000000167b);
       end
       8'd162: begin
         vote_o         = vote_in_t'(176'h00000000ca79e11a7d131fc325729ff4ee9420a09484);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
+        health_in_o    = health_in_t'(203'h518b58000000080007f000000003003003003003c3c5a000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h04a200001e0000000000000000000);
       end
       8'd163: begin
         vote_o         = vote_in_t'(176'h874a2651a03c3460e08e92abe3df3f016554795ed7e9);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04a200003e0000000000000000000);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000030030030030008385a016c01);
+        health_cfg_o   = health_cfg_t'(44'hea9c55e9258);
+        health_state_o = health_state_t'(113'h0000007e0ee2f6b18ddd3362708fe);
       end
       8'd164: begin
         vote_o         = vote_in_t'(176'h0c2c4accc862e3a70a5956fe3f8867ab0d34cb6fe7e0);
-        health_in_o    = health_in_t'(95'h30030030030018345a003000);
-        health_cfg_o   = health_cfg_t'(44'h04e08252a00);
-        health_state_o = health_state_t'(113'h0000fe02020ef6c1e000100009028);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h04a200003e0000000000000000000);
       end
       8'd165: begin
         vote_o         = vote_in_t'(176'hc115e0af84b598d3427553f7c1c7742f806e22876504);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04a200007e0000000000000000000);
-        health_xchg_o  = 1'b1;
+        health_in_o    = health_in_t'(203'h00000000000000000000000000030030030030018345a003000);
+        health_cfg_o   = health_cfg_t'(44'h04e08252a00);
+        health_state_o = health_state_t'(113'h0000fe02020ef6c1e000100009028);
       end
       8'd166: begin
         vote_o         = vote_in_t'(176'h00000000dd9d5437982fa51ed5a2689543800c6141ec);
-        health_in_o    = health_in_t'(95'h300300300300280c5a015c01);
-        health_cfg_o   = health_cfg_t'(44'h8a1e03b5e98);
-        health_state_o = health_state_t'(113'h0001fdd20152c01e032edc206743f);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h04a200007e0000000000000000000);
       end
       8'd167: begin
         vote_o         = vote_in_t'(176'h000008114e0f2d6019d30f28ba34c23e834a8d028de4);
-        health_in_o    = health_in_t'(95'h3003003003003c3c5a000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h04a20000fe0000000000000000000);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000300300300300280c5a015c01);
+        health_cfg_o   = health_cfg_t'(44'h8a1e03b5e98);
+        health_state_o = health_state_t'(113'h0001fdd20152c01e032edc206743f);
       end
       8'd168: begin
         vote_o         = vote_in_t'(176'h54b995e8d8b521bb68a87fcd344a4c2b1454a82d13ed);
-        health_in_o    = health_in_t'(95'h300300300300202c5a004c00);
-        health_cfg_o   = health_cfg_t'(44'h017a59d5652);
-        health_state_o = health_state_t'(113'h0001fc0e0204a520959c5dbba85fe);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c5a000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h04a20000fe0000000000000000000);
       end
       8'd169: begin
         vote_o         = vote_in_t'(176'h7535830a9ec99b62a93c08b37a9691988bf97f6eb030);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e012000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h04c20000000000000000000000000);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000300300300300202c5a004c00);
+        health_cfg_o   = health_cfg_t'(44'h017a59d5652);
+        health_state_o = health_state_t'(113'h0001fc0e0204a520959c5dbba85fe);
       end
       8'd170: begin
         vote_o         = vote_in_t'(176'h9dac0a54c500220e9f8337a9a0d3c7028ae22ec3c524);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e012000);
         health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h04d200000000000c0000000000000);
+        health_state_o = health_state_t'(113'h04c20000000000000000000000000);
       end
       8'd171: begin
         vote_o         = vote_in_t'(176'h00000000e8177c23df349d204838f28ac0a1cd7c0350);
-        health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h05120002000000000000000000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h04d200000000001c0000000000000);
       end
       8'd172: begin
         vote_o         = vote_in_t'(176'h7ca245ef79c615a843b5c32bdff60f8baa9d8d9300a9);
-        health_in_o    = health_in_t'(95'h30030030030004189600b400);
-        health_cfg_o   = health_cfg_t'(44'hf57bf33cc2a);
-        health_state_o = health_state_t'(113'h00001e7e901ec641e00000100550f);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000300300300300083c1e008800);
+        health_cfg_o   = health_cfg_t'(44'h0f8fa31141c);
+        health_state_o = health_state_t'(113'h00001efe0000c7419fffffffe80fe);
       end
       8'd173: begin
         vote_o         = vote_in_t'(176'h00000000bc05d2a662bbe92fc28e606ddf87d92b4bf0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c96000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h05120006000000000000000000000);
+        health_state_o = health_state_t'(113'h0512004c000000000000000000000);
       end
       8'd174: begin
         vote_o         = vote_in_t'(176'h60953f5fd0ad031a69a04e11cd6101a2e82a89a1a093);
-        health_in_o    = health_in_t'(95'h3003003003003c3c96000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0512001e000000000000000000000);
-      end
-      8'd175: begin
-        vote_o         = vote_in_t'(176'h67359468f9426a20c6a36fb5a606eeaeb73c0ccf4fe4);
-        health_in_o    = health_in_t'(95'h300300300300143c96005001);
-        health_cfg_o   = health_cfg_t'(44'h0206573d679);
-        health_state_o = health_state_t'(113'h00003ffcd23e47c189c8822f6295e);
-      end
-      8'd176: begin
-        vote_o         = vote_in_t'(176'h00000000bd1f44322e17dd39a13a23457e62f084ff0c);
-        health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0512003e000000000000000000000);
-      end
-      8'd177: begin
-        vote_o         = vote_in_t'(176'h00000000d36dc60b1bb39517b7a6877dbf15d2bce8a4);
-        health_in_o    = health_in_t'(95'h300300300300203c96000c01);
-        health_cfg_o   = health_cfg_t'(44'ha8597ce2ca3);
-        health_state_o = health_state_t'(113'h00001e07fdfce2c1e0000040098ff);
-      end
-      8'd178: begin
-        vote_o         = vote_in_t'(176'h00000000a02dd1f3735f1866d1f664d056290de599d5);
-        health_in_o    = health_in_t'(95'h3003003003003c3c96000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0512007e000000000000000000000);
-      end
-      8'd179: begin
-        vote_o         = vote_in_t'(176'hcc211febaf7e7e7fffff7f33bd7ffe6fbceefee5fba4);
-        health_in_o    = health_in_t'(95'h300300300300302696007400);
-        health_cfg_o   = health_cfg_t'(44'he0b388c86ac);
-        health_state_o = health_state_t'(113'h0000043e3e7e283d60020000054e0);
-      end
-      8'd180: begin
-        vote_o         = vote_in_t'(176'hffffffffb2728e52732d1bf25b540b9e8b47d1af47f0);
-        health_in_o    = health_in_t'(95'h3003003003003c3c96000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h051200fe000000000000000000000);
-      end
-      8'd181: begin
-        vote_o         = vote_in_t'(176'h0c754918ad348e2f87a6d250275f17621e496a925be8);
-        health_in_o    = health_in_t'(95'h30030030030038389600a400);
-        health_cfg_o   = health_cfg_t'(44'h2719616c999);
-        health_state_o = health_state_t'(113'h00003cfe0204f714c00000005460f);
-      end
-      8'd182: begin
-        vote_o         = vote_in_t'(176'hefbf7fffa608084012201c0034201c4816081c0025e4);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h06920000000007000000000000000);
-      end
-      8'd183: begin
-        vote_o         = vote_in_t'(176'hffffffff848125680800292418010c48040089041be8);
-        health_in_o    = health_in_t'(95'h30030030030024101e00c400);
-        health_cfg_o   = health_cfg_t'(44'h01aa5ab1ba5);
-        health_state_o = health_state_t'(113'h0001ff97fc0427b94000000808146);
-      end
-      8'd184: begin
-        vote_o         = vote_in_t'(176'hffffffff8a69d6c0645e90f94d32dbace7032d836dce);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e000001);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0892c200000000000000000000000);
-      end
-      8'd185: begin
-        vote_o         = vote_in_t'(176'h00000000c840008243d7f69f7e45008002c5000350c9);
-        health_in_o    = health_in_t'(95'h30030030030014310e008400);
-        health_cfg_o   = health_cfg_t'(44'h5cdbd9f29de);
-        health_state_o = health_state_t'(113'h00007ffc05fc85bc7fffffffed07f);
-      end
-      8'd186: begin
-        vote_o         = vote_in_t'(176'h00101200f7683682194285b8cadb19494eee9eed02a8);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
+        health_in_o    = health_in_t'(203'h5a71080000000010000000000013003003003003c3c96000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h04920000000000000000000000000);
       end
+      8'd175: begin
+        vote_o         = vote_in_t'(176'h67359468f9426a20c6a36fb5a606eeaeb73c0ccf4fe4);
+        health_in_o    = health_in_t'(203'h6a51902000000010080000000003003003003001c3296000c00);
+        health_cfg_o   = health_cfg_t'(44'h029843c9dea);
+        health_state_o = health_state_t'(113'h0000041e3f28a8141fffffffe4927);
+      end
+      8'd176: begin
+        vote_o         = vote_in_t'(176'h00000000bd1f44322e17dd39a13a23457e62f084ff0c);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c96000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h05120002000000000000000000000);
+      end
+      8'd177: begin
+        vote_o         = vote_in_t'(176'h00000000d36dc60b1bb39517b7a6877dbf15d2bce8a4);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c96000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h05120006000000000000000000000);
+      end
+      8'd178: begin
+        vote_o         = vote_in_t'(176'h00000000a02dd1f3735f1866d1f664d056290de599d5);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003001c2496012800);
+        health_cfg_o   = health_cfg_t'(44'h02e15152cb0);
+        health_state_o = health_state_t'(113'h00000c1ffffce4b9e04000001546a);
+      end
+      8'd179: begin
+        vote_o         = vote_in_t'(176'hcc211febaf7e7e7fffff7f33bd7ffe6fbceefee5fba4);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c96000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0512000e000000000000000000000);
+      end
+      8'd180: begin
+        vote_o         = vote_in_t'(176'hffffffffb2728e52732d1bf25b540b9e8b47d1af47f0);
+        health_in_o    = health_in_t'(203'h4927e08000000000000000000003003003003003c3c96000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0512001e000000000000000000000);
+      end
+      8'd181: begin
+        vote_o         = vote_in_t'(176'h0c754918ad348e2f87a6d250275f17621e496a925be8);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000300300300300143c96005001);
+        health_cfg_o   = health_cfg_t'(44'h0206573d679);
+        health_state_o = health_state_t'(113'h00003ffcd23e47c189c8822f6295e);
+      end
+      8'd182: begin
+        vote_o         = vote_in_t'(176'hefbf7fffa608084012201c0034201c4816081c0025e4);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c96000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0512003e000000000000000000000);
+      end
+      8'd183: begin
+        vote_o         = vote_in_t'(176'hffffffff848125680800292418010c48040089041be8);
+        health_in_o    = health_in_t'(203'h6c348824008000000001f6e6d0d300300300300203c96000c01);
+        health_cfg_o   = health_cfg_t'(44'ha8597ce2ca3);
+        health_state_o = health_state_t'(113'h00001e07fdfce2c1e0000040098ff);
+      end
+      8'd184: begin
+        vote_o         = vote_in_t'(176'hffffffff8a69d6c0645e90f94d32dbace7032d836dce);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c96000001);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h051200fe000000000000000000000);
+      end
+      8'd185: begin
+        vote_o         = vote_in_t'(176'h00000000c840008243d7f69f7e45008002c5000350c9);
+        health_in_o    = health_in_t'(203'h5b8c0600000000000000000000030030030030038389600a400);
+        health_cfg_o   = health_cfg_t'(44'h2719616c999);
+        health_state_o = health_state_t'(113'h00003cfe0204f714c00000005460f);
+      end
+      8'd186: begin
+        vote_o         = vote_in_t'(176'h00101200f7683682194285b8cadb19494eee9eed02a8);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000001);
+        health_cfg_o   = health_cfg_t'(44'h03000003e80);
+        health_state_o = health_state_t'(113'h06920000000003800000000000000);
+      end
       8'd187: begin
         vote_o         = vote_in_t'(176'h954459bdf08ab2e1960ccea0e40345b674a4c14fe5a0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3c1e000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h08920200000000000000000000000);
+        health_state_o = health_state_t'(113'h0892c200000000000000000000000);
       end
       8'd188: begin
         vote_o         = vote_in_t'(176'h00000000cb5c0d64790c7eb1d873238b1993f45439ea);
-        health_in_o    = health_in_t'(95'h3003003003002c1f0e014801);
-        health_cfg_o   = health_cfg_t'(44'h0127291c286);
-        health_state_o = health_state_t'(113'h00000e0e0e1f0718000000004900f);
+        health_in_o    = health_in_t'(203'h6a356e7570e6246811df0dd87ac30030030030014310e008400);
+        health_cfg_o   = health_cfg_t'(44'h5cdbd9f29de);
+        health_state_o = health_state_t'(113'h00007ffc05fc85bc7fffffffed07f);
       end
       8'd189: begin
         vote_o         = vote_in_t'(176'h0000000094240486096dfef67c0580807beffee67e12);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h08920600000000000000000000000);
+        health_state_o = health_state_t'(113'h04920000000000000000000000000);
       end
       8'd190: begin
         vote_o         = vote_in_t'(176'h00000000acfcca369b68eb28d5009791542b194b1de4);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h08920e00000000000000000000000);
+        health_state_o = health_state_t'(113'h08920200000000000000000000000);
       end
       8'd191: begin
         vote_o         = vote_in_t'(176'h000000009701a8bbbd7b4d66e1a0049c40e11f42cdf0);
-        health_in_o    = health_in_t'(95'h300300300300181d0e016400);
-        health_cfg_o   = health_cfg_t'(44'h03891ced187);
-        health_state_o = health_state_t'(113'h00007e1efed8c831e2968540885fd);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003002c1f0e014801);
+        health_cfg_o   = health_cfg_t'(44'h0127291c286);
+        health_state_o = health_state_t'(113'h00000e0e0e1f0718000000004900f);
       end
       8'd192: begin
         vote_o         = vote_in_t'(176'h98ffffe752013a8cbd3716e4302a3b90103e6723cbee);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h08921e00000000000000000000000);
+        health_state_o = health_state_t'(113'h08920600000000000000000000000);
       end
       8'd193: begin
         vote_o         = vote_in_t'(176'h00000000b3edfffa79fddfd77c094800002188021050);
-        health_in_o    = health_in_t'(95'h3003003003002c390e014801);
-        health_cfg_o   = health_cfg_t'(44'h05a0991714a);
-        health_state_o = health_state_t'(113'h000000fffc3ee72420000000322be);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h08920e00000000000000000000000);
       end
       8'd194: begin
         vote_o         = vote_in_t'(176'h00000000c2c2266ad7eb71c5ff489178146153a58af0);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
+        health_in_o    = health_in_t'(203'h615de102e2b56fc52a0961498493003003003003c3d0e000000);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h08923e00000000000000000000000);
       end
       8'd195: begin
         vote_o         = vote_in_t'(176'h44478af4a6a2bb3d1925af34356c84d5da6cde589742);
-        health_in_o    = health_in_t'(95'h300300300300142d0e003400);
+        health_in_o    = health_in_t'(203'h7d981bdcbabd67c002f68e16c48b00300300300142d0e003400);
         health_cfg_o   = health_cfg_t'(44'hf294e1edabb);
         health_state_o = health_state_t'(113'h0000d7dafe7e46b00f54df15d3983);
       end
       8'd196: begin
         vote_o         = vote_in_t'(176'h23200100d2c13dd5f68c1aeb340a4e3a59a0250501ec);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000001);
+        health_in_o    = health_in_t'(203'h4c66500000000000000000000003003003003003c3d0e000001);
         health_cfg_o   = health_cfg_t'(44'hff000003e80);
         health_state_o = health_state_t'(113'h08927e00000000000000000000000);
       end
       8'd197: begin
         vote_o         = vote_in_t'(176'h00000000ddf0a4b636bc029496a39a27d8e996d20587);
-        health_in_o    = health_in_t'(95'h3003003003003c3d0e000000);
-        health_cfg_o   = health_cfg_t'(44'hff000003e80);
-        health_state_o = health_state_t'(113'h0892fe00000000000000000000000);
+        health_in_o    = health_in_t'(203'h55aa50016200380000f80000000300300300300103d0e004400);
+        health_cfg_o   = health_cfg_t'(44'h01c23a11357);
+        health_state_o = health_state_t'(113'h0000062e02fe47bde9030e5ef6a16);
       end
       8'd198: begin
         vote_o         = vote_in_t'(176'h00000000d0b15369ccdd88e19a53a050631d7fe8fda6);
-        health_in_o    = health_in_t'(95'h30030030030024290e007c00);
-        health_cfg_o   = health_cfg_t'(44'h0507cf77823);
-        health_state_o = health_state_t'(113'h00007c7e00ff07b40ceac4c4a2e3e);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003003003003003c3d0e000000);
+        health_cfg_o   = health_cfg_t'(44'hff000003e80);
+        health_state_o = health_state_t'(113'h0892fe00000000000000000000000);
       end
       8'd199: begin
         vote_o         = vote_in_t'(176'hb3de21b4c56a3f16573f05ea6cfa4c58eb5cb9abafe4);
-        health_in_o    = health_in_t'(95'h3003003003003c3c1e016000);
-        health_cfg_o   = health_cfg_t'(44'h03000003e80);
-        health_state_o = health_state_t'(113'h10920000000000000000000000000);
+        health_in_o    = health_in_t'(203'h5a895000000003f80018000000030030030030024290e007c00);
+        health_cfg_o   = health_cfg_t'(44'h0507cf77823);
+        health_state_o = health_state_t'(113'h00007c7e00ff07b40ceac4c4a2e3e);
       end
       8'd200: begin
         vote_o         = vote_in_t'(176'hcf0aefdbfa2aed762c99895bf7c34f5f1615d9f1a3ac);
-        health_in_o    = health_in_t'(95'h22620d2393758c041e505c01);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000022620d2393758c041e505c01);
         health_cfg_o   = health_cfg_t'(44'h04da3714fb3);
         health_state_o = health_state_t'(113'h0a381e0006fed83dfbbb92f0a0c12);
       end
       8'd201: begin
         vote_o         = vote_in_t'(176'h100000288223104230cda81b817fde57f66ce7769fe4);
-        health_in_o    = health_in_t'(95'h254f0035270260101c10ac01);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000254f0035270260101c10ac01);
         health_cfg_o   = health_cfg_t'(44'h0550e02fbae);
         health_state_o = health_state_t'(113'h0552007e1c1ef835931b766ca1309);
       end
       8'd202: begin
         vote_o         = vote_in_t'(176'hffffffffce4b129e0124e01174a0b04c640d9726c1fc);
-        health_in_o    = health_in_t'(95'h0cb9c4205224743c1e080c00);
-        health_cfg_o   = health_cfg_t'(44'h00a2af9069d);
-        health_state_o = health_state_t'(113'h16d81e0dfc00c80dc000000051709);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002706355d8608d82a0e2021aa);
+        health_cfg_o   = health_cfg_t'(44'he2c09c05257);
+        health_state_o = health_state_t'(113'h08a44c1e7e7ed839af030a832f040);
       end
       8'd203: begin
         vote_o         = vote_in_t'(176'h6d2a3ccd6608e09895a38e053bce2e4e7abe6b2cef72);
-        health_in_o    = health_in_t'(95'h229a0070070000249a016c01);
-        health_cfg_o   = health_cfg_t'(44'h3fae51dc123);
-        health_state_o = health_state_t'(113'h16521f607e04a73d600000000be00);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000000cb9c4205224743c1e080c00);
+        health_cfg_o   = health_cfg_t'(44'h00a2af9069d);
+        health_state_o = health_state_t'(113'h16d81e0dfc00c80dc000000051709);
       end
       8'd204: begin
         vote_o         = vote_in_t'(176'h00000000525fa6337acb42f5110b93abdf742c8723e8);
-        health_in_o    = health_in_t'(95'h050290f30968041e0e032802);
-        health_cfg_o   = health_cfg_t'(44'hbf1f95026ff);
-        health_state_o = health_state_t'(113'h0000023e7f1907b1fe43cd5fce296);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002acf122803961c2b5d022401);
+        health_cfg_o   = health_cfg_t'(44'h0118795ce6e);
+        health_state_o = health_state_t'(113'h04a205460604f131fc30a5644207f);
       end
       8'd205: begin
         vote_o         = vote_in_t'(176'hf78d1b69f6b757656eee1dc6a171bdd94e027a41cc3a);
-        health_in_o    = health_in_t'(95'h2acf122803961c2b5d022401);
-        health_cfg_o   = health_cfg_t'(44'h0118795ce6e);
-        health_state_o = health_state_t'(113'h04a205460604f131fc30a5644207f);
-        health_xchg_o  = 1'b1;
+        health_in_o    = health_in_t'(203'h000000000000000000000000000298221360a52303a4e413043);
+        health_cfg_o   = health_cfg_t'(44'h373ceceed48);
+        health_state_o = health_state_t'(113'h06980600027ea83a1fb5a0a7e66bf);
       end
       8'd206: begin
         vote_o         = vote_in_t'(176'hffaa36e7e2fae7c0f4eedaba0cebe446aea81b0cdbec);
-        health_in_o    = health_in_t'(95'h241601282485bc200c016e68);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000241601282485bc200c016e68);
         health_cfg_o   = health_cfg_t'(44'hcbf9ed00af8);
         health_state_o = health_state_t'(113'h059a84003e00f12c6389c24862bf5);
       end
       8'd207: begin
         vote_o         = vote_in_t'(176'h00000000bf7771e9075cd31431e5376134e426c3e3fc);
-        health_in_o    = health_in_t'(95'h250600a7060000241c96fc03);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000250600a7060000241c96fc03);
         health_cfg_o   = health_cfg_t'(44'h02290e307d5);
         health_state_o = health_state_t'(113'h0001ff8cfe01068138f19d6820268);
       end
       8'd208: begin
         vote_o         = vote_in_t'(176'h00000000cbceef3fdde8e7ffec00400f85dfd5ffdfd2);
-        health_in_o    = health_in_t'(95'h31aa086f94049c2404006011);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000031aa086f94049c2404006011);
         health_cfg_o   = health_cfg_t'(44'h049ee43fc59);
         health_state_o = health_state_t'(113'h049204fe02fee6b196e62fa1080fa);
       end
       8'd209: begin
         vote_o         = vote_in_t'(176'h00000000b00ef9a42ce57330166e9a5ef9ec35d24660);
-        health_in_o    = health_in_t'(95'h22ce5022c68098110c04c201);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000022ce5022c68098110c04c201);
         health_cfg_o   = health_cfg_t'(44'h58f3c7c8a8d);
         health_state_o = health_state_t'(113'h14da0601fe0ef7c205cc896e611f9);
       end
       8'd210: begin
         vote_o         = vote_in_t'(176'h240000008fb0254fda1b5e19863f1be86999b407b9e4);
-        health_in_o    = health_in_t'(95'h242209adca29342c12099800);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000242209adca29342c12099800);
         health_cfg_o   = health_cfg_t'(44'h0589d2b6c60);
         health_state_o = health_state_t'(113'h065404007e04e5319fffffffe1003);
       end
       8'd211: begin
         vote_o         = vote_in_t'(176'h00002000d2035f58a82467f251fc7888594347545cea);
-        health_in_o    = health_in_t'(95'h200d81ef6230ac2c5480e009);
-        health_cfg_o   = health_cfg_t'(44'h15fc260928f);
-        health_state_o = health_state_t'(113'h0001ff7824070204e004000004249);
-      end
-      8'd212: begin
-        vote_o         = vote_in_t'(176'hfffffffffef5ecc2909b72f140713d8c6a969dbc11f0);
-        health_in_o    = health_in_t'(95'h00166ba1b2b2241800982c1b);
+        health_in_o    = health_in_t'(203'h535290000001f807f000000000000166ba1b2b2241800982c1b);
         health_cfg_o   = health_cfg_t'(44'h046c408e8c1);
         health_state_o = health_state_t'(113'h04ca0006030e76bc800200001216f);
       end
+      8'd212: begin
+        vote_o         = vote_in_t'(176'hfffffffffef5ecc2909b72f140713d8c6a969dbc11f0);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000022290060068238344a91b810);
+        health_cfg_o   = health_cfg_t'(44'hc5d81561089);
+        health_state_o = health_state_t'(113'h0dd80353fc06f641947543fc442ff);
+      end
       8'd213: begin
         vote_o         = vote_in_t'(176'h00000000f778fdfffc00180e4327bffe6fb7ddee65ec);
-        health_in_o    = health_in_t'(95'h260222e60a2938742c282c10);
-        health_cfg_o   = health_cfg_t'(44'h011bd9b5a25);
-        health_state_o = health_state_t'(113'h16da0e3e400013aa1fffffffe0480);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000022a249e70826a46c15006800);
+        health_cfg_o   = health_cfg_t'(44'hec30ce68092);
+        health_state_o = health_state_t'(113'h09c3fc0e0678d73dc392bed06d158);
       end
       8'd214: begin
         vote_o         = vote_in_t'(176'h00000000c2439127d41fdfdc7916353e4fc46e155f12);
-        health_in_o    = health_in_t'(95'h2d623c380244222c4c082400);
-        health_cfg_o   = health_cfg_t'(44'h02710f17c38);
-        health_state_o = health_state_t'(113'h00001e1e07fd083a011449e0c8607);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000260222e60a2938742c282c10);
+        health_cfg_o   = health_cfg_t'(44'h011bd9b5a25);
+        health_state_o = health_state_t'(113'h16da0e3e400013aa1fffffffe0480);
       end
       8'd215: begin
         vote_o         = vote_in_t'(176'hae2e67e586b072102f9058ad743ce5c82b765aca99f0);
-        health_in_o    = health_in_t'(95'h020208626205c9bc98020409);
-        health_cfg_o   = health_cfg_t'(44'hfe2baa6f7c1);
-        health_state_o = health_state_t'(113'h1696c00f42e0d7b9fbbd9788648fb);
+        health_in_o    = health_in_t'(203'h4aab58000e0003f801f800000002d623c380244222c4c082400);
+        health_cfg_o   = health_cfg_t'(44'h02710f17c38);
+        health_state_o = health_state_t'(113'h00001e1e07fd083a011449e0c8607);
       end
       8'd216: begin
         vote_o         = vote_in_t'(176'h00000000ccffdbfd7acff9fd7c0208a80236fafd7c6c);
-        health_in_o    = health_in_t'(95'h20113460168038281ea34c01);
-        health_cfg_o   = health_cfg_t'(44'h019f1b7afc2);
-        health_state_o = health_state_t'(113'h16da07fe03fef7348000000020a0e);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000240209be1205ec1c0a507401);
+        health_cfg_o   = health_cfg_t'(44'h05a35e21d41);
+        health_state_o = health_state_t'(113'h052a01320400333c454a0b512414d);
       end
       8'd217: begin
         vote_o         = vote_in_t'(176'h02eccb5655cd7ce741d7d2d9b717dd41db3e6b3e2624);
-        health_in_o    = health_in_t'(95'h208fa22e276812248ec11806);
-        health_cfg_o   = health_cfg_t'(44'h0541308cabf);
-        health_state_o = health_state_t'(113'h14a3fffe021ee7254000000002140);
+        health_in_o    = health_in_t'(203'h7ad04f4d0008e2e506de5186f40221711a206c9203c46106890);
+        health_cfg_o   = health_cfg_t'(44'h87dc168c1d6);
+        health_state_o = health_state_t'(113'h0ed802027e02c531fb17e73cbb0be);
       end
       8'd218: begin
         vote_o         = vote_in_t'(176'h7d04aa5cf0102a118bf77ebffef77ffdfc210cb991ed);
-        health_in_o    = health_in_t'(95'h31039a200231bc381a100400);
-        health_cfg_o   = health_cfg_t'(44'h88f6c607696);
-        health_state_o = health_state_t'(113'h165602c4fe0ec638a00004001e00f);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000020113460168038281ea34c01);
+        health_cfg_o   = health_cfg_t'(44'h019f1b7afc2);
+        health_state_o = health_state_t'(113'h16da07fe03fef7348000000020a0e);
       end
       8'd219: begin
         vote_o         = vote_in_t'(176'h000000008cf07785810f9daadec56d3a573c8aea89e4);
-        health_in_o    = health_in_t'(95'h2424c22223a71c0c52011801);
-        health_cfg_o   = health_cfg_t'(44'he26d8681e5f);
-        health_state_o = health_state_t'(113'h08961e7ffc7e96b9c00000005043f);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000208fa22e276812248ec11806);
+        health_cfg_o   = health_cfg_t'(44'h0541308cabf);
+        health_state_o = health_state_t'(113'h14a3fffe021ee7254000000002140);
       end
       8'd220: begin
         vote_o         = vote_in_t'(176'h00000000b33004d463a9805b8d2f85591985d7e6a6aa);
-        health_in_o    = health_in_t'(95'h241610a10e04186c1a21c120);
-        health_cfg_o   = health_cfg_t'(44'h04e54c527f2);
-        health_state_o = health_state_t'(113'h04b27e04020ee6be1fffffffe400f);
+        health_in_o    = health_in_t'(203'h6935902400080000000000000002424c22223a71c0c52011801);
+        health_cfg_o   = health_cfg_t'(44'he26d8681e5f);
+        health_state_o = health_state_t'(113'h08961e7ffc7e96b9c00000005043f);
       end
       8'd221: begin
         vote_o         = vote_in_t'(176'hffffffff83f8fd7f1dfdfd5e9d10204618503c020a8e);
-        health_in_o    = health_in_t'(95'h29b2102120043c3416803000);
-        health_cfg_o   = health_cfg_t'(44'he4849585583);
-        health_state_o = health_state_t'(113'h00018d8b99fd083dd60bda5eec2c8);
-      end
-      8'd222: begin
-        vote_o         = vote_in_t'(176'hb7bfef2fb2efffefdca511c007ef5bff86ef53db86a0);
-        health_in_o    = health_in_t'(95'h220a44221432b8092e213009);
-        health_cfg_o   = health_cfg_t'(44'h0029eb6c943);
-        health_state_o = health_state_t'(113'h0eb4019007fc4241a0000000550fe);
-      end
-      8'd223: begin
-        vote_o         = vote_in_t'(176'h0000000085cbbbcc977c35e42b537822d538e229c588);
-        health_in_o    = health_in_t'(95'h2d2203b1102888141a207c00);
+        health_in_o    = health_in_t'(203'h4967588000000000000000000002d2203b1102888141a207c00);
         health_cfg_o   = health_cfg_t'(44'h045de46854a);
         health_state_o = health_state_t'(113'h06a3b3fc03fcd6c1fa69b8917083f);
       end
-      8'd224: begin
-        vote_o         = vote_in_t'(176'h3ffe7337cd76cd8c01f4d30279303eb0d0011a46deb0);
-        health_in_o    = health_in_t'(95'h3052142006c8683c15002001);
+      8'd222: begin
+        vote_o         = vote_in_t'(176'hb7bfef2fb2efffefdca511c007ef5bff86ef53db86a0);
+        health_in_o    = health_in_t'(203'h612d900000000000000000000003052142006c8683c15002001);
         health_cfg_o   = health_cfg_t'(44'hbcdb83da72d);
         health_state_o = health_state_t'(113'h14d40e027e04d73dc10000000a5fa);
       end
-      8'd225: begin
-        vote_o         = vote_in_t'(176'h00000000bffca961b36b9edacd4d3804ef47cd0217f0);
-        health_in_o    = health_in_t'(95'h24029a7402112c354e00c001);
+      8'd223: begin
+        vote_o         = vote_in_t'(176'h0000000085cbbbcc977c35e42b537822d538e229c588);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000024029a7402112c354e00c001);
         health_cfg_o   = health_cfg_t'(44'h01200161cf2);
         health_state_o = health_state_t'(113'h16dbfe020e04a7c0c00000002014f);
       end
-      8'd226: begin
-        vote_o         = vote_in_t'(176'hbf062cb88ba9864ab92e8094235258898d9d0bbfc310);
-        health_in_o    = health_in_t'(95'h186620804e22202cf660dc00);
+      8'd224: begin
+        vote_o         = vote_in_t'(176'h3ffe7337cd76cd8c01f4d30279303eb0d0011a46deb0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000186620804e22202cf660dc00);
         health_cfg_o   = health_cfg_t'(44'hf9cf570256d);
         health_state_o = health_state_t'(113'h052242fe7f8036bd8000000001d01);
       end
-      8'd227: begin
-        vote_o         = vote_in_t'(176'hffffffffdc8f939423ad6ca258356570f8e9dfc4d1f0);
-        health_in_o    = health_in_t'(95'h283a938c020838245441cd01);
-        health_cfg_o   = health_cfg_t'(44'h03b09dd247e);
-        health_state_o = health_state_t'(113'h06ba52053800e6bdfe6485d7cc261);
-        health_xchg_o  = 1'b1;
-      end
-      8'd228: begin
-        vote_o         = vote_in_t'(176'h61c4a2398891b0bc26dbd20be8be47a52b0c36cdddec);
-        health_in_o    = health_in_t'(95'h318f9b298e24f81458104804);
+      8'd225: begin
+        vote_o         = vote_in_t'(176'h00000000bffca961b36b9edacd4d3804ef47cd0217f0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000318f9b298e24f81458104804);
         health_cfg_o   = health_cfg_t'(44'h010dc56a19f);
         health_state_o = health_state_t'(113'h049bf1ae1e04c33e1a8d5a267444a);
       end
-      8'd229: begin
-        vote_o         = vote_in_t'(176'hf7f7fbfdac58357f3728be8be8028e0e66146936c78c);
-        health_in_o    = health_in_t'(95'h22622a2647422c2d74007400);
+      8'd226: begin
+        vote_o         = vote_in_t'(176'hbf062cb88ba9864ab92e8094235258898d9d0bbfc310);
+        health_in_o    = health_in_t'(203'h5147e00000007803f800000000022622a2647422c2d74007400);
         health_cfg_o   = health_cfg_t'(44'h03130255b06);
         health_state_o = health_state_t'(113'h049a0404a0fee841f248a154b005d);
       end
-      8'd230: begin
-        vote_o         = vote_in_t'(176'h00000000c40d88bca44d2e4a629f8e1d2d1e9b39c1ec);
-        health_in_o    = health_in_t'(95'h039280723284ec1c5e002401);
+      8'd227: begin
+        vote_o         = vote_in_t'(176'hffffffffdc8f939423ad6ca258356570f8e9dfc4d1f0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000039280723284ec1c5e002401);
         health_cfg_o   = health_cfg_t'(44'h7e4a7d59cf5);
         health_state_o = health_state_t'(113'h0000021e3ee6c1c1c9d97e57881ee);
       end
-      8'd231: begin
-        vote_o         = vote_in_t'(176'h7b7fffffa77f9b03cb75e0f67219ed435c2caa38b512);
-        health_in_o    = health_in_t'(95'h3a4a74301b381d3456b02400);
+      8'd228: begin
+        vote_o         = vote_in_t'(176'h61c4a2398891b0bc26dbd20be8be47a52b0c36cdddec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003a4a74301b381d3456b02400);
         health_cfg_o   = health_cfg_t'(44'hd509afb46b5);
         health_state_o = health_state_t'(113'h16da0601fffcc41e0000000809879);
       end
-      8'd232: begin
-        vote_o         = vote_in_t'(176'hb0c9400bde9885e528c8424d041ded76a9287e8b0644);
-        health_in_o    = health_in_t'(95'h204666322212243899004480);
+      8'd229: begin
+        vote_o         = vote_in_t'(176'hf7f7fbfdac58357f3728be8be8028e0e66146936c78c);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000204666322212243899004480);
         health_cfg_o   = health_cfg_t'(44'h056ca1ed97d);
         health_state_o = health_state_t'(113'h0993b21e05fce63d00000000378f3);
       end
-      8'd233: begin
-        vote_o         = vote_in_t'(176'hdefd2bbeefee7802b4a2542433eb62835e36caee6eac);
-        health_in_o    = health_in_t'(95'h2a5a1904af4328101e808400);
+      8'd230: begin
+        vote_o         = vote_in_t'(176'h00000000c40d88bca44d2e4a629f8e1d2d1e9b39c1ec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002a5a1904af4328101e808400);
         health_cfg_o   = health_cfg_t'(44'h050009cc58e);
         health_state_o = health_state_t'(113'h0eaa0f87a47f06b581000000060f6);
       end
-      8'd234: begin
-        vote_o         = vote_in_t'(176'h4b4c0b74c843072526854e709137056617dddaf75dec);
-        health_in_o    = health_in_t'(95'h20860425160038381a270c01);
+      8'd231: begin
+        vote_o         = vote_in_t'(176'h7b7fffffa77f9b03cb75e0f67219ed435c2caa38b512);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000020860425160038381a270c01);
         health_cfg_o   = health_cfg_t'(44'h0056a2539c5);
         health_state_o = health_state_t'(113'h10b63f3a0e1ed694e0080000004f0);
       end
-      8'd235: begin
-        vote_o         = vote_in_t'(176'hff9ffdffdc2476df670d3004ffcff4e6babafa549c8e);
-        health_in_o    = health_in_t'(95'h204621610300c4140c01480a);
-        health_cfg_o   = health_cfg_t'(44'h01fea6aa1c5);
-        health_state_o = health_state_t'(113'h0d243e0e1e0107b400002000003f2);
-      end
-      8'd236: begin
-        vote_o         = vote_in_t'(176'h21020000c40553345197f80788628c6f7677dc981cb0);
-        health_in_o    = health_in_t'(95'h24439021008860240e0fa820);
-        health_cfg_o   = health_cfg_t'(44'h8a551710a2b);
-        health_state_o = health_state_t'(113'h00007e1f94fef1385fffffffe18bc);
-      end
-      8'd237: begin
-        vote_o         = vote_in_t'(176'hc9e718f9f4905b464ccba4b7214f1d0fbc7785b7a1d0);
-        health_in_o    = health_in_t'(95'h20d222342a32001402076800);
+      8'd232: begin
+        vote_o         = vote_in_t'(176'hb0c9400bde9885e528c8424d041ded76a9287e8b0644);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000020d222342a32001402076800);
         health_cfg_o   = health_cfg_t'(44'h05caeff92fd);
         health_state_o = health_state_t'(113'h1197fc7ffc0f07958000000004002);
       end
-      8'd238: begin
-        vote_o         = vote_in_t'(176'hdcdbdbc9c7a214bd18a3b17e2f1ddb7fe8771f1353ec);
-        health_in_o    = health_in_t'(95'h23170a3838111c0c1201f000);
-        health_cfg_o   = health_cfg_t'(44'h7a208626b6a);
-        health_state_o = health_state_t'(113'h0d28007efe06e7898bc781e96647f);
+      8'd233: begin
+        vote_o         = vote_in_t'(176'hdefd2bbeefee7802b4a2542433eb62835e36caee6eac);
+        health_in_o    = health_in_t'(203'h545690000018f80018000000000222a0a60c67120111c060901);
+        health_cfg_o   = health_cfg_t'(44'h0736f6b5659);
+        health_state_o = health_state_t'(113'h04921e00fe8ea6b1b8b5cb71f053f);
       end
-      8'd239: begin
-        vote_o         = vote_in_t'(176'hf6bf7f7f8eb273d868bd49acd9923a667a9ba36777f0);
-        health_in_o    = health_in_t'(95'h2d0a40a0934c653e1e20b000);
+      8'd234: begin
+        vote_o         = vote_in_t'(176'h4b4c0b74c843072526854e709137056617dddaf75dec);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000288710a04629900e0f808401);
+        health_cfg_o   = health_cfg_t'(44'h00c62001e30);
+        health_state_o = health_state_t'(113'h16c43e043000e7b9c0000000100f8);
+      end
+      8'd235: begin
+        vote_o         = vote_in_t'(176'hff9ffdffdc2476df670d3004ffcff4e6babafa549c8e);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002d0a40a0934c653e1e20b000);
         health_cfg_o   = health_cfg_t'(44'h1608c1fbb6b);
         health_state_o = health_state_t'(113'h16ca0403a8fe62b1a000080015cfe);
       end
-      8'd240: begin
-        vote_o         = vote_in_t'(176'hffffffff21fd1e1a5cfedea4b96ad30d26930b45b2a4);
-        health_in_o    = health_in_t'(95'h262e2820020016ba0e004602);
+      8'd236: begin
+        vote_o         = vote_in_t'(176'h21020000c40553345197f80788628c6f7677dc981cb0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003105082122e43c24f6614400);
+        health_cfg_o   = health_cfg_t'(44'h0240f38a9d6);
+        health_state_o = health_state_t'(113'h05ca621c89fcf6b9bfffffffe12f2);
+        health_xchg_o  = 1'b1;
+      end
+      8'd237: begin
+        vote_o         = vote_in_t'(176'hc9e718f9f4905b464ccba4b7214f1d0fbc7785b7a1d0);
+        health_in_o    = health_in_t'(203'h4a47e000000003fbf8000000000262e2820020016ba0e004602);
         health_cfg_o   = health_cfg_t'(44'h5dc2026edf9);
         health_state_o = health_state_t'(113'h16147c7e05dcd239800000003c05b);
       end
+      8'd238: begin
+        vote_o         = vote_in_t'(176'hdcdbdbc9c7a214bd18a3b17e2f1ddb7fe8771f1353ec);
+        health_in_o    = health_in_t'(203'h6a45d81c0000003838000000000240619a08a9ef8980e035c01);
+        health_cfg_o   = health_cfg_t'(44'h71d1f12728d);
+        health_state_o = health_state_t'(113'h0914feff7efe46c160004000018f8);
+      end
+      8'd239: begin
+        vote_o         = vote_in_t'(176'hf6bf7f7f8eb273d868bd49acd9923a667a9ba36777f0);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000000240a0da15a3641c023cbb);
+        health_cfg_o   = health_cfg_t'(44'he2d21ae134a);
+        health_state_o = health_state_t'(113'h08920206047f0791ffffffffe203f);
+      end
+      8'd240: begin
+        vote_o         = vote_in_t'(176'hffffffff21fd1e1a5cfedea4b96ad30d26930b45b2a4);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000274a0ca82e08d0345e81f400);
+        health_cfg_o   = health_cfg_t'(44'h041b19e14e0);
+        health_state_o = health_state_t'(113'h16d8fe020e1ed639400000040589b);
+      end
       8'd241: begin
         vote_o         = vote_in_t'(176'h7fbfedffdab8feb99bffc21814bd873a95db28aba704);
-        health_in_o    = health_in_t'(95'h3c22e02022f1a83d9c880801);
-        health_cfg_o   = health_cfg_t'(44'h02dbbdd179c);
-        health_state_o = health_state_t'(113'h16d80e1ffc7ea331af6b547870cb6);
-      end
-      8'd242: begin
-        vote_o         = vote_in_t'(176'h00000000bdcedfe3fca8acca287854506c5aaa309530);
-        health_in_o    = health_in_t'(95'h2c020a04db00042d1e022401);
-        health_cfg_o   = health_cfg_t'(44'hb00bb338b1f);
-        health_state_o = health_state_t'(113'h16d9fdd003fef588bfffffffe2600);
-      end
-      8'd243: begin
-        vote_o         = vote_in_t'(176'h00000000ec04145202f75efffcb5003800ff16fe9fec);
-        health_in_o    = health_in_t'(95'h2ed629105e01561410004c01);
-        health_cfg_o   = health_cfg_t'(44'h3f2c9d240a5);
-        health_state_o = health_state_t'(113'h0898fe1e1e7e9741e00000005027f);
-      end
-      8'd244: begin
-        vote_o         = vote_in_t'(176'h000000003d8db8827238d7ccf0bfd68eac9cd5f2d370);
-        health_in_o    = health_in_t'(95'h3c970a3c5280090096284401);
+        health_in_o    = health_in_t'(203'h522be0000000f9f8007800000003c970a3c5280090096284401);
         health_cfg_o   = health_cfg_t'(44'h23bc0bc0984);
         health_state_o = health_state_t'(113'h15960205ccfe5832023a3db2e3d41);
       end
-      8'd245: begin
-        vote_o         = vote_in_t'(176'h2179aa13e91b5ede04df8572302dce67a5c88ef9ddec);
-        health_in_o    = health_in_t'(95'h302206201a98802017012080);
-        health_cfg_o   = health_cfg_t'(44'h036b205ab4d);
-        health_state_o = health_state_t'(113'h0ea87e501fa4f73dbae94047e44ff);
-      end
-      8'd246: begin
-        vote_o         = vote_in_t'(176'hffffffffca09cb0152217c38d4c76e0c1439fdef836c);
-        health_in_o    = health_in_t'(95'h0a532136bef2987d56086c09);
-        health_cfg_o   = health_cfg_t'(44'h0580d6374c6);
-        health_state_o = health_state_t'(113'h05135dfd101e502d9f03d9c6660e7);
+      8'd242: begin
+        vote_o         = vote_in_t'(176'h00000000bdcedfe3fca8acca287854506c5aaa309530);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003081903c62c65033a5012401);
+        health_cfg_o   = health_cfg_t'(44'h7fed204d99d);
+        health_state_o = health_state_t'(113'h0c9a0202ff62d7b0404000000021d);
         health_xchg_o  = 1'b1;
       end
-      8'd247: begin
-        vote_o         = vote_in_t'(176'hfbbf76fbbaa3ab1403a0bd08f3594a97b9cd4e13d54c);
-        health_in_o    = health_in_t'(95'h256a00244006302f5e040000);
+      8'd243: begin
+        vote_o         = vote_in_t'(176'h00000000ec04145202f75efffcb5003800ff16fe9fec);
+        health_in_o    = health_in_t'(203'h52675800000079f8000000000000a532136bef2987d56086c09);
+        health_cfg_o   = health_cfg_t'(44'h0580d6374c6);
+        health_state_o = health_state_t'(113'h05135dfd101e502d9f03d9c6660e7);
+      end
+      8'd244: begin
+        vote_o         = vote_in_t'(176'h000000003d8db8827238d7ccf0bfd68eac9cd5f2d370);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000256a00244006302f5e040000);
         health_cfg_o   = health_cfg_t'(44'h047c4ccaee6);
         health_state_o = health_state_t'(113'h0000fffe0ffef69493e7d857da902);
       end
-      8'd248: begin
-        vote_o         = vote_in_t'(176'h5592f1db9755c0f24dcee769acf00c0d71e210f3c54c);
-        health_in_o    = health_in_t'(95'h208200b32002705016020c00);
+      8'd245: begin
+        vote_o         = vote_in_t'(176'h2179aa13e91b5ede04df8572302dce67a5c88ef9ddec);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000208200b32002705016020c00);
         health_cfg_o   = health_cfg_t'(44'h7f060b439da);
         health_state_o = health_state_t'(113'h1597b21ffe06883ca000000051d51);
       end
-      8'd249: begin
-        vote_o         = vote_in_t'(176'h7fffffffcd63b1d65ae63bb0516b9fe5dfa4a5aaa472);
-        health_in_o    = health_in_t'(95'h346261319a2314289cc85c01);
+      8'd246: begin
+        vote_o         = vote_in_t'(176'hffffffffca09cb0152217c38d4c76e0c1439fdef836c);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000346261319a2314289cc85c01);
         health_cfg_o   = health_cfg_t'(44'h6e436472193);
         health_state_o = health_state_t'(113'h0a2204021e030739bfffffffee201);
       end
-      8'd250: begin
-        vote_o         = vote_in_t'(176'hfffbeefd938e8648b06696a5360459ac5087802d1110);
-        health_in_o    = health_in_t'(95'h234244f12280843612082001);
+      8'd247: begin
+        vote_o         = vote_in_t'(176'hfbbf76fbbaa3ab1403a0bd08f3594a97b9cd4e13d54c);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000234244f12280843612082001);
         health_cfg_o   = health_cfg_t'(44'h4055d601970);
         health_state_o = health_state_t'(113'h05241e00920ed59df2d5645ca003f);
       end
-      8'd251: begin
-        vote_o         = vote_in_t'(176'h575ae5107df9cec60d9ea4c40ef024b6651cd40a9b6c);
-        health_in_o    = health_in_t'(95'h2b8224301280bd1a08035800);
+      8'd248: begin
+        vote_o         = vote_in_t'(176'h5592f1db9755c0f24dcee769acf00c0d71e210f3c54c);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002b8224301280bd1a08035800);
         health_cfg_o   = health_cfg_t'(44'hf4b07974aa5);
         health_state_o = health_state_t'(113'h15d5501ffd3e873c6a85778d79483);
         health_xchg_o  = 1'b1;
       end
-      8'd252: begin
-        vote_o         = vote_in_t'(176'h00000000d0707dede128d318264e34c7e4fcfd1b1ff0);
-        health_in_o    = health_in_t'(95'h24e30429526d34344e000101);
+      8'd249: begin
+        vote_o         = vote_in_t'(176'h7fffffffcd63b1d65ae63bb0516b9fe5dfa4a5aaa472);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000101b179cb68428b955019c0e);
+        health_cfg_o   = health_cfg_t'(44'h0401ba5c1a3);
+        health_state_o = health_state_t'(113'h05360ffcfffc343e000000020477f);
+      end
+      8'd250: begin
+        vote_o         = vote_in_t'(176'hfffbeefd938e8648b06696a5360459ac5087802d1110);
+        health_in_o    = health_in_t'(203'h00000000000000000000000000024e30429526d34344e000101);
         health_cfg_o   = health_cfg_t'(44'hfe60521f443);
         health_state_o = health_state_t'(113'h16da78a401fc8835700000000607f);
       end
-      8'd253: begin
-        vote_o         = vote_in_t'(176'h000000000af506953e41a8971d762cf60233d86c61ec);
-        health_in_o    = health_in_t'(95'h348a4d282a728c1c9a017401);
+      8'd251: begin
+        vote_o         = vote_in_t'(176'h575ae5107df9cec60d9ea4c40ef024b6651cd40a9b6c);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000348a4d282a728c1c9a017401);
         health_cfg_o   = health_cfg_t'(44'h002723e3f7f);
         health_state_o = health_state_t'(113'h0001fe04e73b07b1e02000000201f);
       end
+      8'd252: begin
+        vote_o         = vote_in_t'(176'h00000000d0707dede128d318264e34c7e4fcfd1b1ff0);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000003a0a43f1704008489c024800);
+        health_cfg_o   = health_cfg_t'(44'h02ff602d481);
+        health_state_o = health_state_t'(113'h04d9043ef602f3b5c000800000846);
+      end
+      8'd253: begin
+        vote_o         = vote_in_t'(176'h000000000af506953e41a8971d762cf60233d86c61ec);
+        health_in_o    = health_in_t'(203'h0000000000000000000000000002c60082350262c3e96008a01);
+        health_cfg_o   = health_cfg_t'(44'h1f806c8b2a0);
+        health_state_o = health_state_t'(113'h0000002e0e3ee641cea12ea25627a);
+      end
       8'd254: begin
         vote_o         = vote_in_t'(176'hffbeffffa4b24114260d48bd28094188cbbf5fffec0e);
-        health_in_o    = health_in_t'(95'h208f583a428c2c1493486800);
-        health_cfg_o   = health_cfg_t'(44'h52d0f34f67f);
-        health_state_o = health_state_t'(113'h052207fffdfec7158000040015bcb);
+        health_in_o    = health_in_t'(203'h000000000000000000000000000201602701e40743c1a802c28);
+        health_cfg_o   = health_cfg_t'(44'h7f49bf02cce);
+        health_state_o = health_state_t'(113'h16da0e040202d7b1f0e62df200496);
       end
       8'd255: begin
         vote_o         = vote_in_t'(176'h93532085aa7320ea59a2ca8b6e169ddb7b81f434f32c);
-        health_in_o    = health_in_t'(95'h201602701e40743c1a802c28);
-        health_cfg_o   = health_cfg_t'(44'h7f49bf02cce);
-        health_state_o = health_state_t'(113'h16da0e040202d7b1f0e62df200496);
+        health_in_o    = health_in_t'(203'h4018b59727d2468982d77d6d22b38268091e6157c70960238a0);
+        health_cfg_o   = health_cfg_t'(44'hb6b3ada3d17);
+        health_state_o = health_state_t'(113'h0912467efa3e021560000000450c7);
       end
       default: ;
     endcase
@@ -1585,7 +1586,7 @@ module ery_selftest_table
 
   // the rows follow the struct layouts that the script was written for
   `ERY_ASSERT_INIT(VoteInWidth_A, $bits(vote_in_t) == 176)
-  `ERY_ASSERT_INIT(HealthInWidth_A, $bits(health_in_t) == 95)
+  `ERY_ASSERT_INIT(HealthInWidth_A, $bits(health_in_t) == 203)
   `ERY_ASSERT_INIT(HealthCfgWidth_A, $bits(health_cfg_t) == 44)
   `ERY_ASSERT_INIT(HealthStateWidth_A, $bits(health_state_t) == 113)
 

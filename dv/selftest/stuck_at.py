@@ -4,7 +4,7 @@
 The netlist is simulated with kyupy, clock by clock, through the sequence
 that ery_selftest applies in a job over the whole table. A health job opens
 with an exchange of the live registers and the saved bank, runs one step of
-three clocks per row, followed by an exchange pair where the row asks for one
+three clocks per row (the decide strobe and a row's load on the first), followed by an exchange pair where the row asks for one
 (an exchange, a held clock and an exchange), and closes with an exchange before
 the drain. A fault counts as detected when
 it changes an output that the duplicate comparator sees (every output and the
@@ -65,6 +65,10 @@ DRAIN_CLOCKS = {'voter': 4, 'health': 2}
 # clocks that the event records of a live decision take to drain, so that the next decision
 # and the job start on an idle unit
 LIVE_GAP = 14
+
+# health_in_t from the decide strobe down, and whole with the load ahead of it
+DECISION_BITS = 95
+HEALTH_IN_BITS = 203
 
 # core bank reset values that reach the health manager
 PERSIST_LIMIT = 3
@@ -190,9 +194,9 @@ def idle_values(unit):
     return idle
 
 
-def test_values(unit, row=None, width=95, decide=False, xchg=False):
+def test_values(unit, row=None, width=HEALTH_IN_BITS, decide=False, xchg=False):
     """Test port values of one clock. A clock without a row is an exchange or the held clock
-    of a pair, and carries no pattern."""
+    of a pair, and carries no pattern. A row's load goes with its decide strobe."""
     values = dict(idle_values(unit), test_en_i=1)
     if unit == 'voter':
         values['test_in_i'] = row[0]
@@ -201,8 +205,10 @@ def test_values(unit, row=None, width=95, decide=False, xchg=False):
         values['test_xchg_i'] = int(xchg)
         return values
     _, health_in, health_cfg, health_state, _ = row
-    flag = 1 << (width - 1)
-    values['test_in_i'] = (health_in & ~flag) | (flag if decide else 0)
+    decide_bit = 1 << (DECISION_BITS - 1)
+    load_bit = 1 << (width - 1) if width > DECISION_BITS else 0
+    strobes = (decide_bit | (health_in & load_bit)) if decide else 0
+    values['test_in_i'] = (health_in & ~(decide_bit | load_bit)) | strobes
     values['test_cfg_i'] = health_cfg
     values['test_state_i'] = health_state
     return values
@@ -238,7 +244,7 @@ def dropping_row(table):
     raise ValueError('no table row loads a nonzero drop count')
 
 
-def stimulus(unit, rows, width=95, start='reset', table=None, drain=True):
+def stimulus(unit, rows, width=HEALTH_IN_BITS, start='reset', table=None, drain=True):
     """The job over rows, from reset through the way to the start state."""
     job = Job()
     idle = idle_values(unit)

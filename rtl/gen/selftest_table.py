@@ -9,7 +9,10 @@ peer trip word against energized and tripped local votes, and the persistence
 and probation compares of each channel. A health row whose
 channel state codes are all 0 starts its decision from the live state and
 static inputs, which the decision before it has committed, and some drawn
-decisions are followed by one to three such rows.
+decisions are followed by one to three such rows. Some decisions also load a result
+into the live registers, which ery_selftest applies with the decide strobe, so that a
+row from the live state starts from the loaded result. The loads are drawn from a seed
+of their own and lead health_in_t, so the other fields of every row stay as they were.
 
 With --select, all candidates are fault-simulated as one job on the synthesized
 netlist of copy A of each unit (dv/selftest/stuck_at.py, in its own venv), with
@@ -196,9 +199,12 @@ class Decision:
         self.tripped = rng.getrandbits(1)
         # every state code 0 starts the decision from the live state and static inputs
         self.live = False
+        # a loaded result as fields of health_result_t, or None for no load
+        self.load = None
 
     def rows(self):
-        inputs = [(0, 1)]  # decide comes from the executor
+        inputs = [(int(self.load is not None), 1), load_fields(self.load or {})]
+        inputs += [(0, 1)]  # decide comes from the executor
         inputs += [(v, 12) for v in reversed(self.rx)]
         inputs += [(self.compared, 4), (self.hash_attr, 4), (self.hash_major, 4),
                    (self.hash_split, 1), (self.demand_attr, 4), (self.demand_major, 4),
@@ -212,6 +218,62 @@ class Decision:
         state += [(v, 5) for v in reversed(self.probation)]
         state += [(self.remaining, 32), (self.pending, NUM_EVENTS), (self.drops, 8)]
         return pack(inputs), pack(cfg), pack(state)
+
+
+RESULT_FIELDS = (('state', 3), ('voting', 1), ('mode', 3), ('startup', 1), ('no_voter', 1),
+                 ('degraded', 1), ('hash_split', 1), ('probation', 5), ('persist', 8),
+                 ('remaining', 32))
+PER_CHANNEL = ('state', 'voting', 'probation', 'persist')
+
+
+def load_fields(result):
+    """health_result_t of a loaded result, every field 0 that result leaves out."""
+    fields = []
+    for name, size in RESULT_FIELDS:
+        if name in PER_CHANNEL:
+            values = result.get(name, [0] * NUM_CHAN)
+            fields += [(v, size) for v in reversed(values)]
+        else:
+            fields.append((result.get(name, 0), size))
+    return pack(fields)
+
+
+def loaded_result(rng):
+    """A result as a primary could send it, or now and then any bits, since a test load
+    need not be a state that a decision leaves."""
+    if rng.random() < 0.2:
+        result = {name: [rng.getrandbits(size) for _ in range(NUM_CHAN)]
+                  if name in PER_CHANNEL else rng.getrandbits(size)
+                  for name, size in RESULT_FIELDS}
+        return result
+    state = [pick(rng, [(ACTIVE, 4), (SUSPECT, 2), (ISOLATED, 2), (RESYNC, 1),
+                        (PROBATION, 2)]) for _ in range(NUM_CHAN)]
+    voting = [int(s in (ACTIVE, SUSPECT)) for s in state]
+    voters = sum(voting)
+    remaining = 0
+    if voters == 1:
+        remaining = pick(rng, [(rng.getrandbits(32), 3), (rng.randrange(0, 3), 1),
+                               (1 << rng.randrange(32), 1)])
+    return {
+        'state': state,
+        'voting': voting,
+        'mode': voters,
+        'startup': int(voters == 0),
+        'no_voter': int(voters == 0),
+        'degraded': int(voters == 1 and remaining == 0),
+        'hash_split': int(rng.random() < 0.2),
+        'probation': [rng.randrange(17) if s == PROBATION else 0 for s in state],
+        'persist': [rng.choice(CARRIES[1:]) if s == SUSPECT else 0 for s in state],
+        'remaining': remaining,
+    }
+
+
+def add_loads(rng, decisions):
+    """Loads on some decisions, more often on those from the live state, which start from
+    the loaded result."""
+    for d in decisions:
+        if rng.random() < (0.5 if d.live else 0.2):
+            d.load = loaded_result(rng)
 
 
 def rx_status(rng, good):
@@ -485,6 +547,9 @@ def candidates(count, seed):
             decisions.append(health_live(rng))
         else:
             decisions.append(health_random(rng, SCENARIOS[i % len(SCENARIOS)]))
+    # The loads come from a stream of their own, so that every other field of the health
+    # candidates stays that of the table before the load.
+    add_loads(random.Random(seed + 2), decisions[:count])
     return votes[:count], [d.rows() for d in decisions[:count]]
 
 

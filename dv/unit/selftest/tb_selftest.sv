@@ -203,6 +203,7 @@ module tb_selftest;
   health_state_t ref_health_state;
   logic ref_health_xchg;
   bit row_pair[256];
+  bit row_load[256];
 
   ery_selftest_table u_ref_table (
       .index_i       (ref_index),
@@ -242,6 +243,12 @@ module tb_selftest;
   int decides;
   int dones;
   int mismatch_clocks;
+  int loads;
+  bit load_check = 1'b0;
+  bit job_faulty = 1'b0;
+  health_result_t load_value;
+  health_in_t seen_in;
+  health_in_t want_in;
   int busy_after;
   logic [7:0] expect_first;
   int expect_size;
@@ -277,6 +284,7 @@ module tb_selftest;
         decides <= 0;
         dones <= 0;
         mismatch_clocks <= 0;
+        loads <= 0;
       end else if (in_job) begin
         job_clocks <= job_clocks + 1;
         if (voter_test_en) begin
@@ -303,19 +311,27 @@ module tb_selftest;
             port_trace.push_back(int'(health_test_in.decide ? PORT_DECIDE : PORT_STEP));
             ref_index = 8'((int'(expect_first) + step_clocks / StepClocks) % expect_size);
             #0;
+            // the strobes are checked apart, since they come on the first clock of a step only
+            seen_in = health_test_in;
+            want_in = ref_health_in;
+            seen_in.decide = 1'b0;
+            seen_in.load = 1'b0;
+            want_in.decide = 1'b0;
+            want_in.load = 1'b0;
             if ((health_test_state !== ref_health_state) || (health_test_cfg !== ref_health_cfg) ||
-                (health_test_in[$bits(
-                    health_in_t
-                )-2:0] !== ref_health_in[$bits(
-                    health_in_t
-                )-2:0])) begin
+                (seen_in !== want_in)) begin
               fail($sformatf(
                    "health pattern of step %0d is not row %0d", step_clocks / StepClocks, ref_index
                    ));
             end
+            if (health_test_in.load !== (health_test_in.decide && ref_health_in.load)) begin
+              fail($sformatf("load of step %0d is not that of row %0d on its decide clock",
+                             step_clocks / StepClocks, ref_index));
+            end
           end
         end
         if (health_test_in.decide) decides <= decides + 1;
+        if (health_test_in.load) loads <= loads + 1;
         if (mismatch) mismatch_clocks <= mismatch_clocks + 1;
         if (done) begin
           dones  <= dones + 1;
@@ -336,6 +352,22 @@ module tb_selftest;
         if (test_port_fault !== 1'b0) fail("test port check tripped");
       end
     end
+  end
+
+  // A load of a row must be in the live registers of both copies on the next clock, copy B
+  // complemented. This edge still sees the registers that the load edge wrote.
+  always @(posedge clk) begin
+    if (rst_n && !probing) begin
+      if (load_check && u_health_a.live_q !== load_value) begin
+        fail($sformatf("copy A live registers %h after a load of %h", u_health_a.live_q,
+                       load_value));
+      end
+      if (load_check && !job_faulty && u_health_b.live_q !== ~load_value) begin
+        fail("copy B live registers are not the complement of the load");
+      end
+    end
+    load_check <= health_test_in.load;
+    load_value <= health_test_in.load_result;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -450,6 +482,7 @@ module tb_selftest;
     int requested;
     int steps;
     int pair_steps;
+    int load_steps;
     int used;
     job_result_e expected;
     int latency;
@@ -465,12 +498,15 @@ module tb_selftest;
     else expected = JR_PASS;
 
     expected_trace.delete();
+    job_faulty = faulty;
     pair_steps = 0;
+    load_steps = 0;
     used = 0;
     if (target[1] && steps > 0) begin
       expected_trace.push_back(int'(PORT_EXCHANGE));
       for (int step = 0; step < steps; step++) begin
         expected_trace.push_back(int'(PORT_DECIDE));
+        if (row_load[(int'(first) + step) % expect_size]) load_steps++;
         expected_trace.push_back(int'(PORT_STEP));
         expected_trace.push_back(int'(PORT_STEP));
         if (row_pair[(int'(first) + step) % expect_size]) begin
@@ -526,6 +562,9 @@ module tb_selftest;
       end
     end
     if (decides != (target[1] ? steps : 0)) fail($sformatf("%s: %0d decisions", name, decides));
+    if (loads != load_steps) begin
+      fail($sformatf("%s: %0d loads, expected %0d", name, loads, load_steps));
+    end
     if (!faulty && mismatch_clocks != 0) begin
       fail($sformatf("%s: copies differed on %0d clocks", name, mismatch_clocks));
     end
@@ -556,8 +595,8 @@ module tb_selftest;
     if (vote_a_valid || voter_busy || health_busy) begin
       fail($sformatf("%s: not back to live outputs", name));
     end
-    $display("%s: %0d steps, %0d exchange pairs, %s after %0d clocks", name, steps, pair_steps,
-             lower_case(last_result.name()), job_clocks);
+    $display("%s: %0d steps, %0d exchange pairs, %0d loads, %s after %0d clocks", name, steps,
+             pair_steps, load_steps, lower_case(last_result.name()), job_clocks);
   endtask
 
   // A stuck test port net is forced for two clocks around these tasks, with the design's own
@@ -605,6 +644,7 @@ module tb_selftest;
       ref_index = 8'(row);
       #1;
       row_pair[row] = ref_health_xchg;
+      row_load[row] = ref_health_in.load;
     end
     clock(3);
     rst_n = 1'b1;
@@ -691,6 +731,22 @@ module tb_selftest;
     run_job("auto resync B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
     release u_health_b.sample.cfg.auto_resync[2];
     // the released sample keeps the forced bit until a decision reloads it
+    live_decide();
+
+    // the load path of copy B: a lost strobe, a stuck bit of the loaded state, and a load
+    // that does not reach the start of a decision from the live state
+    force u_health_b.load = 1'b0;
+    run_job("load strobe B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
+    release u_health_b.load;
+    clock(4);
+    force u_health_b.sel_in.load_result.persist[1][3] = 1'b0;
+    run_job("loaded persistence B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
+    release u_health_b.sel_in.load_result.persist[1][3];
+    clock(4);
+    force u_health_b.held = u_health_b.live;
+    run_job("loaded start B fault", 2'b10, 8'd0, 8'd0, 4000, 1'b1);
+    release u_health_b.held;
+    clock(4);
     live_decide();
 
     run_job("after the faults", 2'b11, 8'd0, 8'd0, 4000, 1'b0);
