@@ -669,7 +669,17 @@ at the match point.
        writes the live result registers (copy B complemented) on the
        clock of the strobe; the test port drives the two fields by the
        same OR as every other input, and ``next_o`` shows the load, so
-       the comparator checks the load path
+       the comparator checks the load path. On its clock ``next_o``
+       carries the loaded result with its commit control high. A
+       decision whose decide strobe meets a load starts from the loaded
+       state, a load on the clock of a commit replaces the committed
+       result but not the records of that decision, and a decision
+       sampled before the load commits over it. A load comes outside
+       a self-test job or with a decide strobe inside one, so it never
+       meets an exchange, which an assertion checks. Should the two
+       meet, the exchange wins. The two fields lead
+       ``health_in_t``, so the table's patterns keep their meaning with
+       them zero
    * - ``ery_sweep``
      - the read set of the vote pass is the voting set less the
        channels whose frame failed in this cycle
@@ -718,7 +728,12 @@ at the match point.
      - source ``ES_PAIR`` after ``ES_PEER``, record type ``EV_PAIR``
    * - ``ery_selftest``
      - the health rows include the load strobe and the loaded state,
-       so the load path of both copies is exercised and compared
+       so the load path of both copies is exercised and compared. A
+       row's load is driven with its decide strobe, so a row from the
+       live state starts its decision from the loaded result, which
+       that decision then replaces. The generator draws the loads from
+       a seed of their own, so the other fields of the health rows do
+       not change with them
 
 With ``PAIR_CTRL`` bit 0 clear, ``ery_pair_ctrl`` drives
 ``vote_wait_o``, ``tick_adjust_valid_o``, ``cycle_load_valid_o``,
