@@ -1644,17 +1644,27 @@ module tb_health;
   function automatic expect_t random_result();
     expect_t value;
     chan_state_e [NumChan-1:0] states;
+    logic [NumChan-1:0] voting;
+    logic [NumChan-1:0][4:0] probation;
+    logic [NumChan-1:0][7:0] persist;
     int voters;
     value = '0;
     voters = 0;
+    voting = '0;
+    probation = '0;
+    persist = '0;
+    // Icarus Verilog takes no variable index into a struct member, so the fields go whole
     for (int c = 0; c < NumChan; c++) begin
       states[c] = chan_state_e'($urandom_range(1, 5));
-      value.health.voting[c] = votes(states[c]);
+      voting[c] = votes(states[c]);
       if (votes(states[c])) voters++;
-      if (states[c] == CH_PROBATION) value.probation[c] = 5'($urandom_range(0, ProbationCycles));
-      if (states[c] == CH_SUSPECT) value.persist[c] = 8'($urandom_range(1, 255));
+      if (states[c] == CH_PROBATION) probation[c] = 5'($urandom_range(0, ProbationCycles));
+      if (states[c] == CH_SUSPECT) persist[c] = 8'($urandom_range(1, 255));
     end
     value.health.state = states;
+    value.health.voting = voting;
+    value.probation = probation;
+    value.persist = persist;
     value.health.mode = mode_of(voters);
     value.health.startup = voters == 0;
     value.health.trip_no_voter = voters == 0;
