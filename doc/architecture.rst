@@ -698,9 +698,13 @@ at the match point.
      - role and side in header word 2 of every frame, epoch in SYNC
        payload word 0
    * - ``ery_resync``
-     - starts nothing while ``standby_o`` is high, and on
-       ``leave_primary_o`` returns to idle without a marker, with
-       result code 11, and clears its queue
+     - takes ``standby_o`` on ``standby_i`` and starts nothing while it
+       is high. On ``leave_primary_o``, taken on ``leave_primary_i``, a
+       transfer or a result waiting for its decision ends at once
+       without a marker, as result code 11, and the queue is cleared. A
+       marker owed for a result already taken at a decision is still
+       sent. Channels still in RESYNC enter the queue again at the next
+       decision, by channel number.
    * - ``ery_diag_sched``
      - reports pulse and loopback jobs as not run while STANDBY, with a
        pulse for each to ``PAIR_SKIPPED``, and pulse jobs while

@@ -16,6 +16,10 @@ module ery_resync
     input logic [31:0] eval_cycle_i,
     input logic [31:0] timeout_i,
 
+    // pairing role
+    input logic standby_i,
+    input logic leave_primary_i,
+
     // health decision, copy A
     input  logic                         decide_i,
     input  logic                         decide_done_i,
@@ -72,6 +76,7 @@ module ery_resync
   localparam int unsigned TickWidth = 32;
   localparam int unsigned NumSlots = 2;
   localparam logic [IndexWidth-1:0] IndexLimit = IndexWidth'(SnapshotMaxChunks);
+  localparam resync_code_e RoleChange = resync_code_e'(4'd11);
 
   typedef enum logic [1:0] {
     PH_IDLE  = 2'd0,
@@ -108,6 +113,7 @@ module ery_resync
   logic                                              request_owed_q;
   logic                                              open_q;
   logic                                              start;
+  logic                                              leave;
   logic                                              hold;
   logic                                              hold_commit;
   resync_code_e                                      hold_code;
@@ -161,6 +167,7 @@ module ery_resync
 
   // links
   logic                                              donor_idle;
+  logic                                              rejoin_idle;
   logic                                              credit_sent;
   logic                                              start_sent;
   logic                                              forward_beat;
@@ -243,22 +250,27 @@ module ery_resync
   end
 
   ery_resync_queue u_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tick_i        (tick_i),
-      .decide_i      (decide_i),
-      .decide_done_i (decide_done_i),
-      .state_i       (chan_state),
-      .voting_i      (chan_voting),
-      .hash_major_i  (hash_major),
-      .idle_i        (phase_q == PH_IDLE && donor_idle),
-      .start_o       (start),
-      .chan_o        (head_chan),
-      .donor_o       (donor_pick),
-      .voting_o      (voting_q),
-      .queued_o      (queued),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tick_i(tick_i),
+      .decide_i(decide_i),
+      .decide_done_i(decide_done_i),
+      .state_i(chan_state),
+      .voting_i(chan_voting),
+      .hash_major_i(hash_major),
+      .idle_i(phase_q == PH_IDLE && donor_idle && rejoin_idle && !standby_i && !leave_primary_i),
+      .clear_i(leave_primary_i),
+      .start_o(start),
+      .chan_o(head_chan),
+      .donor_o(donor_pick),
+      .voting_o(voting_q),
+      .queued_o(queued),
       .decision_end_o(decision_end)
   );
+
+  // A hub that leaves PRIMARY drops a running transfer at once. A marker already owed in CLOSE
+  // still goes, because its result was taken at a decision.
+  assign leave = leave_primary_i && open_q;
 
   // what each decision saw of the engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,6 +279,8 @@ module ery_resync
       sample_commit_q  <= 1'b0;
       sample_code_q    <= RS_COMMIT;
       sample_isolate_q <= 1'b0;
+    end else if (leave) begin
+      sample_live_q <= 1'b0;
     end else if (decide_i) begin
       sample_live_q    <= result_o.running;
       sample_commit_q  <= result_o.committed;
@@ -370,7 +384,14 @@ module ery_resync
         end
 
         // a decision that ends the resync takes what it sampled
-        if (decision_end && ended) begin
+        if (leave) begin
+          phase_q        <= PH_IDLE;
+          commit_q       <= 1'b0;
+          code_q         <= RoleChange;
+          open_q         <= 1'b0;
+          start_owed_q   <= 1'b0;
+          request_owed_q <= 1'b0;
+        end else if (decision_end && ended) begin
           phase_q  <= PH_CLOSE;
           commit_q <= taken_commit;
           code_q   <= taken_code;
@@ -543,6 +564,7 @@ module ery_resync
       .credit_due_i  (owed_q != '0 && credit_index_q != IndexLimit),
       .credit_index_i(credit_index_q),
       .donor_idle_o  (donor_idle),
+      .rejoin_idle_o (rejoin_idle),
       .credit_sent_o (credit_sent),
       .start_owed_i  (start_owed_q),
       .chunk_ready_i (fill_q != '0 && !wr_pending && !rd_busy),
@@ -573,8 +595,8 @@ module ery_resync
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (start),
-      .result_i      (decision_end && ended),
-      .code_i        (taken_code),
+      .result_i      (leave || (decision_end && ended)),
+      .code_i        (leave ? RoleChange : taken_code),
       .phase_i       (phase_q),
       .chan_i        (chan_q),
       .donor_i       (donor_q),
@@ -635,6 +657,14 @@ module ery_resync
   `ERY_ASSERT_KNOWN(ControlKnown_A, {tick_i, decide_i, decide_done_i, side_valid_i, cmd_ready_i,
                                      cmd_sent_i, win_req_i.valid, mt_req_i}, clk_i, rst_ni)
   `ERY_ASSERT(NoCommitAtHashDecision_A, decide_i && hash_due |-> !result_o.committed, clk_i, rst_ni)
+
+  // pairing role
+  `ERY_ASSERT(NoStartOnStandby_A, standby_i |-> !start, clk_i, rst_ni)
+  `ERY_ASSERT(LeaveEndsAtOnce_A, leave |=> phase_q == PH_IDLE && !open_q && !start_owed_q, clk_i,
+              rst_ni)
+  `ERY_ASSERT(LeaveClearsQueue_A, leave_primary_i |=> queued == '0, clk_i, rst_ni)
+  `ERY_COVER(LeaveDuringTransfer_C, leave && phase_q == PH_RUN, clk_i, rst_ni)
+  `ERY_COVER(LeaveWithResultHeld_C, leave && phase_q == PH_HOLD, clk_i, rst_ni)
 
   `ERY_COVER(CommitTaken_C, decision_end && ended && taken_commit, clk_i, rst_ni)
   `ERY_COVER(CommitVetoed_C, decision_end && ended && sample_commit_q && !taken_commit, clk_i,

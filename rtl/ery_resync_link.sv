@@ -23,6 +23,7 @@ module ery_resync_link
     input  logic                  credit_due_i,
     input  logic [IndexWidth-1:0] credit_index_i,
     output logic                  donor_idle_o,
+    output logic                  rejoin_idle_o,
     output logic                  credit_sent_o,
 
     // rejoiner link requests
@@ -269,6 +270,7 @@ module ery_resync_link
   end
 
   assign donor_idle_o   = dn_q == DN_IDLE;
+  assign rejoin_idle_o  = rj_q == RJ_IDLE;
   assign credit_sent_o  = dn_sent && dn_credit_q;
   assign start_sent_o   = rj_q == RJ_START && rj_take && rj_last;
   assign rd_ready_o     = rj_q == RJ_CHUNK && cmd_ready_i[chan_i];

@@ -16,6 +16,7 @@ module ery_resync_queue
 
     // engine
     input  logic                   idle_i,
+    input  logic                   clear_i,
     output logic                   start_o,
     output logic [ChanIdWidth-1:0] chan_o,
     output logic [ChanIdWidth-1:0] donor_o,
@@ -24,7 +25,7 @@ module ery_resync_queue
     output logic                   decision_end_o
 );
 
-  logic [NumChan-1:0] donor_set;
+  logic        [       NumChan-1:0]                  donor_set;
 
   // channel view as the latest decision left it
   chan_state_e [       NumChan-1:0]                  state_q;
@@ -106,7 +107,12 @@ module ery_resync_queue
         queue_q       <= queue_d;
         queue_count_q <= queue_count_d;
       end
-      if (tick_i && (decide_i || deciding_q)) begin
+
+      // channels still in RESYNC enter again at the next decision, by channel number
+      if (clear_i) begin
+        queue_count_q <= '0;
+        tick_wait_q   <= 1'b0;
+      end else if (tick_i && (decide_i || deciding_q)) begin
         tick_wait_q <= 1'b1;
       end else if (check_start) begin
         tick_wait_q <= 1'b0;
@@ -120,7 +126,8 @@ module ery_resync_queue
   assign voting_o = voting_q;
   assign decision_end_o = decision_end;
 
-  `ERY_ASSERT_KNOWN(ControlKnown_A, {tick_i, decide_i, decide_done_i, idle_i}, clk_i, rst_ni)
+  `ERY_ASSERT_KNOWN(ControlKnown_A, {tick_i, decide_i, decide_done_i, idle_i, clear_i}, clk_i,
+                    rst_ni)
   `ERY_ASSERT(QueueInRange_A, 32'(queue_count_q) <= NumChan, clk_i, rst_ni)
   `ERY_ASSERT(StartAtHeadInResync_A, start_o |-> queued_o[chan_o], clk_i, rst_ni)
   `ERY_COVER(StartDeferred_C, tick_wait_q && start_o, clk_i, rst_ni)

@@ -31,20 +31,23 @@ module ery_resync_regs
   localparam int unsigned AbortCountWidth = 8;
   localparam int unsigned EccCountWidth = 16;
 
-  logic         [               15:0]                      started_q;
-  logic         [               15:0]                      committed_q;
-  logic         [NumResyncAborts-1:0][AbortCountWidth-1:0] aborts_q;
-  logic         [  EccCountWidth-1:0]                      ecc_corr_q;
-  logic         [  EccCountWidth-1:0]                      ecc_uncorr_q;
-  resync_code_e                                            latest_code_q;
-  logic                                                    result_seen_q;
-  logic                                                    event_valid_q;
-  event_req_t                                              event_q;
-  logic                                                    irq_q;
-  win_rsp_t                                                rsp_q;
-  logic         [      WordWidth-1:0]                      reg_rdata;
-  logic                                                    reg_mapped;
-  logic                                                    unused_request;
+  // codes 1 to 11, code 11 being the role change of a paired hub
+  localparam int unsigned AbortCodes = 11;
+
+  logic         [             15:0]                      started_q;
+  logic         [             15:0]                      committed_q;
+  logic         [   AbortCodes-1:0][AbortCountWidth-1:0] aborts_q;
+  logic         [EccCountWidth-1:0]                      ecc_corr_q;
+  logic         [EccCountWidth-1:0]                      ecc_uncorr_q;
+  resync_code_e                                          latest_code_q;
+  logic                                                  result_seen_q;
+  logic                                                  event_valid_q;
+  event_req_t                                            event_q;
+  logic                                                  irq_q;
+  win_rsp_t                                              rsp_q;
+  logic         [    WordWidth-1:0]                      reg_rdata;
+  logic                                                  reg_mapped;
+  logic                                                  unused_request;
 
   // counters, record, interrupt
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -82,7 +85,7 @@ module ery_resync_regs
             committed_q <= committed_q + 1'b1;
           end
         end
-        for (int a = 0; a < NumResyncAborts; a++) begin
+        for (int a = 0; a < AbortCodes; a++) begin
           if (code_i == 4'(a + 1) && aborts_q[a] != '1) begin
             aborts_q[a] <= aborts_q[a] + 1'b1;
           end
@@ -109,7 +112,7 @@ module ery_resync_regs
       WindowIndexWidth'(2): reg_rdata = {committed_q, started_q};
       WindowIndexWidth'(3): reg_rdata = {aborts_q[3], aborts_q[2], aborts_q[1], aborts_q[0]};
       WindowIndexWidth'(4): reg_rdata = {aborts_q[7], aborts_q[6], aborts_q[5], aborts_q[4]};
-      WindowIndexWidth'(5): reg_rdata = {16'd0, aborts_q[9], aborts_q[8]};
+      WindowIndexWidth'(5): reg_rdata = {8'd0, aborts_q[10], aborts_q[9], aborts_q[8]};
       WindowIndexWidth'(6): reg_rdata = {sync_skipped_i[1], sync_skipped_i[0]};
       WindowIndexWidth'(7): reg_rdata = {sync_skipped_i[3], sync_skipped_i[2]};
       WindowIndexWidth'(8): reg_rdata = {ecc_uncorr_q, ecc_corr_q};
@@ -139,6 +142,6 @@ module ery_resync_regs
   `ERY_ASSERT(ResponseOnRequest_A, win_rsp_o.ready |-> win_req_i.valid, clk_i, rst_ni)
   `ERY_ASSERT(ResponseInTime_A, win_req_i.valid && !win_rsp_o.ready |=> win_rsp_o.ready, clk_i,
               rst_ni)
-  `ERY_ASSERT(ResultCodeKnown_A, result_i |-> 32'(code_i) <= NumResyncAborts, clk_i, rst_ni)
+  `ERY_ASSERT(ResultCodeKnown_A, result_i |-> 32'(code_i) <= AbortCodes, clk_i, rst_ni)
 
 endmodule

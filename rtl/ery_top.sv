@@ -1151,6 +1151,8 @@ module ery_top
     .cycle_i       (cycle),
     .eval_cycle_i  (eval_cycle),
     .timeout_i     (core_cfg.resync_timeout),
+    .standby_i     (1'b0),
+    .leave_primary_i(1'b0),
     .decide_i      (decide),
     .decide_done_i (decide_done),
     .health_i      (health_a),

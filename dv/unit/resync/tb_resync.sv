@@ -4,6 +4,8 @@ module tb_resync;
   localparam int WatchdogClocks = 3_000_000;
   localparam int FullChunk = int'(StateChunkMaxWords);
   localparam int NoFault = -1;
+  localparam int AbortCodes = 11;
+  localparam resync_code_e RoleChange = resync_code_e'(4'd11);
 
   // donor misbehaviour, once per snapshot request
   typedef enum int {
@@ -105,6 +107,8 @@ module tb_resync;
   logic [31:0] cycle;
   logic [31:0] eval_cycle;
   logic [31:0] timeout;
+  logic standby;
+  logic leave_primary;
   health_in_t hin;
   logic decide;
   logic [NumChan-1:0] frame_ok;
@@ -211,48 +215,50 @@ module tb_resync;
   );
 
   ery_resync dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .tick_i        (tick),
-      .cycle_i       (cycle),
-      .eval_cycle_i  (eval_cycle),
-      .timeout_i     (timeout),
-      .decide_i      (decide),
-      .decide_done_i (decide_done),
-      .health_i      (health),
-      .cmp_i         (cmp),
-      .isolate_i     (sw_cmd.isolate),
-      .result_o      (result),
-      .sweep_valid_i (sweep_valid),
-      .sweep_word_i  (sweep_word),
-      .side_valid_i  (side_valid),
-      .side_type_i   (side_type),
-      .side_data_i   (side_data),
-      .side_last_i   (side_last),
-      .side_ok_i     (side_ok),
-      .relearn_o     (relearn),
-      .cmd_valid_o   (cmd_valid),
-      .cmd_ready_i   (cmd_ready),
-      .cmd_hdr_o     (cmd_hdr),
-      .cmd_data_o    (cmd_data),
-      .cmd_last_o    (cmd_last),
-      .cmd_bad_o     (cmd_bad),
-      .cmd_sent_i    (cmd_sent),
-      .sync_skipped_i(sync_skipped),
-      .win_req_i     (win_req),
-      .win_rsp_o     (win_rsp),
-      .irq_o         (irq),
-      .event_valid_o (event_valid),
-      .event_o       (event_rec),
-      .ecc_corr_o    (ecc_corr),
-      .ecc_uncorr_o  (ecc_uncorr),
-      .mt_req_i      (mt_req),
-      .mt_access_i   (mt_access),
-      .mt_we_i       (mt_we),
-      .mt_addr_i     (mt_addr),
-      .mt_wdata_i    (mt_wdata),
-      .mt_rdata_o    (mt_rdata),
-      .mt_gnt_o      (mt_gnt)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .tick_i         (tick),
+      .cycle_i        (cycle),
+      .eval_cycle_i   (eval_cycle),
+      .timeout_i      (timeout),
+      .standby_i      (standby),
+      .leave_primary_i(leave_primary),
+      .decide_i       (decide),
+      .decide_done_i  (decide_done),
+      .health_i       (health),
+      .cmp_i          (cmp),
+      .isolate_i      (sw_cmd.isolate),
+      .result_o       (result),
+      .sweep_valid_i  (sweep_valid),
+      .sweep_word_i   (sweep_word),
+      .side_valid_i   (side_valid),
+      .side_type_i    (side_type),
+      .side_data_i    (side_data),
+      .side_last_i    (side_last),
+      .side_ok_i      (side_ok),
+      .relearn_o      (relearn),
+      .cmd_valid_o    (cmd_valid),
+      .cmd_ready_i    (cmd_ready),
+      .cmd_hdr_o      (cmd_hdr),
+      .cmd_data_o     (cmd_data),
+      .cmd_last_o     (cmd_last),
+      .cmd_bad_o      (cmd_bad),
+      .cmd_sent_i     (cmd_sent),
+      .sync_skipped_i (sync_skipped),
+      .win_req_i      (win_req),
+      .win_rsp_o      (win_rsp),
+      .irq_o          (irq),
+      .event_valid_o  (event_valid),
+      .event_o        (event_rec),
+      .ecc_corr_o     (ecc_corr),
+      .ecc_uncorr_o   (ecc_uncorr),
+      .mt_req_i       (mt_req),
+      .mt_access_i    (mt_access),
+      .mt_we_i        (mt_we),
+      .mt_addr_i      (mt_addr),
+      .mt_wdata_i     (mt_wdata),
+      .mt_rdata_o     (mt_rdata),
+      .mt_gnt_o       (mt_gnt)
   );
 
   for (genvar c = 0; c < NumChan; c++) begin : g_link
@@ -911,7 +917,7 @@ module tb_resync;
   // test scaffolding
   int expect_started;
   int expect_committed;
-  int expect_aborts[NumResyncAborts];
+  int expect_aborts[AbortCodes];
   int expect_uncorr;
 
   task automatic reset_bench();
@@ -935,6 +941,8 @@ module tb_resync;
     cycle = 32'd100;
     eval_cycle = 32'd0;
     timeout = 32'd16;
+    standby = 1'b0;
+    leave_primary = 1'b0;
     period = 3000;
     decide_delay = 600;
     donor_fault = DF_NONE;
@@ -955,7 +963,7 @@ module tb_resync;
     expect_uncorr = 0;
     expect_started = 0;
     expect_committed = 0;
-    for (int r = 0; r < int'(NumResyncAborts); r++) expect_aborts[r] = 0;
+    for (int r = 0; r < AbortCodes; r++) expect_aborts[r] = 0;
     for (int c = 0; c < NumChan; c++) begin
       ready_percent[c] = 100;
       hold_low[c] = 0;
@@ -1086,7 +1094,7 @@ module tb_resync;
       read_reg(3 + r, value, err);
       expected = '0;
       for (int b = 0; b < 4; b++) begin
-        if (4 * r + b < int'(NumResyncAborts)) expected[8*b+:8] = 8'(expect_aborts[4*r+b]);
+        if (4 * r + b < AbortCodes) expected[8*b+:8] = 8'(expect_aborts[4*r+b]);
       end
       check(!err && value == expected, $sformatf(
             "RESYNC_ABORTS%0d %h, expected %h", r, value, expected));
@@ -1113,7 +1121,7 @@ module tb_resync;
     win_req = '0;
     check(record_count == 0, $sformatf("%0d unexpected records", record_count));
     aborts = 0;
-    for (int r = 0; r < int'(NumResyncAborts); r++) aborts += expect_aborts[r];
+    for (int r = 0; r < AbortCodes; r++) aborts += expect_aborts[r];
     check(irqs == expect_committed + aborts, "interrupt count");
   endtask
 
@@ -1520,6 +1528,95 @@ module tb_resync;
     check_counters();
   endtask
 
+
+  // a paired STANDBY starts nothing, and starts at the first tick after it leaves STANDBY
+  task automatic test_standby_holds_start();
+    logic [31:0] k;
+    logic [31:0] value;
+    logic err;
+    reset_bench();
+    $display("pairing: no start while STANDBY");
+    period = 4_000;
+    decide_delay = 500;
+    uniform_chunks(4, 64);
+    standby = 1'b1;
+    send_to_resync(4'b1000);
+    ticks_on = 1;
+    repeat (3 * period) @(negedge clk);
+    check(dut.phase_q == 2'd0, "engine left idle while STANDBY");
+    check(starts[3] == 0 && snap_requests[0] == 0, "frames sent while STANDBY");
+    read_reg(0, value, err);
+    check(!err && value[11:8] == 4'b1000, "channel 3 not queued while STANDBY");
+    read_reg(2, value, err);
+    check(!err && value[15:0] == 16'd0, "start counted while STANDBY");
+    standby = 1'b0;
+    wait_start(3, k);
+    finish_resync(3, 0, RS_COMMIT, k, 50_000);
+    ticks_on = 0;
+    wait_idle(20_000);
+    check_counters();
+  endtask
+
+  // leaving PRIMARY mid-transfer ends the resync at once, without a marker, as code 11
+  task automatic test_leave_primary();
+    logic [31:0] k;
+    logic [31:0] value;
+    logic err;
+    event_req_t record;
+    bit found;
+    int markers_before;
+    reset_bench();
+    $display("pairing: role change during a transfer");
+    period = 8_000;
+    decide_delay = 500;
+    uniform_chunks(6, 200);
+    ready_percent[3] = 10;
+    send_to_resync(4'b1000);
+    wait_start(3, k);
+    wait (forwarded[3] >= 1 && dut.u_link.rj_q == 3'd2);
+    markers_before = marker_tail[3];
+    @(negedge clk);
+    standby = 1'b1;
+    leave_primary = 1'b1;
+    check(dut.phase_q == 2'd1, "transfer not running at the role change");
+    @(negedge clk);
+    leave_primary = 1'b0;
+    check(dut.phase_q == 2'd0 && !result.running, "engine not idle on the clock after leaving");
+    check(dut.queued == '0, "queue not cleared");
+
+    // the record and counters
+    repeat (4) @(negedge clk);
+    found = 0;
+    for (int i = 0; i < record_count; i++) begin
+      if (records[i].etype == EV_RESYNC && int'(records[i].aux) == 3) begin
+        record = records[i];
+        for (int j = i; j + 1 < record_count; j++) records[j] = records[j+1];
+        record_count--;
+        found = 1;
+        break;
+      end
+    end
+    check(found, "no EV_RESYNC record for the role change");
+    if (found) begin
+      check(record.data[3:0] == 4'd11, $sformatf("result code %0d, expected 11", record.data[3:0]));
+      check(record.data[31:16] == k[15:0], "record cycle");
+    end
+    expect_aborts[int'(RoleChange)-1]++;
+
+    // no marker, no new frame, no start while STANDBY
+    repeat (3 * period) @(negedge clk);
+    check(marker_tail[3] == markers_before, "marker sent after a role change");
+    check(starts[3] == 1 && snap_requests[0] == 1, "new transfer while STANDBY");
+    check(dut.phase_q == 2'd0, "engine left idle while STANDBY");
+    read_reg(0, value, err);
+    check(!err && value[15:12] == 4'd11 && value[16], "RESYNC_STATUS latest code");
+    check(value[11:8] == 4'b1000, "channel 3 not queued again at a later decision");
+    ticks_on = 0;
+    @(negedge clk);
+    while (sequencer_busy) @(negedge clk);
+    check_counters();
+  endtask
+
   initial begin
     rng = 32'h7E5_1C0D;
     if ($value$plusargs("seed=%d", rng)) rng = rng ^ 32'h7E5_1C0D;
@@ -1561,6 +1658,8 @@ module tb_resync;
     test_decision_timing("donor fault", RS_DONOR, DF_NONE);
     test_buffer_ecc(1'b0);
     test_buffer_ecc(1'b1);
+    test_standby_holds_start();
+    test_leave_primary();
 
     $display("clocks %0d, decisions %0d, checks %0d, errors %0d", clocks, decisions, checks,
              errors);
