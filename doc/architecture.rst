@@ -706,9 +706,15 @@ at the match point.
        sent. Channels still in RESYNC enter the queue again at the next
        decision, by channel number.
    * - ``ery_diag_sched``
-     - reports pulse and loopback jobs as not run while STANDBY, with a
-       pulse for each to ``PAIR_SKIPPED``, and pulse jobs while
-       ``out_role_o`` shows a settling claim as STANDBY
+     - takes ``standby_o`` and ``out_role_o`` on ``standby_i`` and
+       ``out_role_i``. A pulse job fetched while ``standby_i`` is high
+       or ``out_role_i`` is STANDBY, or a loopback job fetched while
+       ``standby_i`` is high, is reported as not run whatever its fit,
+       with a pulse on ``skip_pulse_o`` or
+       ``skip_loopback_o`` on the clock of the report, for
+       ``PAIR_SKIPPED``. Its age is not restarted, so it is due again at
+       the next sweep. A job reported as not run for want of idle time is
+       not fetched and gives no pulse.
    * - ``ery_safe_state``
      - two more causes, ``TC_PAIR_PRIMARY`` (level) and ``TC_PAIR``
        (event), ``NumTripCauses`` 12

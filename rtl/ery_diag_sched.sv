@@ -12,6 +12,12 @@ module ery_diag_sched
     input logic [31:0] idle_left_i,
     input logic        jobs_commit_i,
 
+    // pairing role
+    input  logic       standby_i,
+    input  pair_role_e out_role_i,
+    output logic       skip_pulse_o,
+    output logic       skip_loopback_o,
+
     // job table read port
     output logic                           jtab_re_o,
     output logic       [JobIndexWidth-1:0] jtab_addr_o,
@@ -210,6 +216,8 @@ module ery_diag_sched
   logic dispatch;
   logic exec_busy;
   logic fits;
+  logic pulse_hold;
+  logic skip;
   logic exec_done;
   job_result_e exec_result;
   logic [ChanIdWidth-1:0] exec_chan;
@@ -237,9 +245,16 @@ module ery_diag_sched
   end
 
   assign fits = idle_i && !sweep_req_q && (32'(jtab_rdata_i.budget) + FitMargin <= idle_left_i);
+
+  // The channels and modules answer only the hub they follow, so a STANDBY runs no pulse or
+  // loopback job, and a claim that has not settled runs no pulse job. Such a job is reported as
+  // not run whatever its fit, and its age keeps growing.
+  assign pulse_hold = standby_i || out_role_i == ROLE_STANDBY;
+  assign skip = !jtab_uncorr_i && ((jtab_rdata_i.jtype == JOB_PULSE && pulse_hold) ||
+                                   (jtab_rdata_i.jtype == JOB_LOOPBACK && standby_i));
   assign dispatch = fetch_rsp && !jtab_uncorr_i && runnable(
       jtab_rdata_i.jtype
-  ) && fits && !exec_busy;
+  ) && fits && !exec_busy && !skip;
 
   always_comb begin
     exec_done   = 1'b0;
@@ -519,6 +534,8 @@ module ery_diag_sched
   logic [CountWidth-1:0] not_run_q;
   logic [15:0] sweep_idle_q;
   job_index_t status_job_q;
+  logic skip_pulse_q;
+  logic skip_loopback_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -535,11 +552,15 @@ module ery_diag_sched
       not_run_q       <= '0;
       sweep_idle_q    <= '0;
       status_job_q    <= '0;
+      skip_pulse_q    <= 1'b0;
+      skip_loopback_q <= 1'b0;
     end else begin
-      report_q      <= report_d;
-      event_valid_q <= 1'b0;
-      event_q       <= '0;
-      irq_q         <= '0;
+      report_q        <= report_d;
+      skip_pulse_q    <= fetch_rsp && skip && jtab_rdata_i.jtype == JOB_PULSE;
+      skip_loopback_q <= fetch_rsp && skip && jtab_rdata_i.jtype == JOB_LOOPBACK;
+      event_valid_q   <= 1'b0;
+      event_q         <= '0;
+      irq_q           <= '0;
       if (report_d.valid) begin
         unique case (report_d.result)
           JR_PASS: begin
@@ -590,10 +611,12 @@ module ery_diag_sched
     end
   end
 
-  assign job_report_o  = report_q;
-  assign irq_o         = irq_q;
-  assign event_valid_o = event_valid_q;
-  assign event_o       = event_q;
+  assign job_report_o    = report_q;
+  assign skip_pulse_o    = skip_pulse_q;
+  assign skip_loopback_o = skip_loopback_q;
+  assign irq_o           = irq_q;
+  assign event_valid_o   = event_valid_q;
+  assign event_o         = event_q;
 
   // plan of every swept job
   job_plan_t plan_q;
@@ -690,6 +713,20 @@ module ery_diag_sched
   `ERY_ASSERT(PlanDoneAfterLast_A, plan_done_o |-> $past(job_plan_o.valid && job_plan_o.job == '1),
               clk_i, rst_ni)
   `ERY_ASSERT(WindowReady_A, win_req_i.valid |-> win_rsp_o.ready, clk_i, rst_ni)
+
+  // pairing role
+  `ERY_ASSERT(
+      SkipReportedNotRun_A,
+      skip_pulse_o || skip_loopback_o |-> job_report_o.valid && job_report_o.result == JR_NOT_RUN,
+      clk_i, rst_ni)
+  `ERY_ASSERT(NoLoopbackOnStandby_A, dispatch && standby_i |-> jtab_rdata_i.jtype != JOB_LOOPBACK,
+              clk_i, rst_ni)
+  `ERY_ASSERT(NoPulseUnsettled_A, dispatch && pulse_hold |-> jtab_rdata_i.jtype != JOB_PULSE,
+              clk_i, rst_ni)
+  `ERY_COVER(SkipPulse_C, skip_pulse_o, clk_i, rst_ni)
+  `ERY_COVER(SkipLoopback_C, skip_loopback_o, clk_i, rst_ni)
+  `ERY_COVER(SkipSettlingPulse_C, fetch_rsp && skip && !standby_i, clk_i, rst_ni)
+
   `ERY_COVER(Overrun_C, job_report_o.valid && job_report_o.result == JR_OVERRUN, clk_i, rst_ni)
   `ERY_COVER(NotRunFit_C, fetch_rsp && !fits, clk_i, rst_ni)
   `ERY_COVER(ReadsFull_C, 32'(reads_q) == JobReadsInFlight, clk_i, rst_ni)

@@ -1191,6 +1191,10 @@ module ery_top
     .mt_gnt_o      (resync_mt_gnt)
   );
 
+  // no consumer before the pairing control
+  logic unused_skip_pulse;
+  logic unused_skip_loopback;
+
   ery_diag_sched u_diag_sched (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -1198,6 +1202,10 @@ module ery_top
     .idle_i             (idle),
     .idle_left_i        (idle_left),
     .jobs_commit_i      (jobs_commit),
+    .standby_i          (1'b0),
+    .out_role_i         (ROLE_ALONE),
+    .skip_pulse_o       (unused_skip_pulse),
+    .skip_loopback_o    (unused_skip_loopback),
     .jtab_re_o          (jtab_re),
     .jtab_addr_o        (jtab_addr),
     .jtab_rvalid_i      (jtab_rvalid),

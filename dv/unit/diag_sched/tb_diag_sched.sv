@@ -44,6 +44,8 @@ module tb_diag_sched;
   logic pulse_done = 1'b0;
   job_result_e pulse_result = JR_PASS;
   win_req_t win_req = '0;
+  logic standby = 1'b0;
+  pair_role_e out_role = ROLE_ALONE;
 
   // results
   logic jtab_re;
@@ -65,6 +67,8 @@ module tb_diag_sched;
   logic [NumIrq-1:0] irq;
   logic event_valid;
   event_req_t event_out;
+  logic skip_pulse;
+  logic skip_loopback;
 
   ery_diag_sched dut (
       .clk_i              (clk),
@@ -73,6 +77,10 @@ module tb_diag_sched;
       .idle_i             (idle),
       .idle_left_i        (idle_left),
       .jobs_commit_i      (jobs_commit),
+      .standby_i          (standby),
+      .out_role_i         (out_role),
+      .skip_pulse_o       (skip_pulse),
+      .skip_loopback_o    (skip_loopback),
       .jtab_re_o          (jtab_re),
       .jtab_addr_o        (jtab_addr),
       .jtab_rvalid_i      (jtab_rvalid),
@@ -197,6 +205,8 @@ module tb_diag_sched;
   int busy_not_run = 0;
   int flush_not_run = 0;
   int uncorr_not_run = 0;
+  int pulse_skips = 0;
+  int loop_skips = 0;
   int dispatched_count = 0;
   int pulse_finals = 0;
   int loop_finals = 0;
@@ -208,6 +218,12 @@ module tb_diag_sched;
   int unsigned left_h[HistoryDepth];
   bit pulse_busy_h[HistoryDepth];
   logic [NumChan-1:0] loop_busy_h[HistoryDepth];
+  bit standby_h[HistoryDepth];
+  bit pulse_hold_h[HistoryDepth];
+
+  // skip pulses expected with the report of this clock
+  bit skip_pulse_m;
+  bit skip_loop_m;
 
   function automatic int slot(int unsigned t);
     return int'(t % HistoryDepth);
@@ -362,6 +378,18 @@ module tb_diag_sched;
       loop_busy_now = entry.jtype == JOB_LOOPBACK && loop_busy_h[slot(decide)][entry.target[1:0]];
       if (head_fetched && head_fetch_time == decide && head_fetch_uncorr) begin
         uncorr_not_run++;
+      end else if (head_fetched && head_fetch_time == decide && entry.jtype == JOB_PULSE &&
+                   pulse_hold_h[slot(
+              decide
+          )]) begin
+        pulse_skips++;
+        skip_pulse_m = 1'b1;
+      end else if (head_fetched && head_fetch_time == decide && entry.jtype == JOB_LOOPBACK &&
+                   standby_h[slot(
+              decide
+          )]) begin
+        loop_skips++;
+        skip_loop_m = 1'b1;
       end else if (!idle_h[slot(decide)]) begin
         flush_not_run++;
       end else if (!fits_at(decide, int'(entry.budget))) begin
@@ -427,6 +455,10 @@ module tb_diag_sched;
       idle_h[slot(now)] = idle;
       left_h[slot(now)] = idle_left;
       loop_busy_h[slot(now)] = loop_busy;
+      standby_h[slot(now)] = standby;
+      pulse_hold_h[slot(now)] = standby || out_role == ROLE_STANDBY;
+      skip_pulse_m = 1'b0;
+      skip_loop_m = 1'b0;
 
       // interrupts follow the report of the same clock
       if (irq[IrqOverrun] != (job_report.valid && job_report.result == JR_OVERRUN) ||
@@ -550,6 +582,13 @@ module tb_diag_sched;
                  )]
                  ));
           end
+          if ((seen == JOB_PULSE && pulse_hold_h[slot(
+                  now-1
+              )]) || (seen == JOB_LOOPBACK && standby_h[slot(
+                  now-1
+              )])) begin
+            fail($sformatf("job %0d of type %0d started while STANDBY or settling", job, seen));
+          end
           if (now + 32'(entry.budget) + 1 >= open_at || now < boundary_at) begin
             fail($sformatf("job %0d may run past the window opening", job));
           end
@@ -661,6 +700,15 @@ module tb_diag_sched;
         if (!report_taken) begin
           head_report(job_report);
         end
+      end
+      if (skip_pulse != skip_pulse_m || skip_loopback != skip_loop_m) begin
+        fail($sformatf(
+             "skip pulses %b %b, expected %b %b",
+             skip_pulse,
+             skip_loopback,
+             skip_pulse_m,
+             skip_loop_m
+             ));
       end
       if (main_expect_valid && main_expect_at <= now) begin
         fail($sformatf("missing report %p", main_expect));
@@ -979,6 +1027,63 @@ module tb_diag_sched;
       pulse_late_rate = 10;
     end
 
+    // pairing: pulse jobs skipped while a claim settles, pulse and loopback jobs while STANDBY,
+    // and both run again once PRIMARY
+    begin
+      int pulse_before;
+      int loop_before;
+      int unsigned runs_before;
+      pulse_late_rate = 0;
+      for (int j = 0; j < NumJobs; j++) table_next[j] = '0;
+      table_next[3]  = job_entry(4'd1, 12'd1, 16'd1, 16'h0F0F, 8'h02, 4'h0, JOB_PULSE);
+      table_next[7]  = job_entry(4'd1, 12'd5, 16'd1, 16'h0, 8'd1, 4'h0, JOB_LOOPBACK);
+      table_next[11] = job_entry(4'd1, 12'd50, 16'd1, 16'h0, 8'd0, 4'h0, JOB_SELFTEST);
+      commit_table();
+      wait_cycles(2);
+      standby = 1'b1;
+      out_role = ROLE_STANDBY;
+      pulse_before = pulse_skips;
+      loop_before = loop_skips;
+      runs_before = runs_m;
+      wait_cycles(4);
+      if (pulse_skips - pulse_before < 3 || loop_skips - loop_before < 3) begin
+        fail($sformatf(
+             "STANDBY: %0d pulse and %0d loopback jobs skipped",
+             pulse_skips - pulse_before,
+             loop_skips - loop_before
+             ));
+      end
+      if (runs_m - runs_before < 3) begin
+        fail("self-test jobs did not run while STANDBY");
+      end
+      standby = 1'b0;
+      out_role = ROLE_STANDBY;
+      pulse_before = pulse_skips;
+      loop_before = loop_skips;
+      runs_before = runs_m;
+      wait_cycles(4);
+      if (pulse_skips - pulse_before < 3 || loop_skips != loop_before) begin
+        fail($sformatf(
+             "settling claim: %0d pulse and %0d loopback jobs skipped",
+             pulse_skips - pulse_before,
+             loop_skips - loop_before
+             ));
+      end
+      if (runs_m - runs_before < 5) begin
+        fail("loopback jobs did not run while a claim settles");
+      end
+      out_role = ROLE_PRIMARY;
+      pulse_before = pulse_skips;
+      runs_before = runs_m;
+      wait_cycles(4);
+      if (pulse_skips != pulse_before || runs_m - runs_before < 8) begin
+        fail("jobs skipped or not run after the claim settled");
+      end
+      out_role = ROLE_ALONE;
+      pulse_late_rate = 10;
+      check_registers();
+    end
+
     // random tables, idle times from none to long, commits and read errors
     for (int round = 0; round < 12; round++) begin
       int type_rate;
@@ -1025,6 +1130,7 @@ module tb_diag_sched;
              busy_not_run, flush_not_run, uncorr_not_run);
     $display("results: %0d pass, %0d fail, %0d overrun, %0d not run", pass_m, fail_m, overrun_m,
              not_run_m);
+    $display("skipped for the pairing role: %0d pulse, %0d loopback", pulse_skips, loop_skips);
     $display("sweeps at two-clock reads: %0d, sweep clocks at limit: %0d", fixed_sweeps,
              limit_stalls);
     $display("TARGET sweep_clocks %0d %0d %s", sweep_clocks_max, SweepClocksMax,
