@@ -674,8 +674,12 @@ at the match point.
      - the read set of the vote pass is the voting set less the
        channels whose frame failed in this cycle
    * - ``ery_analog_sel``
-     - gives its trip states and group trip word, and loads trip states
-       on ``trip_load_i``
+     - gives its trip states on ``trip_o`` and its group trip word on
+       ``group_trip_o``. Both hold from the end of the agreed pass to
+       the next agreed pass. On ``trip_load_i`` the trip states are
+       replaced by ``trip_load_state_i`` on the next clock, and the next
+       agreed pass starts from them. The group trip word is not changed
+       by a load. A load must not fall inside an agreed pass.
    * - voter input (``ery_top``)
      - ``vote_in_t.group_trip`` takes ``primary_group_trip_o`` while
        ``primary_valid_o`` is high

@@ -23,6 +23,9 @@ module ery_analog_sel
     output logic                                    agreed_valid_o,
     output agreed_word_t                            agreed_o,
     output logic          [          NumGroups-1:0] group_trip_o,
+    output logic          [          NumAnalog-1:0] trip_o,
+    input  logic                                    trip_load_i,
+    input  logic          [          NumAnalog-1:0] trip_load_state_i,
     output logic                                    ecc_uncorr_o,
     input  logic                                    idle_i,
     input  logic                                    mt_req_i,
@@ -394,9 +397,12 @@ module ery_analog_sel
     assign check_group[p] = check_entry_q[p].group;
   end
 
+  // a load replaces the states that the next agreed pass starts from
   always_comb begin
     trip_d = trip_q;
-    if (check_analog_q && check_pass_q == PASS_AGREED) begin
+    if (trip_load_i) begin
+      trip_d = trip_load_state_i;
+    end else if (check_analog_q && check_pass_q == PASS_AGREED) begin
       for (int p = 0; p < Points; p++) begin
         trip_d[{check_index_q, 1'(p)}] = check_trip[p];
       end
@@ -549,6 +555,7 @@ module ery_analog_sel
   assign analog_attr_o  = attr_q;
   assign alarms_o       = 16'(alarms_q);
   assign group_trip_o   = group_trip_q;
+  assign trip_o         = trip_q;
   assign done_o         = done_q;
   assign ecc_uncorr_o   = ecc_uncorr_q;
   assign agreed_valid_o = check_analog_q && check_pass_q == PASS_AGREED;
@@ -574,6 +581,9 @@ module ery_analog_sel
   `ERY_ASSERT(AttrOneMember_A, commit_analog_q |-> member_count(commit_attr) <= MemberWidth'(2),
               clk_i, rst_ni)
   `ERY_ASSERT(TokenOrder_A, commit_valid_q && !commit_last_q |=> !done_o, clk_i, rst_ni)
+  `ERY_ASSERT(LoadOutsideAgreedPass_A,
+              trip_load_i |-> !(check_analog_q && check_pass_q == PASS_AGREED), clk_i, rst_ni)
+  `ERY_ASSERT_KNOWN(LoadKnown_A, trip_load_i, clk_i, rst_ni)
   `ERY_COVER(
       CountForward_C,
       check_analog_q && check_pass_q == PASS_COMPARE && commit_write && commit_index_q == check_index_q,

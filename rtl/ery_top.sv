@@ -627,6 +627,9 @@ module ery_top
     .mt_rdata_o    (xcheck_mt_rdata)
   );
 
+  // no consumer before the pairing control
+  logic [NumAnalog-1:0] unused_analog_trip;
+
   ery_analog_sel u_analog_sel (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
@@ -645,6 +648,9 @@ module ery_top
     .agreed_valid_o(analog_agreed_valid),
     .agreed_o      (analog_agreed),
     .group_trip_o  (group_trip),
+    .trip_o        (unused_analog_trip),
+    .trip_load_i   (1'b0),
+    .trip_load_state_i('0),
     .ecc_uncorr_o  (analog_uncorr),
     .idle_i        (idle),
     .mt_req_i      (mt_req[RAM_ANALOG]),

@@ -29,6 +29,9 @@ module tb_analog_sel;
   logic agreed_valid;
   agreed_word_t agreed;
   logic [NumGroups-1:0] group_trip;
+  logic [NumAnalog-1:0] trip_states;
+  logic trip_load;
+  logic [NumAnalog-1:0] trip_load_state;
   logic ecc_uncorr;
   logic idle;
   logic mt_req;
@@ -40,32 +43,35 @@ module tb_analog_sel;
   logic [ery_ecc_pkg::ECC39_WIDTH-1:0] mt_rdata;
 
   ery_analog_sel dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .init_done_o   (init_done),
-      .word_valid_i  (word_valid),
-      .word_i        (word),
-      .compare_set_i (compare_set),
-      .agreed_set_i  (agreed_set),
-      .tab_re_o      (tab_re),
-      .tab_addr_o    (tab_addr),
-      .tab_rdata_i   (tab_rdata),
-      .tab_uncorr_i  (tab_uncorr),
-      .analog_attr_o (analog_attr),
-      .alarms_o      (alarms),
-      .done_o        (done),
-      .agreed_valid_o(agreed_valid),
-      .agreed_o      (agreed),
-      .group_trip_o  (group_trip),
-      .ecc_uncorr_o  (ecc_uncorr),
-      .idle_i        (idle),
-      .mt_req_i      (mt_req),
-      .mt_gnt_o      (mt_gnt),
-      .mt_access_i   (mt_access),
-      .mt_we_i       (mt_we),
-      .mt_addr_i     (mt_addr),
-      .mt_wdata_i    (mt_wdata),
-      .mt_rdata_o    (mt_rdata)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .init_done_o      (init_done),
+      .word_valid_i     (word_valid),
+      .word_i           (word),
+      .compare_set_i    (compare_set),
+      .agreed_set_i     (agreed_set),
+      .tab_re_o         (tab_re),
+      .tab_addr_o       (tab_addr),
+      .tab_rdata_i      (tab_rdata),
+      .tab_uncorr_i     (tab_uncorr),
+      .analog_attr_o    (analog_attr),
+      .alarms_o         (alarms),
+      .done_o           (done),
+      .agreed_valid_o   (agreed_valid),
+      .agreed_o         (agreed),
+      .group_trip_o     (group_trip),
+      .trip_o           (trip_states),
+      .trip_load_i      (trip_load),
+      .trip_load_state_i(trip_load_state),
+      .ecc_uncorr_o     (ecc_uncorr),
+      .idle_i           (idle),
+      .mt_req_i         (mt_req),
+      .mt_gnt_o         (mt_gnt),
+      .mt_access_i      (mt_access),
+      .mt_we_i          (mt_we),
+      .mt_addr_i        (mt_addr),
+      .mt_wdata_i       (mt_wdata),
+      .mt_rdata_o       (mt_rdata)
   );
 
   initial begin
@@ -325,6 +331,31 @@ module tb_analog_sel;
     for (int a = int'(InputBase); a < int'(HashBase); a++) addrs_push(a);
     drive_pass(PASS_AGREED, voting, gap_percent);
     wait_done();
+    check_trip_states();
+  endtask
+
+  // trip states after the agreed pass, as the pairing control reads them
+  function automatic logic [NumAnalog-1:0] model_trip_states();
+    logic [NumAnalog-1:0] states;
+    for (int p = 0; p < int'(NumAnalog); p++) states[p] = model_trip[p];
+    return states;
+  endfunction
+
+  task automatic check_trip_states();
+    expect_true(trip_states == model_trip_states(), $sformatf(
+                "trip states %h, expected %h", trip_states, model_trip_states()));
+  endtask
+
+  // the pairing control loads the primary's trip states between two cycles
+  task automatic load_trip_states(input logic [NumAnalog-1:0] states);
+    @(negedge clk);
+    trip_load = 1'b1;
+    trip_load_state = states;
+    @(negedge clk);
+    trip_load = 1'b0;
+    trip_load_state = {8{$urandom}};
+    for (int p = 0; p < int'(NumAnalog); p++) model_trip[p] = states[p];
+    check_trip_states();
   endtask
 
   // result monitor
@@ -680,6 +711,42 @@ module tb_analog_sel;
     expect_true(ecc_count == previous + 1, "counter memory error not passed on");
   endtask
 
+  // A loaded state is the start of the next agreed pass. Inside the hysteresis band a loaded
+  // trip holds and a loaded clear stays clear, and the group trip word follows.
+  task automatic test_trip_load();
+    logic [NumAnalog-1:0] states;
+    quiet_table();
+    table_mem[20] = directed_entry(1'b1, 1000, 100, 7);
+    table_mem[21] = directed_entry(1'b0, -1000, 100, 8);
+    set_point(20, 2000, 2000, 2000, 2000);
+    set_point(21, -2000, -2000, -2000, -2000);
+    run_cycle('1, '1, 0);
+    expect_true(trip_states[20] && trip_states[21], "points not tripped before the load");
+    expect_true(group_trip[7] && group_trip[8], "groups not tripped before the load");
+
+    // clear point 20, keep point 21, set a disabled point
+    states = trip_states;
+    states[20] = 1'b0;
+    states[200] = 1'b1;
+    load_trip_states(states);
+    expect_true(group_trip[7] && group_trip[8], "group trip word changed by a load");
+    set_point(20, 950, 950, 950, 950);
+    set_point(21, -950, -950, -950, -950);
+    run_cycle('1, '1, 0);
+    expect_true(!trip_states[20] && !group_trip[7], "loaded clear did not hold in the band");
+    expect_true(trip_states[21] && group_trip[8], "loaded trip did not hold in the band");
+    expect_true(!trip_states[200], "disabled point kept a loaded trip");
+
+    // set point 20 inside the band, and a load with no voter after it holds
+    states = trip_states;
+    states[20] = 1'b1;
+    load_trip_states(states);
+    run_cycle('0, '0, 0);
+    expect_true(trip_states[20] && group_trip[7], "loaded trip not held without a voter");
+    run_cycle('1, '1, 0);
+    expect_true(trip_states[20] && group_trip[7], "loaded trip did not hold in the band");
+  endtask
+
   // reset in the middle of a pass, then a pass at once after the memory is cleared
   task automatic test_reset();
     new_table();
@@ -735,6 +802,8 @@ module tb_analog_sel;
     word = '0;
     compare_set = '0;
     agreed_set = '0;
+    trip_load = 1'b0;
+    trip_load_state = '0;
     for (int p = 0; p < int'(NumAnalog); p++) begin
       for (int c = 0; c < NumChan; c++) drifting[p][c] = 0;
     end
@@ -750,6 +819,7 @@ module tb_analog_sel;
     test_saturation();
     test_forwarding();
     test_ecc();
+    test_trip_load();
 
     new_table();
     for (int cycle = 0; cycle < int'(RandomCycles); cycle++) begin
