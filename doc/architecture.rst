@@ -720,8 +720,13 @@ at the match point.
        the next sweep. A job reported as not run for want of idle time is
        not fetched and gives no pulse.
    * - ``ery_safe_state``
-     - two more causes, ``TC_PAIR_PRIMARY`` (level) and ``TC_PAIR``
-       (event), ``NumTripCauses`` 12
+     - two more causes on ``cause_i``, ``TC_PAIR_PRIMARY`` (a level from
+       ``trip_primary_o``) and ``TC_PAIR`` (a one-clock event from
+       ``trip_pair_o``), with ``NumTripCauses`` 12. The unit treats them
+       as every other cause and is otherwise unchanged. As with
+       ``TC_PEER``, a confirm is refused while ``TC_PAIR_PRIMARY`` is
+       present, and the cause disarms only on the clock it is newly
+       latched.
    * - ``ery_regfile``
      - core bank words 0x48 to 0x60 and ``pair_cfg_t``, the pairing
        window (``WIN_PAIR``), swaps gated by ``swap_allow_o`` and

@@ -458,6 +458,65 @@ module tb_safe_state;
       fail("trip not released after the peer link cause fell");
     end
 
+    // The primary's trip shown to a STANDBY is a level like the peer link cause. A confirm is
+    // refused while it is present, and a trip of the primary that starts while armed disarms.
+    pulse_cause(TC_SOFTWARE);
+    clock(2);
+    trip_frame_accepted <= 1'b1;
+    arm();
+    clock(2);
+    cause[TC_PAIR_PRIMARY] <= 1'b1;
+    clock(3);
+    if (ack_status[0] || !trip_latched[TC_PAIR_PRIMARY] || !trip_present[TC_PAIR_PRIMARY]) begin
+      fail("primary trip newly latched did not disarm");
+    end
+    arm();
+    clock(4);
+    if (!ack_status[0]) begin
+      fail("arm dropped by the primary trip already present");
+    end
+    confirm();
+    clock(2);
+    if (!tripped || ack_status[3:1] != 3'b001) begin
+      fail("confirm not refused for the present primary trip");
+    end
+
+    // A takeover ends the level on the clock that a pair trip pulses. Both stay latched and the
+    // hub can then be acknowledged.
+    cause[TC_PAIR_PRIMARY] <= 1'b0;
+    cause[TC_PAIR] <= 1'b1;
+    clock();
+    cause[TC_PAIR] <= 1'b0;
+    clock(2);
+    if (!trip_latched[TC_PAIR_PRIMARY] || !trip_latched[TC_PAIR] || trip_present != '0) begin
+      fail("pair causes not held latched after the takeover");
+    end
+    release_all();
+    if (tripped || !out_enable || trip_latched != '0) begin
+      fail("trip not released after the takeover");
+    end
+
+    // a pair trip while armed disarms, and a new arm then releases it
+    pulse_cause(TC_SOFTWARE);
+    clock(2);
+    trip_frame_accepted <= 1'b1;
+    arm();
+    clock(2);
+    pulse_cause(TC_PAIR);
+    clock(2);
+    if (ack_status[0] || !trip_latched[TC_PAIR] || trip_present[TC_PAIR]) begin
+      fail("pair trip did not disarm or stayed present");
+    end
+    confirm();
+    clock(2);
+    if (!tripped || ack_status[3:1] != 3'b100) begin
+      fail("confirm after a pair trip not refused for the missing arm");
+    end
+    release_all();
+    if (tripped || trip_latched != '0) begin
+      fail("pair trip not released");
+    end
+
     // new causes while tripped, an old one again, and a confirm in the clock of a cause
     pulse_cause(TC_ECC);
     clock(3);
