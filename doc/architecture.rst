@@ -671,8 +671,14 @@ at the match point.
        same OR as every other input, and ``next_o`` shows the load, so
        the comparator checks the load path
    * - ``ery_sweep``
-     - the read set of the vote pass is the voting set less the
-       channels whose frame failed in this cycle
+     - unchanged. The read set of the vote pass is the voting set less
+       the channels whose frame failed in this cycle, which the top
+       already forms as ``health_a.voting & frame_ok`` and the sweep
+       takes at the start of the pass. Without pairing a failed frame
+       isolates a voting channel at the decision, so the read set is the
+       whole voting set. On a STANDBY the vote pass starts after the
+       load, so the set is the loaded voting set less the channels whose
+       frame failed at the standby, and these read as zero.
    * - ``ery_analog_sel``
      - gives its trip states on ``trip_o`` and its group trip word on
        ``group_trip_o``. Both hold from the end of the agreed pass to

@@ -91,6 +91,7 @@ module tb_sweep;
   int unsigned                 uncorr_percent;
   bit                          force_start;
   bit                          saturate_mode;
+  bit                          vote_drop_mode;
   int unsigned                 m_corrected;
   int unsigned                 m_uncorrectable;
   bit                          last_read_valid;
@@ -288,6 +289,10 @@ module tb_sweep;
         pass     = PASS_COMPARE;
         read_set = '1;
       end
+      if (vote_drop_mode) begin
+        pass     = PASS_VOTE;
+        read_set = ~(chan_set_t'(1) << (passes % NumChan));
+      end
       schedule_pass(pass, bank, read_set);
     end
   endtask
@@ -315,6 +320,7 @@ module tb_sweep;
     uncorr_percent = 5;
     force_start    = 0;
     saturate_mode  = 0;
+    vote_drop_mode = 0;
     n              = 0;
     start          = 1'b0;
     pass           = PASS_COMPARE;
@@ -357,6 +363,11 @@ module tb_sweep;
     rst_n       = 1'b1;
     force_start = 1;
     run(20, 1);
+
+    // vote passes of a STANDBY that lost one channel's frame, which reads as zero
+    vote_drop_mode = 1;
+    run(2 * NumChan, 1);
+    vote_drop_mode = 0;
 
     // every read flagged until both counters saturate
     corr_percent   = 50;
