@@ -681,11 +681,13 @@ at the match point.
        frame failed at the standby, and these read as zero.
    * - ``ery_analog_sel``
      - gives its trip states on ``trip_o`` and its group trip word on
-       ``group_trip_o``. Both hold from the end of the agreed pass to
-       the next agreed pass. On ``trip_load_i`` the trip states are
-       replaced by ``trip_load_state_i`` on the next clock, and the next
-       agreed pass starts from them. The group trip word is not changed
-       by a load. A load must not fall inside an agreed pass.
+       ``group_trip_o``. ``trip_o`` changes only during an agreed pass
+       and on a load, and ``group_trip_o`` only at the end of an agreed
+       pass, so both show the results of the latest agreed pass until
+       the next one. On ``trip_load_i`` the trip states take
+       ``trip_load_state_i`` on the next clock, and the next agreed pass
+       starts from them. A load does not change the group trip word and
+       must not fall inside an agreed pass.
    * - voter input (``ery_top``)
      - ``vote_in_t.group_trip`` takes ``primary_group_trip_o`` while
        ``primary_valid_o`` is high
