@@ -113,6 +113,7 @@ module ery_resync
   logic                                              request_owed_q;
   logic                                              open_q;
   logic                                              start;
+  logic                                              engine_idle;
   logic                                              leave;
   logic                                              hold;
   logic                                              hold_commit;
@@ -249,22 +250,26 @@ module ery_resync
     end
   end
 
+  // starts wait for both links, and a paired STANDBY starts none
+  assign engine_idle = phase_q == PH_IDLE && donor_idle && rejoin_idle && !standby_i &&
+      !leave_primary_i;
+
   ery_resync_queue u_queue (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .tick_i(tick_i),
-      .decide_i(decide_i),
-      .decide_done_i(decide_done_i),
-      .state_i(chan_state),
-      .voting_i(chan_voting),
-      .hash_major_i(hash_major),
-      .idle_i(phase_q == PH_IDLE && donor_idle && rejoin_idle && !standby_i && !leave_primary_i),
-      .clear_i(leave_primary_i),
-      .start_o(start),
-      .chan_o(head_chan),
-      .donor_o(donor_pick),
-      .voting_o(voting_q),
-      .queued_o(queued),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tick_i        (tick_i),
+      .decide_i      (decide_i),
+      .decide_done_i (decide_done_i),
+      .state_i       (chan_state),
+      .voting_i      (chan_voting),
+      .hash_major_i  (hash_major),
+      .idle_i        (engine_idle),
+      .clear_i       (leave_primary_i),
+      .start_o       (start),
+      .chan_o        (head_chan),
+      .donor_o       (donor_pick),
+      .voting_o      (voting_q),
+      .queued_o      (queued),
       .decision_end_o(decision_end)
   );
 
