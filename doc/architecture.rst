@@ -681,11 +681,23 @@ at the match point.
        ``health_in_t``, so the table's patterns keep their meaning with
        them zero
    * - ``ery_sweep``
-     - the read set of the vote pass is the voting set less the
-       channels whose frame failed in this cycle
+     - unchanged. The read set of the vote pass is the voting set less
+       the channels whose frame failed in this cycle, which the top
+       already forms as ``health_a.voting & frame_ok`` and the sweep
+       takes at the start of the pass. Without pairing a failed frame
+       isolates a voting channel at the decision, so the read set is the
+       whole voting set. On a STANDBY the vote pass starts after the
+       load, so the set is the loaded voting set less the channels whose
+       frame failed at the standby, and these read as zero.
    * - ``ery_analog_sel``
-     - gives its trip states and group trip word, and loads trip states
-       on ``trip_load_i``
+     - gives its trip states on ``trip_o`` and its group trip word on
+       ``group_trip_o``. ``trip_o`` changes only during an agreed pass
+       and on a load, and ``group_trip_o`` only at the end of an agreed
+       pass, so both show the results of the latest agreed pass until
+       the next one. On ``trip_load_i`` the trip states take
+       ``trip_load_state_i`` on the next clock, and the next agreed pass
+       starts from them. A load does not change the group trip word and
+       must not fall inside an agreed pass.
    * - voter input (``ery_top``)
      - ``vote_in_t.group_trip`` takes ``primary_group_trip_o`` while
        ``primary_valid_o`` is high
@@ -708,16 +720,31 @@ at the match point.
      - role and side in header word 2 of every frame, epoch in SYNC
        payload word 0
    * - ``ery_resync``
-     - starts nothing while ``standby_o`` is high, and on
-       ``leave_primary_o`` returns to idle without a marker, with
-       result code 11, and clears its queue
+     - takes ``standby_o`` on ``standby_i`` and starts nothing while it
+       is high. On ``leave_primary_o``, taken on ``leave_primary_i``, a
+       transfer or a result waiting for its decision ends at once
+       without a marker, as result code 11, and the queue is cleared. A
+       marker owed for a result already taken at a decision is still
+       sent. Channels still in RESYNC enter the queue again at the next
+       decision, by channel number.
    * - ``ery_diag_sched``
-     - reports pulse and loopback jobs as not run while STANDBY, with a
-       pulse for each to ``PAIR_SKIPPED``, and pulse jobs while
-       ``out_role_o`` shows a settling claim as STANDBY
+     - takes ``standby_o`` and ``out_role_o`` on ``standby_i`` and
+       ``out_role_i``. A pulse job fetched while ``standby_i`` is high
+       or ``out_role_i`` is STANDBY, or a loopback job fetched while
+       ``standby_i`` is high, is reported as not run whatever its fit,
+       with a pulse on ``skip_pulse_o`` or
+       ``skip_loopback_o`` on the clock of the report, for
+       ``PAIR_SKIPPED``. Its age is not restarted, so it is due again at
+       the next sweep. A job reported as not run for want of idle time is
+       not fetched and gives no pulse.
    * - ``ery_safe_state``
-     - two more causes, ``TC_PAIR_PRIMARY`` (level) and ``TC_PAIR``
-       (event), ``NumTripCauses`` 12
+     - two more causes on ``cause_i``, ``TC_PAIR_PRIMARY`` (a level from
+       ``trip_primary_o``) and ``TC_PAIR`` (a one-clock event from
+       ``trip_pair_o``), with ``NumTripCauses`` 12. The unit treats them
+       as every other cause and is otherwise unchanged. As with
+       ``TC_PEER``, a confirm is refused while ``TC_PAIR_PRIMARY`` is
+       present, and the cause disarms only on the clock it is newly
+       latched.
    * - ``ery_regfile``
      - core bank words 0x48 to 0x60 and ``pair_cfg_t``, the pairing
        window (``WIN_PAIR``), swaps gated by ``swap_allow_o`` and

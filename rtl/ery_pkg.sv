@@ -287,10 +287,11 @@ package ery_pkg;
     RS_MISMATCH     = 4'd7,
     RS_PAIR_LOST    = 4'd8,
     RS_ISOLATE      = 4'd9,
-    RS_BUFFER_ECC   = 4'd10
+    RS_BUFFER_ECC   = 4'd10,
+    RS_ROLE         = 4'd11
   } resync_code_e;
 
-  localparam int unsigned NumResyncAborts = 10;
+  localparam int unsigned NumResyncAborts = 11;
 
   // diagnostics results towards the proof-test tracker
   typedef enum logic [1:0] {

@@ -675,6 +675,9 @@ module ery_top
     .mt_rdata_o    (xcheck_mt_rdata)
   );
 
+  // no consumer before the pairing control
+  logic [NumAnalog-1:0] unused_analog_trip;
+
   ery_analog_sel u_analog_sel (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
@@ -693,6 +696,9 @@ module ery_top
     .agreed_valid_o(analog_agreed_valid),
     .agreed_o      (analog_agreed),
     .group_trip_o  (group_trip),
+    .trip_o        (unused_analog_trip),
+    .trip_load_i   (1'b0),
+    .trip_load_state_i('0),
     .ecc_uncorr_o  (analog_uncorr),
     .idle_i        (idle),
     .mt_req_i      (mt_req[RAM_ANALOG]),
@@ -1301,6 +1307,8 @@ module ery_top
     .cycle_i       (cycle),
     .eval_cycle_i  (eval_cycle),
     .timeout_i     (core_cfg.resync_timeout),
+    .standby_i     (1'b0),
+    .leave_primary_i(1'b0),
     .decide_i      (decide),
     .decide_done_i (decide_done),
     .health_i      (health_a),
@@ -1339,6 +1347,10 @@ module ery_top
     .mt_gnt_o      (resync_mt_gnt)
   );
 
+  // no consumer before the pairing control
+  logic unused_skip_pulse;
+  logic unused_skip_loopback;
+
   ery_diag_sched u_diag_sched (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -1346,6 +1358,10 @@ module ery_top
     .idle_i             (idle),
     .idle_left_i        (idle_left),
     .jobs_commit_i      (jobs_commit),
+    .standby_i          (1'b0),
+    .out_role_i         (ROLE_ALONE),
+    .skip_pulse_o       (unused_skip_pulse),
+    .skip_loopback_o    (unused_skip_loopback),
     .jtab_re_o          (jtab_re),
     .jtab_addr_o        (jtab_addr),
     .jtab_rvalid_i      (jtab_rvalid),
