@@ -618,13 +618,19 @@ and ``since_tick_i`` as 0 on it. The unit answers on these clocks:
   high on the match point, with their values. ``primary_valid_o`` is
   high from the clock after the match point up to and including the
   configuration boundary.
-* ``tick_adjust_valid_o`` rises two clocks after the outcome of the
-  correcting decision telegram and stays high with ``tick_adjust_o``
-  up to and including the next tick clock, or past it with the carried
-  remainder when that tick came late. ``cycle_load_valid_o`` and
-  ``cycle_load_o`` hold up to and including the next tick clock. The sequencer places that tick
+* ``tick_adjust_valid_o`` is high for one clock, two clocks after the
+  outcome of the correcting decision telegram. When the next tick comes
+  later than ``PERIOD`` + c clocks after the latest one, it is high for
+  one more clock on the clock after that tick, with the remainder, which
+  corrects the interval that this tick started. The remainder is limited
+  to -``PAIR_SLEW`` like c. The sequencer adds up the pulses of an
+  interval, so ``tick_adjust_o`` gives c less what the interval has
+  already received, and is limited to +/-65,535, which only a
+  ``PAIR_SLEW`` above 32,767 can reach. The sequencer places the tick
   ``PERIOD`` + c clocks after the latest one, or on the second clock
-  after ``tick_adjust_valid_o`` rises if that is later.
+  after the pulse if that is later. ``cycle_load_valid_o`` is high for
+  one clock with ``cycle_load_o``, together with the first pulse, and
+  the sequencer keeps the number for its next tick.
 * A decision telegram is built on the vote pass start, from the inputs
   of that clock. ``peer_mirror_i`` and ``peer_applied_i`` must then
   already show the state after this vote pass has sampled and restarted

@@ -270,21 +270,28 @@ module ery_pair_track
 
   assign lock_ok = wrapped >= -lock && wrapped <= lock;
 
-  logic                     locked_q;
-  logic                     adjust_valid_q;
-  logic signed [PairTickWidth:0] adjust_q;
-  logic                     load_valid_q;
-  logic [31:0]              load_cycle_q;
-  logic signed [31:0]       tick_error_q;
-  logic signed [31:0]       tick_corr_q;
-  logic [31:0]              primary_cycle;
-  logic                     ready_q;
+  logic               locked_q;
+  logic               pending_q;
+  logic               correct;
+  logic               adjust_pulse_q;
+  error_t             adjust_new_q;
+  error_t             adjust_rest_q;
+  error_t             interval_sum_q;
+  error_t             interval_sum_d;
+  error_t             adjust_out;
+  logic               load_pulse_q;
+  logic        [31:0] load_cycle_q;
+  logic signed [31:0] tick_error_q;
+  logic signed [31:0] tick_corr_q;
+  logic        [31:0] primary_cycle;
+  logic               ready_q;
 
   // A shortening that came too late for the tick carries its remainder into the next interval,
   // since a standby whose telegrams arrive in the last clocks of its cycle would otherwise never
   // move its ticks.
   logic [31:0] since_before_q;
   error_t      shortfall;
+  error_t      carried;
   logic        carry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,9 +302,27 @@ module ery_pair_track
     end
   end
 
-  assign shortfall = error_t'(period_q) + error_t'(adjust_q) - error_t'(since_before_q) -
+  assign shortfall = error_t'(period_q) + interval_sum_q - error_t'(since_before_q) -
       error_t'(1);
-  assign carry = tick_i && standby_i && adjust_valid_q && shortfall < 0;
+  assign carried   = shortfall < -slew ? -slew : shortfall;
+  assign correct   = error_valid_q && error_corrects_q;
+  assign carry     = tick_i && standby_i && pending_q && shortfall < 0 && !correct &&
+      !adjust_pulse_q;
+
+  function automatic error_t port_range(error_t value);
+    error_t top;
+    top = error_t'({1'b0, {PairTickWidth{1'b1}}});
+    if (value > top) return top;
+    if (value < -top) return -top;
+    return value;
+  endfunction
+
+  // The sequencer adds up every correction it is given in an interval, so a pulse carries the
+  // target of the interval less what the interval already got. Both values are registered, and
+  // the tick of the pulse clock picks one, because only then is the interval known.
+  assign adjust_out     = tick_i ? adjust_new_q : adjust_rest_q;
+  assign interval_sum_d = (tick_i || !standby_i ? error_t'(0) : interval_sum_q) +
+      (adjust_pulse_q && standby_i ? adjust_out : error_t'(0));
 
   always_comb begin
     primary_cycle = error_cycle_q;
@@ -316,9 +341,12 @@ module ery_pair_track
       error_cycle_q    <= '0;
       corrected_q      <= 1'b0;
       locked_q         <= 1'b0;
-      adjust_valid_q   <= 1'b0;
-      adjust_q         <= '0;
-      load_valid_q     <= 1'b0;
+      pending_q        <= 1'b0;
+      adjust_pulse_q   <= 1'b0;
+      adjust_new_q     <= '0;
+      adjust_rest_q    <= '0;
+      interval_sum_q   <= '0;
+      load_pulse_q     <= 1'b0;
       load_cycle_q     <= '0;
       tick_error_q     <= '0;
       tick_corr_q      <= '0;
@@ -347,27 +375,31 @@ module ery_pair_track
         tick_error_q <= 32'(wrapped);
       end
 
-      // the correction and the cycle number hold until the tick that ends the cycle
-      if (error_valid_q && error_corrects_q) begin
-        adjust_valid_q <= 1'b1;
-        adjust_q       <= (PairTickWidth + 1)'(limited);
-        tick_corr_q    <= 32'(limited);
-        load_valid_q   <= !ready_q && primary_cycle != cycle_i;
-        load_cycle_q   <= primary_cycle + 32'd1;
+      // correction of the interval, from the telegram or the carried remainder
+      if (correct) begin
+        pending_q   <= 1'b1;
+        tick_corr_q <= 32'(limited);
       end else if (carry) begin
-        adjust_q    <= (PairTickWidth + 1)'(shortfall);
-        tick_corr_q <= 32'(shortfall);
-        load_valid_q <= 1'b0;
+        tick_corr_q <= 32'(carried);
       end else if (tick_i || !standby_i) begin
-        adjust_valid_q <= 1'b0;
-        load_valid_q   <= 1'b0;
+        pending_q <= 1'b0;
+      end
+
+      adjust_pulse_q <= correct || carry;
+      adjust_new_q   <= port_range(correct ? limited : carried);
+      adjust_rest_q  <= port_range((correct ? limited : carried) - interval_sum_d);
+      interval_sum_q <= interval_sum_d;
+
+      load_pulse_q <= correct && !ready_q && primary_cycle != cycle_i;
+      if (correct) begin
+        load_cycle_q <= primary_cycle + 32'd1;
       end
     end
   end
 
-  assign tick_adjust_valid_o = adjust_valid_q && standby_i;
-  assign tick_adjust_o       = adjust_q;
-  assign cycle_load_valid_o  = load_valid_q && standby_i && !ready_q;
+  assign tick_adjust_valid_o = adjust_pulse_q && standby_i;
+  assign tick_adjust_o       = (PairTickWidth + 1)'(adjust_out);
+  assign cycle_load_valid_o  = load_pulse_q && standby_i && !ready_q;
   assign cycle_load_o        = load_cycle_q;
   assign tick_error_o        = tick_error_q;
   assign tick_corr_o         = tick_corr_q;
@@ -650,9 +682,10 @@ module ery_pair_track
   `ERY_ASSERT(LoadOnlyStandby_A, health_load_o |-> standby_i, clk_i, rst_ni)
   `ERY_ASSERT(ReadyOnlyStandby_A, ready_o |-> standby_i, clk_i, rst_ni)
   `ERY_ASSERT(AdjustWithinSlew_A, tick_adjust_valid_o |->
-                                  tick_adjust_o <= $signed({1'b0, cfg_i.slew}) &&
-                                  tick_adjust_o >= -$signed({1'b0, cfg_i.slew}) ||
+                                  interval_sum_d <= slew && interval_sum_d >= -slew ||
                                   $changed(cfg_i.slew), clk_i, rst_ni)
+  `ERY_ASSERT(LoadPulse_A, cycle_load_valid_o |=> !cycle_load_valid_o, clk_i, rst_ni)
+  `ERY_ASSERT(LoadWithAdjust_A, cycle_load_valid_o |-> tick_adjust_valid_o, clk_i, rst_ni)
   `ERY_ASSERT(SwapNeedsMatch_A, (swap_allow_o | swap_reject_o) == ((swap_allow_o |
                                 swap_reject_o) & matched_i), clk_i, rst_ni)
   `ERY_ASSERT(SwapOrReject_A, (swap_allow_o & swap_reject_o) == '0, clk_i, rst_ni)

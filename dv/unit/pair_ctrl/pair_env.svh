@@ -48,8 +48,6 @@ bit              s_rb_pending = 1'b0;
 logic [31:0]     s_rb_cycle = '0;
 pair_role_e      s_rb_role = ROLE_ALONE;
 logic [31:0]     s_adjusts = '0;
-bit              s_adjust_before = 1'b0;
-logic signed [PairTickWidth:0] s_adjust_value = '0;
 pair_cfg_t       cfg_next;
 bit              cfg_pending = 1'b0;
 
@@ -69,17 +67,18 @@ task automatic sequencer_clock();
   us_tick <= s_us == 0;
   if (!s_run) return;
 
-  // a correction, as it rises or changes, never brings the tick before the second clock after it
-  if (view_adjust_valid && (!s_adjust_before || view_adjust != s_adjust_value)) begin
+  // every pulse adds to the current interval, and none brings the tick before the second clock
+  // after it
+  if (view_adjust_valid) begin
     s_adjusts++;
     if (trace) $display("[%0d] sequencer adjust %0d at since %0d", clocks, view_adjust, s_since);
-    s_interval = int'(Period) + int'(view_adjust);
+    s_interval = s_interval + int'(view_adjust);
     if (s_interval < int'(s_since) + 2) s_interval = int'(s_since) + 2;
   end
-  s_adjust_before = view_adjust_valid;
-  s_adjust_value = view_adjust;
-  s_load_valid = view_cycle_load_valid;
-  s_load = view_cycle_load;
+  if (view_cycle_load_valid) begin
+    s_load_valid = 1'b1;
+    s_load = view_cycle_load;
+  end
 
   // tick
   if (s_first != 0) begin
@@ -96,8 +95,8 @@ task automatic sequencer_clock();
     if (s_since >= s_interval) begin
       s_since = 0;
       s_cycle = s_load_valid ? s_load : s_cycle + 32'd1;
+      s_load_valid = 1'b0;
       s_interval = Period;
-      s_adjust_before = 1'b0;
       tick <= 1'b1;
       s_ticks++;
     end
@@ -337,10 +336,6 @@ endtask
 int unsigned tx_stall_percent = 0;
 bit tx_hold = 1'b0;
 int unsigned dut_tx_beat = 0;
-bit dut_adjust_before = 1'b0;
-logic signed [PairTickWidth:0] dut_adjust_value_before = '0;
-bit dut_load_before = 1'b0;
-logic [31:0] dut_load_value_before = '0;
 bit dut_primary_before = 1'b0;
 bit dut_isolate_before = 1'b0;
 bit check_standby_level = 1'b1;
@@ -399,16 +394,8 @@ task automatic compare_outputs();
       observe_event(EvPrimary, {32'd0, primary_fold(dut_primary_group_trip, dut_primary_applied, dut_primary_pulse)});
     end
     dut_primary_before = dut_primary_valid === 1'b1;
-    if (dut_tick_adjust_valid === 1'b1 && (!dut_adjust_before || dut_tick_adjust != dut_adjust_value_before)) begin
-      observe_event(EvTickAdjust, 64'(dut_tick_adjust));
-    end
-    dut_adjust_before = dut_tick_adjust_valid === 1'b1;
-    dut_adjust_value_before = dut_tick_adjust;
-    if (dut_cycle_load_valid === 1'b1 && (!dut_load_before || dut_cycle_load != dut_load_value_before)) begin
-      observe_event(EvCycleLoad, {32'd0, dut_cycle_load});
-    end
-    dut_load_before = dut_cycle_load_valid === 1'b1;
-    dut_load_value_before = dut_cycle_load;
+    if (dut_tick_adjust_valid === 1'b1) observe_event(EvTickAdjust, 64'(dut_tick_adjust));
+    if (dut_cycle_load_valid === 1'b1) observe_event(EvCycleLoad, {32'd0, dut_cycle_load});
     if (dut_trip_pair === 1'b1) observe_event(EvTripPair, 64'd1);
     if (dut_leave_primary === 1'b1) observe_event(EvLeave, 64'd1);
     if (dut_isolate_resync === 1'b1 && !dut_isolate_before) observe_event(EvIsolate, 64'd1);
@@ -465,9 +452,13 @@ end
 task automatic sample_views();
   view_wait = model_only ? (m_role == ROLE_STANDBY && !m_go_done) : dut_vote_wait === 1'b1;
   view_go = model_only ? mo_go : dut_vote_go === 1'b1;
-  view_adjust_valid = model_only ? m_adjust_level : dut_tick_adjust_valid === 1'b1;
-  view_adjust = model_only ? (PairTickWidth + 1)'(m_interval_c) : dut_tick_adjust;
-  view_cycle_load_valid = model_only ? m_load_level && !m_ready : dut_cycle_load_valid === 1'b1;
+  view_adjust_valid = model_only ? m_adjust_pulse : dut_tick_adjust_valid === 1'b1;
+  view_adjust = model_only ? (PairTickWidth + 1)'(m_adjust_value) : dut_tick_adjust;
+  view_cycle_load_valid = model_only ? m_load_pulse && !m_ready : dut_cycle_load_valid === 1'b1;
+  if (model_only) begin
+    m_adjust_pulse = 1'b0;
+    m_load_pulse = 1'b0;
+  end
   view_cycle_load = model_only ? m_load_value : dut_cycle_load;
   view_trip_pair = model_only ? mo_trip_pair : dut_trip_pair === 1'b1;
   view_trip_primary = model_only ? (m_role == ROLE_STANDBY && m_other_tripped) : dut_trip_primary === 1'b1;

@@ -9,9 +9,12 @@ bit              trace = 1'b0;
 peer_state_e     m_link_after;
 pair_role_e      m_role_start;
 bit              status_on_enable = 1'b1;
-bit              m_adjust_level;
+bit              m_adjust_pending;
+bit              m_adjust_pulse;
+logic signed [31:0] m_adjust_value;
 logic signed [31:0] m_interval_c;
-bit              m_load_level;
+logic signed [31:0] m_interval_sum;
+bit              m_load_pulse;
 logic [31:0]     m_load_value;
 longint unsigned m_last_tick;
 bit              m_have_tick;
@@ -435,9 +438,12 @@ task automatic model_reset();
   m_rejected = '0;
   m_primary_this_cycle = 1'b0;
   m_ready_reason = '0;
-  m_adjust_level = 1'b0;
+  m_adjust_pending = 1'b0;
+  m_adjust_pulse = 1'b0;
+  m_adjust_value = '0;
   m_interval_c = '0;
-  m_load_level = 1'b0;
+  m_interval_sum = '0;
+  m_load_pulse = 1'b0;
   m_load_value = '0;
   m_last_tick = 0;
   m_have_tick = 1'b0;
@@ -657,6 +663,7 @@ task automatic model_step();
   int unsigned built_len, build_type;
   int unsigned tg_index;
   logic signed [31:0] e, c, half;
+  bit pending;
   logic [3:0][31:0] hw;
   logic [NumCfgBanks-1:0] allow, reject;
   bit ready_before;
@@ -808,14 +815,18 @@ task automatic model_step();
             m_tick_error = e;
             m_tick_corr = c;
             m_locked = e <= $signed({16'd0, cfg.lock}) && e >= -$signed({16'd0, cfg.lock});
-            expect_event(EvTickAdjust, 64'(c));
+            // the sequencer adds up the pulses of an interval, so a pulse gives what is still missing
+            m_adjust_value = c - m_interval_sum;
+            expect_event(EvTickAdjust, 64'(m_adjust_value));
             m_interval_c = c;
-            m_adjust_level = 1'b1;
+            m_interval_sum = c;
+            m_adjust_pending = 1'b1;
+            m_adjust_pulse = 1'b1;
             if (trace) $display("[%0d] model tick error %0d correction %0d cycle %0d own %0d", clocks, e, c,
                                 own_cycle, cycle);
             if (!m_ready && own_cycle != cycle) begin
               expect_event(EvCycleLoad, {32'd0, own_cycle + 32'd1});
-              m_load_level = 1'b1;
+              m_load_pulse = 1'b1;
               m_load_value = own_cycle + 32'd1;
             end
           end else begin
@@ -864,17 +875,22 @@ task automatic model_step();
 
   // ticks: takeover, claim again, release of a handover
   if (tick) begin
+    pending = m_adjust_pending;
     m_corrected = 1'b0;
-    m_load_level = 1'b0;
-    m_adjust_level = 1'b0;
-    if (m_have_tick && m_role == ROLE_STANDBY &&
-        longint'(clocks - m_last_tick) > longint'(period) + longint'(m_interval_c)) begin
-      m_interval_c = $signed(32'(period)) + m_interval_c - $signed(32'(clocks - m_last_tick));
+    m_adjust_pending = 1'b0;
+    if (m_have_tick && m_role == ROLE_STANDBY && pending &&
+        longint'(clocks - m_last_tick) > longint'(period) + longint'(m_interval_sum)) begin
+      m_interval_c = $signed(32'(period)) + m_interval_sum - $signed(32'(clocks - m_last_tick));
+      if (m_interval_c < -$signed({16'd0, cfg.slew})) m_interval_c = -$signed({16'd0, cfg.slew});
+      m_interval_sum = m_interval_c;
       m_tick_corr = m_interval_c;
-      m_adjust_level = 1'b1;
+      m_adjust_pending = 1'b1;
+      m_adjust_pulse = 1'b1;
+      m_adjust_value = m_interval_c;
       expect_event(EvTickAdjust, 64'(m_interval_c));
     end else begin
       m_interval_c = '0;
+      m_interval_sum = '0;
     end
     if (trace) $display("[%0d] model tick, interval %0d, carry %0d", clocks, clocks - m_last_tick, m_interval_c);
     m_last_tick = clocks;

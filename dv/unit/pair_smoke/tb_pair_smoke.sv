@@ -90,6 +90,9 @@ module tb_pair_smoke;
 
   for (genvar h = 0; h < 2; h++) begin : g_hub
     int unsigned interval;
+    int unsigned next_interval;
+    logic        load_pending;
+    logic [31:0] load_number;
     int unsigned agreed;
     int unsigned after_vote;
     logic        waiting;
@@ -102,6 +105,8 @@ module tb_pair_smoke;
         cycle[h]      <= '0;
         tick[h]       <= 1'b0;
         interval      <= Period;
+        load_pending  <= 1'b0;
+        load_number   <= '0;
         eval_start[h] <= 1'b0;
         eval_cycle[h] <= '0;
         agreed        <= 0;
@@ -119,11 +124,21 @@ module tb_pair_smoke;
         boundary[h]   <= 1'b0;
         readback[h]   <= 1'b0;
         go_q          <= vote_go[h];
-        interval      <= adjust_valid[h] ? int'($signed(Period) + 32'($signed(adjust[h]))) : Period;
-        if (since[h] + 1 >= interval) begin
-          since[h] <= '0;
-          tick[h]  <= 1'b1;
-          cycle[h] <= load_valid[h] ? load_cycle[h] : cycle[h] + 1;
+        next_interval = tick[h] ? Period : interval;
+        if (adjust_valid[h]) begin
+          next_interval = int'($signed(next_interval) + 32'($signed(adjust[h])));
+          if (next_interval < since[h] + 2) next_interval = since[h] + 2;
+        end
+        interval <= next_interval;
+        if (load_valid[h]) begin
+          load_pending <= 1'b1;
+          load_number  <= load_cycle[h];
+        end
+        if (since[h] + 1 >= next_interval && !adjust_valid[h]) begin
+          since[h]     <= '0;
+          tick[h]      <= 1'b1;
+          cycle[h]     <= load_pending ? load_number : cycle[h] + 1;
+          load_pending <= 1'b0;
         end else begin
           since[h] <= since[h] + 1;
         end
@@ -261,11 +276,8 @@ module tb_pair_smoke;
         .irq_o               ()
     );
 
-    logic adjust_seen_q;
-
     always @(posedge clk) begin
-      adjust_seen_q <= adjust_valid[h];
-      if (adjust_valid[h] && !adjust_seen_q) begin
+      if (adjust_valid[h]) begin
         $display("[%0d] hub %0d correction %0d at %0d", clocks, h, $signed(adjust[h]), since[h]);
       end
       if (event_valid[h]) begin
