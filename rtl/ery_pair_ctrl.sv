@@ -308,6 +308,8 @@ module ery_pair_ctrl
 
   // clocks from the latest tick to the first beat of the telegram being received
 
+  // The receiver discards every beat up to the first tlast after reset and frames its telegrams
+  // by tlast alone, so its header beats are exactly the beats that follow a tlast.
   logic        rx_first_q;
   logic [31:0] since_beat_q;
 

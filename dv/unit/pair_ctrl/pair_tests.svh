@@ -521,6 +521,23 @@ task automatic test_tick_error();
   settle_check("unlock");
 endtask
 
+task automatic test_first_decision();
+  longint unsigned target;
+  logic [31:0] adjusts;
+  bench_reset(1'b1);
+  p_role = ROLE_PRIMARY;
+  p_epoch = next_epoch(1'b0, 16'd0);
+  p_align = 1'b0;
+  adjusts = s_adjusts;
+  start_pair(Period / 3, 32'd100);
+  target = s_ticks + 12;
+  while (s_adjusts == adjusts && s_ticks < target) next_clock();
+  expect_true("a correction from the first decision telegram", s_adjusts != adjusts);
+  idle(Tolerance + 2);
+  check_register(RegTickError);
+  settle_check("first decision");
+endtask
+
 task automatic test_commit();
   // primary: before, with and after the vote pass start
   primary_with_standby();
@@ -712,6 +729,7 @@ initial begin
   if (selected("split")) begin run("split"); test_split(); end
   if (selected("decision_timing")) begin run("decision_timing"); test_decision_timing(); end
   if (selected("tick_error")) begin run("tick_error"); test_tick_error(); end
+  if (selected("first_decision")) begin run("first_decision"); test_first_decision(); end
   if (selected("commit")) begin run("commit"); test_commit(); end
   if (selected("readback_trip")) begin run("readback_trip"); test_readback_trip(); end
   if (selected("primary_trip")) begin run("primary_trip"); test_primary_trip(); end
