@@ -100,9 +100,12 @@ endtask
 task automatic match_events(bit flush);
   bit found;
   if (ev_pending[0] == 0 && ev_pending[1] == 0) return;
+  // the simulator of the CI set would unroll these loops in every caller, past 9 GB
+  /* verilator unroll_disable */
   for (int o = 0; o < EventSlots; o++) begin
     if (ev_used[1][o]) begin
       found = 1'b0;
+      /* verilator unroll_disable */
       for (int e = 0; e < EventSlots; e++) begin
         if (!found && ev_used[0][e] && ev_kind[0][e] == ev_kind[1][o] &&
             ev_value[0][e] == ev_value[1][o] &&
@@ -120,6 +123,7 @@ task automatic match_events(bit flush);
     end
   end
   for (int who = 0; who < 2; who++) begin
+    /* verilator unroll_disable */
     for (int s = 0; s < EventSlots; s++) begin
       if (ev_used[who][s] && (flush || ev_clock[who][s] + 2 * Tolerance < clocks)) begin
         ev_used[who][s] = 1'b0;
