@@ -47,7 +47,6 @@ module tb_pair_seq;
 
   initial trace = $test$plusargs("trace");
 
-  always @(role[0] or role[1]) if (trace) $display("[%0d] roles %s %s", clocks, role[0].name(), role[1].name());
 
   // pair link streams
   logic [1:0]       m_tvalid;
@@ -66,6 +65,8 @@ module tb_pair_seq;
   logic signed [1:0][PairTickWidth:0] adjust;
   logic [1:0]                         load_valid;
   logic [1:0][31:0]                   load_cycle;
+
+  always @(role[0] or role[1]) if (trace) $display("[%0d] roles %0d %0d", clocks, role[0], role[1]);
 
   for (genvar h = 0; h < 2; h++) begin : g_hub
     logic        us_tick;
