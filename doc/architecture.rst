@@ -715,7 +715,10 @@ at the match point.
        ``PULSE_CMD`` and ``PEER_CMD`` refused and pending channel
        commands cleared while STANDBY, ``IRQ_STATUS`` bit 15
    * - ``ery_soe``
-     - source ``ES_PAIR`` after ``ES_PEER``, record type ``EV_PAIR``
+     - source ``ES_PAIR`` after ``ES_PEER``, record type ``EV_PAIR``;
+       the intake FIFO has 16 banks of 8 entries, so that the nine
+       entries of one clock (eight sources and a marker) land in
+       different banks
    * - ``ery_selftest``
      - the health rows include the load strobe and the loaded state,
        so the load path of both copies is exercised and compared

@@ -346,10 +346,11 @@ package ery_pkg;
     ES_RESYNC = 3,
     ES_DIAG   = 4,
     ES_PORT   = 5,
-    ES_PEER   = 6
+    ES_PEER   = 6,
+    ES_PAIR   = 7
   } event_source_e;
 
-  localparam int unsigned NumEventSources = 7;
+  localparam int unsigned NumEventSources = 8;
   localparam int unsigned SoeFifoDepth = 128;
 
   // register windows of the units, 64 words each from 0x400

@@ -31,7 +31,7 @@ module ery_soe
 );
 
   // fifo geometry
-  localparam int unsigned FifoBanks = 8;
+  localparam int unsigned FifoBanks = 2 ** $clog2(NumEventSources + 1);
   localparam int unsigned BankDepth = SoeFifoDepth / FifoBanks;
   localparam int unsigned BankSelWidth = $clog2(FifoBanks);
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
@@ -161,7 +161,7 @@ module ery_soe
     intake_drop = offered_count - (push_count - SlotCountWidth'(push_marker));
   end
 
-  // Slot r of a clock goes to bank (write pointer + r) mod 8, so the up to eight entries of one
+  // Slot r of a clock goes to bank (write pointer + r) mod FifoBanks, so the entries of one
   // clock, every source and a marker, land in different banks and each bank needs one write
   // port.
   logic   [FifoBanks-1:0]                    bank_we;

@@ -1379,6 +1379,8 @@ module ery_top
     soe_event[ES_PORT]   = port_event;
     soe_valid[ES_PEER]   = peer_event_valid;
     soe_event[ES_PEER]   = peer_event;
+    soe_valid[ES_PAIR]   = 1'b0;
+    soe_event[ES_PAIR]   = '0;
   end
 
   ery_soe u_soe (

@@ -363,6 +363,7 @@ module tb_soe;
       ES_RESYNC: etype = EV_RESYNC;
       ES_DIAG: etype = EV_DIAG_FAIL;
       ES_PEER: etype = EV_PEER;
+      ES_PAIR: etype = EV_PAIR;
       default: etype = EV_PORT_REFUSE;
     endcase
     e.etype = event_type_e'(etype);
@@ -430,7 +431,8 @@ module tb_soe;
     lost_before = irq_lost_seen;
     time_step = 97;
     random_events(3000, 6, 1'b1);
-    for (int i = 0; i < 20; i++) all_sources(1'b0);
+    // full clocks back to back, as many as the fifo holds
+    for (int i = 0; i < FifoDepth / NumEventSources; i++) all_sources(1'b0);
     // sparse events across several seconds
     for (int i = 0; i < 6; i++) begin
       time_step = 400_000;
@@ -467,6 +469,27 @@ module tb_soe;
     read_all("burst");
   endtask
 
+  // every source and a second marker on each clock, nine entries, while the ring is held
+  task automatic test_marker_every_clock();
+    logic [31:0] value;
+    int unsigned seconds_before;
+    $display("test: %0d sources and a marker on each of 14 clocks", NumEventSources);
+    time_step = 1;
+    march_begin();
+    seconds_before = sec;
+    time_step = UsecPerSecond;
+    for (int i = 0; i < 14; i++) all_sources(1'b0);
+    time_step = 1;
+    march_end();
+    quiesce();
+    checks++;
+    if (sec - seconds_before != 14) fail($sformatf("%0d seconds passed", sec - seconds_before));
+    check_counters("marker every clock");
+    win_read(RegDropped, value);
+    check32("marker every clock dropped", value, 0);
+    read_all("marker every clock");
+  endtask
+
   task automatic test_fifo_full();
     int unsigned lost_before;
     $display("test: events dropped with the fifo full");
@@ -498,7 +521,10 @@ module tb_soe;
     posttrip = 32'($urandom_range(3, 10));
     frozen_before = irq_frozen_seen;
     time_step = 13;
-    random_events(9000, 8, 1'b0);
+    // With the ring full of unread records every overwrite refetches the read-ahead, and
+    // the ring then takes about one record in two clocks. The offer stays below that and
+    // still wraps the ring.
+    random_events(9000, 48 / NumEventSources, 1'b0);
     after_trip = $urandom_range(2, 3);
     one_event(ES_SAFE, EV_TRIP);
     repeat (after_trip) all_sources(1'b0);
@@ -700,7 +726,7 @@ module tb_soe;
     event_type_e expected[NumEventSources];
     int unsigned count;
     int unsigned taken;
-    $display("test: source order with the peer link last");
+    $display("test: source order with the pairing control last");
     time_step = 1;
     for (int s = 0; s < NumEventSources; s++) begin
       next_valid[s] = 1'b1;
@@ -727,7 +753,8 @@ module tb_soe;
       taken++;
     end
     checks++;
-    if (taken != NumEventSources || expected[ES_PEER] != EV_PEER) begin
+    if (taken != NumEventSources || expected[ES_PEER] != EV_PEER ||
+        expected[NumEventSources-1] != EV_PAIR) begin
       fail($sformatf("source order: %0d of %0d sources recorded", taken, NumEventSources));
     end
     read_record("source order empty", 0);
@@ -780,6 +807,7 @@ module tb_soe;
     test_source_order();
     test_order_and_time();
     test_burst();
+    test_marker_every_clock();
     test_fifo_full();
     test_discard();
     test_read_busy();
