@@ -709,11 +709,18 @@ at the match point.
      - two more causes, ``TC_PAIR_PRIMARY`` (level) and ``TC_PAIR``
        (event), ``NumTripCauses`` 12
    * - ``ery_regfile``
-     - core bank words 0x48 to 0x60 and ``pair_cfg_t``, the pairing
-       window (``WIN_PAIR``), swaps gated by ``swap_allow_o`` and
-       rejects by ``swap_reject_o`` while paired, ``CHAN_CMD``,
-       ``PULSE_CMD`` and ``PEER_CMD`` refused and pending channel
-       commands cleared while STANDBY, ``IRQ_STATUS`` bit 15
+     - holds core bank words 0x48 to 0x60 and covers them by the core
+       bank CRC and rules, gives ``pair_cfg_o`` (``pair_cfg_t``) and
+       ``period_o`` from the active bank, and ``crc_active_o``,
+       ``crc_pending_o`` and ``matched_o`` per bank. While the active
+       ``PAIR_CTRL`` bit 0 is set, a matched bank is swapped at the
+       boundary only with ``swap_allow_i`` and otherwise rejected with
+       ``swap_reject_i``. While ``standby_i`` is high, writes of
+       ``CHAN_CMD``, ``PULSE_CMD`` and ``PEER_CMD`` are refused and
+       pending channel commands and an armed ``PULSE_CMD`` are cleared.
+       ``pair_irq_i`` sets ``IRQ_STATUS`` bit 15. The pairing window is
+       ``WIN_PAIR``, and ``PAIR_CMD`` counts as an S register for the
+       refusal reason of the port.
    * - ``ery_soe``
      - source ``ES_PAIR`` after ``ES_PEER``, record type ``EV_PAIR``;
        the intake FIFO has 16 banks of 8 entries, so that the nine

@@ -2275,14 +2275,21 @@ matched bank whose CRC equals the telegram's CRC for that bank is
 swapped. A matched bank that has not been swapped after
 ``PAIR_CTRL`` bits 31:24 boundaries, counted from the boundary after
 its match and including boundaries of cycles voted alone, is rejected
-there. It unlocks, ``COMMIT_STATUS`` shows a CRC mismatch for it and
-``PAIR_COMMIT`` shows that no match came from the primary. A commit
+there. It unlocks, ``COMMIT_STATUS`` shows a CRC mismatch for it,
+``IRQ_STATUS`` bit 5 is set and ``PAIR_COMMIT`` shows that no match
+came from the primary. A commit
 that the standby requests after the primary's swap, or whose first
 announcing telegram is lost, is therefore still swapped at the next
 boundary that has a decision telegram.
 
 A matched bank that waits at a role change follows the rule of the new
 role from the next boundary.
+
+A hub counts as paired here while ``PAIR_CTRL`` bit 0 of the active
+core bank is set. The commit that sets the bit is therefore swapped as
+without pairing, and the commit that clears it is swapped as while
+paired. A bank that the pairing control both allows and rejects at one
+boundary is swapped.
 
 Pair trips
 ~~~~~~~~~~
@@ -2335,7 +2342,9 @@ While STANDBY the hub differs from a PRIMARY in these points:
   answer the followed hub alone,
 * writes of ``CHAN_CMD``, ``PULSE_CMD`` and ``PEER_CMD`` complete with
   ``pslverr_o`` and no effect, and pending channel commands and an
-  armed ``PULSE_CMD`` are cleared at the entry to STANDBY,
+  armed ``PULSE_CMD`` are cleared at the entry to STANDBY (a refused
+  write from the diagnostic port is recorded as ``EV_PORT_REFUSE`` aux
+  1 while the safety gate is closed and aux 3 otherwise),
 * the peer link receives and counts but does not transmit, and
   ``TC_PEER`` is not present; a peer telegram already started at the
   entry to STANDBY is sent whole, and a waiting one is discarded,

@@ -2,7 +2,11 @@
 
 module ery_regfile
   import ery_pkg::*;
-(
+#(
+    localparam int unsigned NumBanks = 3,
+    localparam int unsigned PairWords = 7,
+    localparam int unsigned BankWords = CoreCfgWords + PairWords
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          psel_i,
@@ -27,10 +31,19 @@ module ery_regfile
     output win_req_t      [ NumWindows-1:0] win_req_o,
     input  win_rsp_t      [ NumWindows-1:0] win_rsp_i,
     input  logic          [     NumIrq-1:0] unit_irq_i,
+    input  logic                          pair_irq_i,
+    input  logic                          standby_i,
     input  status_t                       status_i,
     input  logic                          cfg_boundary_i,
     input  logic                          idle_i,
     output core_cfg_t                     core_cfg_o,
+    output pair_cfg_t                     pair_cfg_o,
+    output logic          [         31:0] period_o,
+    output logic          [NumBanks-1:0][WordWidth-1:0] crc_active_o,
+    output logic          [NumBanks-1:0][WordWidth-1:0] crc_pending_o,
+    output logic          [ NumBanks-1:0] matched_o,
+    input  logic          [ NumBanks-1:0] swap_allow_i,
+    input  logic          [ NumBanks-1:0] swap_reject_i,
     input  logic                          atab_re_i,
     input  logic          [          6:0] atab_addr_i,
     output analog_entry_t [          1:0] atab_rdata_o,
@@ -75,7 +88,6 @@ module ery_regfile
     output logic                          irq_o
 );
 
-  localparam int unsigned NumBanks = 3;
   localparam int unsigned CfgAddrWidth = 8;
   localparam int unsigned TabWordWidth = 9;
 
@@ -108,6 +120,7 @@ module ery_regfile
   localparam addr_t WindowBytes = 16'h100;
   localparam addr_t AddrProofInterval = WindowBase + addr_t'(WIN_PROOF) * WindowBytes + 16'h008;
   localparam addr_t AddrPeerCmd = WindowBase + addr_t'(WIN_PEER) * WindowBytes + 16'h004;
+  localparam addr_t AddrPairCmd = WindowBase + addr_t'(WIN_PAIR) * WindowBytes + 16'h004;
   localparam int unsigned AnalogWindowWords = 512;
   localparam int unsigned JobsWindowWords = 256;
   localparam int unsigned WindowWords = 64;
@@ -128,6 +141,7 @@ module ery_regfile
 
   typedef struct packed {
     logic                safety;
+    logic                standby;
     logic                apb_only;
     logic                key;
     logic                commit;
@@ -159,8 +173,8 @@ module ery_regfile
       dec.mapped = 1'b1;
       dec.cfg    = 1'b1;
     end else begin
-      dec.cfg = in_range(addr, AddrCoreShadow, CoreCfgWords) ||
-          in_range(addr, AddrCoreActive, CoreCfgWords);
+      dec.cfg = in_range(addr, AddrCoreShadow, BankWords) ||
+          in_range(addr, AddrCoreActive, BankWords);
       dec.table_window = in_range(addr, AddrAnalogBase, AnalogWindowWords) ||
           in_range(addr, AddrJobsBase, JobsWindowWords);
       dec.unit_window = in_range(addr, WindowBase, NumWindows * WindowWords);
@@ -169,7 +183,8 @@ module ery_regfile
 
     // The units judge their own writes. Only their S registers are known here, for the
     // refusal reason of the port.
-    dec.unit_safety = (addr == AddrProofInterval) || (addr == AddrPeerCmd);
+    dec.unit_safety = (addr == AddrProofInterval) || (addr == AddrPeerCmd) ||
+        (addr == AddrPairCmd);
 
     // attributes
     case (addr)
@@ -177,7 +192,12 @@ module ery_regfile
         dec.attr.apb_only = 1'b1;
         dec.attr.key      = 1'b1;
       end
-      AddrChanCmd, AddrPulseCmd, AddrPulseMask: dec.attr.safety = 1'b1;
+      AddrChanCmd, AddrPulseCmd: begin
+        dec.attr.safety  = 1'b1;
+        dec.attr.standby = 1'b1;
+      end
+      AddrPulseMask: dec.attr.safety = 1'b1;
+      AddrPeerCmd: dec.attr.standby = 1'b1;
       AddrCommitCtrl: begin
         dec.attr.safety = 1'b1;
         dec.attr.commit = 1'b1;
@@ -196,7 +216,7 @@ module ery_regfile
       end
       default:                                  ;
     endcase
-    if (in_range(addr, AddrCoreShadow, CoreCfgWords)) begin
+    if (in_range(addr, AddrCoreShadow, BankWords)) begin
       dec.attr.safety         = 1'b1;
       dec.attr.bank[BankCore] = 1'b1;
     end
@@ -221,8 +241,10 @@ module ery_regfile
   // key registers, where a partial key is refused rather than ignored.
   function automatic logic refused(
       logic mapped, attr_t attr, logic write, logic [NumBanks-1:0] requested, logic full_strobes,
-      logic privileged, logic from_port, logic [NumBanks-1:0] locked, logic port_open);
+      logic privileged, logic from_port, logic [NumBanks-1:0] locked, logic port_open,
+      logic standby);
     return !mapped || (write && (
+        (attr.standby && standby) ||
         (!from_port && (attr.safety || attr.apb_only) && !privileged) ||
         (attr.key && !full_strobes) || ((attr.bank & locked) != '0) ||
         (attr.commit && (requested & locked) != '0) ||
@@ -235,6 +257,7 @@ module ery_regfile
   logic apb_live;
   logic apb_err;
   logic apb_table;
+  logic apb_window;
   logic apb_defer;
   logic apb_reg_op;
   logic apb_tab_start;
@@ -257,7 +280,8 @@ module ery_regfile
       pprot_i[0],
       1'b0,
       lock,
-      gate_open
+      gate_open,
+      standby_i
   );
   assign apb_table = apb_dec.table_window && !apb_err;
 
@@ -270,9 +294,11 @@ module ery_regfile
   // bank already under check.
   assign apb_defer = apb_dec.attr.commit && pwrite_i && !tab_idle;
 
-  assign apb_reg_op = apb_live && penable_i && !apb_table && !apb_dec.unit_window && !apb_defer;
+  // A unit window write refused here, as PEER_CMD on a standby, is answered as a register.
+  assign apb_window = apb_dec.unit_window && !apb_err;
+  assign apb_reg_op = apb_live && penable_i && !apb_table && !apb_window && !apb_defer;
   assign apb_tab_start = apb_live && apb_table && tab_idle;
-  assign apb_win_start = apb_live && apb_dec.unit_window && !win_busy_q;
+  assign apb_win_start = apb_live && apb_window && !win_busy_q;
   assign apb_reg_write = apb_reg_op && pwrite_i && !apb_err;
 
   // The diagnostic port is served in clocks that no live APB transfer needs.
@@ -281,6 +307,7 @@ module ery_regfile
   logic dap_live;
   logic dap_err;
   logic dap_table;
+  logic dap_window;
   logic dap_defer;
   logic dap_reg_op;
   logic dap_tab_start;
@@ -305,15 +332,17 @@ module ery_regfile
       1'b0,
       1'b1,
       lock,
-      gate_open
+      gate_open,
+      standby_i
   );
   assign dap_table = dap_dec.table_window && !dap_err;
   assign dap_defer = dap_dec.attr.commit && dap_we_i && !tab_idle;
 
+  assign dap_window = dap_dec.unit_window && !dap_err;
   assign dap_live = dap_req_i && !dap_busy_q && !apb_live;
-  assign dap_reg_op = dap_live && !dap_table && !dap_dec.unit_window && !dap_defer;
+  assign dap_reg_op = dap_live && !dap_table && !dap_window && !dap_defer;
   assign dap_tab_start = dap_live && dap_table && tab_idle;
-  assign dap_win_start = dap_live && dap_dec.unit_window && !win_busy_q;
+  assign dap_win_start = dap_live && dap_window && !win_busy_q;
   assign dap_gnt = dap_reg_op || dap_tab_start || dap_win_start;
 
   // refusal reason
@@ -321,7 +350,7 @@ module ery_regfile
     dap_reason = ReasonOther;
     if (dap_we_i && dap_dec.attr.apb_only) begin
       dap_reason = ReasonApbOnly;
-    end else if (dap_we_i && dap_dec.attr.safety && !gate_open) begin
+    end else if (dap_we_i && (dap_dec.attr.safety || dap_dec.unit_safety) && !gate_open) begin
       dap_reason = ReasonSafety;
     end
   end
@@ -356,6 +385,8 @@ module ery_regfile
       .rd_data_o        (regs_rdata),
       .status_i         (status_i),
       .unit_irq_i       (unit_irq_i),
+      .pair_irq_i       (pair_irq_i),
+      .standby_i        (standby_i),
       .commit_done_i    (commit_done),
       .commit_rejected_i(commit_rejected),
       .cmd_o            (cmd_o),
@@ -373,6 +404,8 @@ module ery_regfile
   assign reg_rdata = reg_cfg ? cfg_rdata : regs_rdata;
 
   // configuration banks and tables
+  core_cfg_t core_cfg;
+  logic [NumBanks-1:0][WordWidth-1:0] crc_active;
   logic tab_start;
   logic tab_we;
   addr_t tab_addr;
@@ -408,7 +441,12 @@ module ery_regfile
       .tab_rdata_o      (tab_rdata),
       .cfg_boundary_i   (cfg_boundary_i),
       .idle_i           (idle_i),
-      .core_cfg_o       (core_cfg_o),
+      .core_cfg_o       (core_cfg),
+      .pair_cfg_o       (pair_cfg_o),
+      .crc_pending_o    (crc_pending_o),
+      .matched_o        (matched_o),
+      .swap_allow_i     (swap_allow_i),
+      .swap_reject_i    (swap_reject_i),
       .atab_re_i        (atab_re_i),
       .atab_addr_i      (atab_addr_i),
       .atab_rdata_o     (atab_rdata_o),
@@ -424,7 +462,7 @@ module ery_regfile
       .cfg_rvalid_o     (cfg_rvalid_o),
       .cfg_rdata_o      (cfg_rdata_o),
       .cfg_uncorr_o     (cfg_uncorr_o),
-      .cfg_crc_ref_o    (cfg_crc_ref_o),
+      .cfg_crc_ref_o    (crc_active),
       .jobs_commit_o    (jobs_commit_o),
       .atab_mt_req_i    (atab_mt_req_i),
       .atab_mt_gnt_o    (atab_mt_gnt_o),
@@ -441,6 +479,11 @@ module ery_regfile
       .jtab_mt_wdata_i  (jtab_mt_wdata_i),
       .jtab_mt_rdata_o  (jtab_mt_rdata_o)
   );
+
+  assign core_cfg_o    = core_cfg;
+  assign period_o      = core_cfg.period;
+  assign cfg_crc_ref_o = crc_active;
+  assign crc_active_o  = crc_active;
 
   // Data in use is the active job bank, read by the scheduler and the CRC job.
   assign ecc_uncorr_o = jtab_uncorr_o || cfg_uncorr_o;

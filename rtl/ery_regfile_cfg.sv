@@ -10,7 +10,9 @@ module ery_regfile_cfg
     localparam int unsigned TabIndexWidth = 7,
     localparam int unsigned CfgWordWidth = 9,
     localparam int unsigned AtabTestAddrWidth = TabIndexWidth + 2,
-    localparam int unsigned JtabTestAddrWidth = TabIndexWidth + 1
+    localparam int unsigned JtabTestAddrWidth = TabIndexWidth + 1,
+    localparam int unsigned PairWords = 7,
+    localparam int unsigned BankWords = CoreCfgWords + PairWords
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -35,6 +37,11 @@ module ery_regfile_cfg
     input  logic                                  cfg_boundary_i,
     input  logic                                  idle_i,
     output core_cfg_t                             core_cfg_o,
+    output pair_cfg_t                             pair_cfg_o,
+    output logic          [NumBanks-1:0][WordWidth-1:0] crc_pending_o,
+    output logic          [         NumBanks-1:0] matched_o,
+    input  logic          [         NumBanks-1:0] swap_allow_i,
+    input  logic          [         NumBanks-1:0] swap_reject_i,
     input  logic                                  atab_re_i,
     input  logic          [    TabIndexWidth-1:0] atab_addr_i,
     output analog_entry_t [                  1:0] atab_rdata_o,
@@ -71,7 +78,7 @@ module ery_regfile_cfg
   localparam int unsigned EntryWidth = 64;
   localparam int unsigned TabDepth = 1 << TabIndexWidth;
   localparam int unsigned AnalogEntries = 2 * TabDepth;
-  localparam int unsigned CoreIndexWidth = $clog2(CoreCfgWords);
+  localparam int unsigned CoreIndexWidth = $clog2(BankWords);
   localparam int unsigned CoreTableWords = 1 << CoreIndexWidth;
 
   // bank numbers
@@ -102,7 +109,7 @@ module ery_regfile_cfg
   logic [NumBanks-1:1][WordWidth-1:0] check_crc;
   logic analog_active_q;
   logic jobs_active_q;
-  core_cfg_t core_active;
+  logic [BankWords-1:0][WordWidth-1:0] core_active;
 
   ery_regfile_commit u_commit (
       .clk_i            (clk_i),
@@ -122,13 +129,18 @@ module ery_regfile_cfg
       .commit_done_o    (commit_done_o),
       .commit_rejected_o(commit_rejected_o),
       .cfg_boundary_i   (cfg_boundary_i),
-      .core_cfg_o       (core_active),
+      .core_cfg_o       (core_cfg_o),
+      .core_words_o     (core_active),
+      .pair_cfg_o       (pair_cfg_o),
       .crc_ref_o        (cfg_crc_ref_o),
+      .crc_pending_o    (crc_pending_o),
+      .matched_o        (matched_o),
+      .swap_allow_i     (swap_allow_i),
+      .swap_reject_i    (swap_reject_i),
       .jobs_commit_o    (jobs_commit_o)
   );
 
-  assign lock_o     = locked;
-  assign core_cfg_o = core_active;
+  assign lock_o = locked;
 
   // table RAMs, analog per bank and point parity, jobs per bank
   // analog RAM r holds the points of parity r[0] of bank r[1]
@@ -538,7 +550,7 @@ module ery_regfile_cfg
       end
       cf_rvalid_q <= cf_read_q || (cf_issue && !cf_issue_analog && !cf_issue_jobs);
       if (cf_issue && !cf_issue_analog && !cf_issue_jobs) begin
-        cf_rdata_q  <= (cf_issue_core && 32'(cf_addr) < CoreCfgWords) ?
+        cf_rdata_q  <= (cf_issue_core && 32'(cf_addr) < BankWords) ?
             core_words[CoreIndexWidth'(cf_addr)] : '0;
         cf_uncorr_q <= 1'b0;
       end else if (cf_read_q) begin

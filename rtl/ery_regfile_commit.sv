@@ -5,31 +5,39 @@ module ery_regfile_commit
   import ery_crc_pkg::*;
 #(
     localparam int unsigned NumBanks = 3,
-    localparam int unsigned CfgAddrWidth = 8
+    localparam int unsigned CfgAddrWidth = 8,
+    localparam int unsigned PairWords = 7,
+    localparam int unsigned BankWords = CoreCfgWords + PairWords
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                wr_valid_i,
-    input  logic [CfgAddrWidth-1:0]             wr_addr_i,
-    input  logic [   WordWidth-1:0]             wr_data_i,
-    input  logic [               3:0]           wr_strb_i,
-    input  logic [CfgAddrWidth-1:0]             rd_addr_i,
-    output logic [   WordWidth-1:0]             rd_data_o,
-    output logic [    NumBanks-1:0]             lock_o,
-    output logic [    NumBanks-1:0]             commit_start_o,
-    input  logic [    NumBanks-1:1]             check_done_i,
-    input  logic [    NumBanks-1:1][WordWidth-1:0] check_crc_i,
-    output logic                                analog_active_o,
-    output logic                                jobs_active_o,
-    output logic                                commit_done_o,
-    output logic                                commit_rejected_o,
-    input  logic                                cfg_boundary_i,
-    output core_cfg_t                           core_cfg_o,
-    output logic [    NumBanks-1:0][WordWidth-1:0] crc_ref_o,
-    output logic                                jobs_commit_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        wr_valid_i,
+    input  logic      [CfgAddrWidth-1:0]                wr_addr_i,
+    input  logic      [   WordWidth-1:0]                wr_data_i,
+    input  logic      [             3:0]                wr_strb_i,
+    input  logic      [CfgAddrWidth-1:0]                rd_addr_i,
+    output logic      [   WordWidth-1:0]                rd_data_o,
+    output logic      [    NumBanks-1:0]                lock_o,
+    output logic      [    NumBanks-1:0]                commit_start_o,
+    input  logic      [    NumBanks-1:1]                check_done_i,
+    input  logic      [    NumBanks-1:1][WordWidth-1:0] check_crc_i,
+    output logic                                        analog_active_o,
+    output logic                                        jobs_active_o,
+    output logic                                        commit_done_o,
+    output logic                                        commit_rejected_o,
+    input  logic                                        cfg_boundary_i,
+    output core_cfg_t                                   core_cfg_o,
+    output logic      [   BankWords-1:0][WordWidth-1:0] core_words_o,
+    output pair_cfg_t                                   pair_cfg_o,
+    output logic      [    NumBanks-1:0][WordWidth-1:0] crc_ref_o,
+    output logic      [    NumBanks-1:0][WordWidth-1:0] crc_pending_o,
+    output logic      [    NumBanks-1:0]                matched_o,
+    input  logic      [    NumBanks-1:0]                swap_allow_i,
+    input  logic      [    NumBanks-1:0]                swap_reject_i,
+    output logic                                        jobs_commit_o
 );
 
-  localparam int unsigned CoreIndexWidth = $clog2(CoreCfgWords);
+  localparam int unsigned CoreIndexWidth = $clog2(BankWords);
   localparam int unsigned CoreTableWords = 1 << CoreIndexWidth;
   localparam int unsigned CoreTableBits = CoreTableWords * WordWidth;
 
@@ -37,6 +45,29 @@ module ery_regfile_commit
   localparam int unsigned BankCore = 0;
   localparam int unsigned BankAnalog = 1;
   localparam int unsigned BankJobs = 2;
+
+  // pairing words of the core bank, from 0x48
+  localparam int unsigned PairCtrl = 0;
+  localparam int unsigned PairWdog = 1;
+  localparam int unsigned PairId = 2;
+  localparam int unsigned PairLatency = 3;
+  localparam int unsigned PairSlew = 4;
+  localparam int unsigned PairLock = 5;
+  localparam int unsigned PairDecideLimit = 6;
+
+  typedef logic [BankWords-1:0][WordWidth-1:0] bank_t;
+  typedef logic [PairWords-1:0][WordWidth-1:0] pair_words_t;
+
+  localparam pair_words_t PairReset = {
+    32'd1_024,  // decide limit
+    32'd256,  // lock
+    32'd64,  // slew
+    32'd0,  // latency
+    32'd0,  // id
+    32'd3_200,  // watchdog
+    32'h1010_0300  // control
+  };
+  localparam bank_t BankReset = {PairReset, CoreCfgReset};
 
   // word addresses
   localparam logic [CfgAddrWidth-1:0] AddrCommitCtrl = 8'h40;
@@ -80,17 +111,21 @@ module ery_regfile_commit
   function automatic logic [WordWidth-1:0] core_reset_crc();
     logic [WordWidth-1:0] crc;
     crc = CRC32C_INIT;
-    for (int i = 0; i < CoreCfgWords; i++) begin
-      crc = crc32c_word(crc, CoreCfgReset[WordWidth*i+:WordWidth]);
+    for (int i = 0; i < BankWords; i++) begin
+      crc = crc32c_word(crc, BankReset[i]);
     end
     return ~crc;
   endfunction
 
   localparam logic [WordWidth-1:0] CoreResetCrc = core_reset_crc();
 
-  // core bank
-  core_cfg_t shadow_q;
-  core_cfg_t active_q;
+  // core bank, the words of core_cfg_t first and the pairing words after them
+  bank_t shadow_q;
+  bank_t active_q;
+  core_cfg_t shadow_core;
+  core_cfg_t active_core;
+  pair_words_t shadow_pair;
+  pair_words_t active_pair;
   logic [CoreTableWords-1:0][WordWidth-1:0] shadow_words;
   logic [CoreTableWords-1:0][WordWidth-1:0] active_words;
   logic [NumBanks-1:0][WordWidth-1:0] crc_expected_q;
@@ -111,6 +146,11 @@ module ery_regfile_commit
   logic jobs_active_q;
   logic jobs_commit_q;
 
+  assign shadow_core = core_cfg_t'(shadow_q[CoreCfgWords-1:0]);
+  assign active_core = core_cfg_t'(active_q[CoreCfgWords-1:0]);
+  assign shadow_pair = shadow_q[BankWords-1:CoreCfgWords];
+  assign active_pair = active_q[BankWords-1:CoreCfgWords];
+
   for (genvar k = 0; k < NumBanks; k++) begin : g_lock
     assign locked[k] = state_q[k] != CS_IDLE;
   end
@@ -121,12 +161,12 @@ module ery_regfile_commit
   // register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q       <= CoreCfgReset;
+      shadow_q       <= BankReset;
       crc_expected_q <= '0;
     end else if (wr_valid_i) begin
-      for (int i = 0; i < CoreCfgWords; i++) begin
+      for (int i = 0; i < BankWords; i++) begin
         if (wr_addr_i == AddrCoreShadow + CfgAddrWidth'(i) && !locked[BankCore]) begin
-          shadow_q[WordWidth*i+:WordWidth] <= merge_word(shadow_words[i], wr_data_i, wr_strb_i);
+          shadow_q[i] <= merge_word(shadow_q[i], wr_data_i, wr_strb_i);
         end
       end
       for (int k = 0; k < NumBanks; k++) begin
@@ -137,20 +177,51 @@ module ery_regfile_commit
     end
   end
 
+  // pairing rules, the last two only with pairing enabled
+  localparam int unsigned RuleWidth = 35;
+
+  logic pair_fields_ok;
+  logic pair_timing_ok;
+  logic [RuleWidth-1:0] paired_span;
+  logic [RuleWidth-1:0] pair_wdog_clocks;
+  logic [RuleWidth-1:0] three_periods;
+
+  assign pair_fields_ok = (shadow_pair[PairCtrl][15:8] >= 8'd2) &&
+      (shadow_pair[PairCtrl][23:16] != '0) && (shadow_pair[PairCtrl][31:24] != '0) &&
+      (shadow_pair[PairWdog] >= 32'd1) && (shadow_pair[PairWdog] < (32'd1 << PairWdogWidth)) &&
+      (shadow_pair[PairLatency] < (32'd1 << PairTickWidth)) &&
+      (shadow_pair[PairSlew] >= 32'd1) && (shadow_pair[PairSlew] < (32'd1 << PairTickWidth)) &&
+      (shadow_pair[PairLock] >= 32'd1) && (shadow_pair[PairLock] < (32'd1 << PairTickWidth)) &&
+      (shadow_pair[PairDecideLimit] >= 32'd1) &&
+      (shadow_pair[PairDecideLimit] < (32'd1 << PairLimitWidth));
+
+  assign paired_span = RuleWidth'(shadow_core.win_close) + RuleWidth'(shadow_pair[PairSlew]) +
+      RuleWidth'(shadow_pair[PairDecideLimit]) + RuleWidth'(WindowMin);
+  assign pair_wdog_clocks = RuleWidth'(shadow_pair[PairWdog]) << $clog2(ClkPerUs);
+  assign three_periods = (RuleWidth'(shadow_core.period) << 1) + RuleWidth'(shadow_core.period);
+  assign pair_timing_ok = !shadow_pair[PairCtrl][0] || ((paired_span < RuleWidth'(
+      shadow_core.period)) && (pair_wdog_clocks >= three_periods + RuleWidth'(4_096)));
+
+  // the rules read only some of the core words
+  logic unused_shadow_fields;
+  assign unused_shadow_fields = ^shadow_core;
+
   // The rules are registered, which is safe because a locked shadow bank is stable long
-  // before its 18 words have been checked.
+  // before its 25 words have been checked.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rules_ok_q <= 1'b1;
     end else begin
-      rules_ok_q <= (shadow_q.period >= PeriodMin) && (shadow_q.period <= PeriodMax) &&
-          (shadow_q.win_open < shadow_q.win_close) && (shadow_q.win_close < shadow_q.period) &&
-          (shadow_q.win_close - shadow_q.win_open >= WindowMin - 1) &&
-          (shadow_q.persist_limit >= 32'd1) && (shadow_q.persist_limit <= 32'd255) &&
-          (shadow_q.xcheck_filter >= 32'd1) && (shadow_q.xcheck_filter <= 32'd15) &&
-          (shadow_q.wdog_min < shadow_q.wdog_max) && (shadow_q.ack_window != '0) &&
-          (shadow_q.peer_wdog >= 32'd1) && (shadow_q.peer_wdog < (32'd1 << PeerWdogWidth)) &&
-          (shadow_q.peer_ctrl[15:8] != '0);
+      rules_ok_q <= (shadow_core.period >= PeriodMin) && (shadow_core.period <= PeriodMax) &&
+          (shadow_core.win_open < shadow_core.win_close) &&
+          (shadow_core.win_close < shadow_core.period) &&
+          (shadow_core.win_close - shadow_core.win_open >= WindowMin - 1) &&
+          (shadow_core.persist_limit >= 32'd1) && (shadow_core.persist_limit <= 32'd255) &&
+          (shadow_core.xcheck_filter >= 32'd1) && (shadow_core.xcheck_filter <= 32'd15) &&
+          (shadow_core.wdog_min < shadow_core.wdog_max) && (shadow_core.ack_window != '0) &&
+          (shadow_core.peer_wdog >= 32'd1) &&
+          (shadow_core.peer_wdog < (32'd1 << PeerWdogWidth)) &&
+          (shadow_core.peer_ctrl[15:8] != '0) && pair_fields_ok && pair_timing_ok;
     end
   end
 
@@ -161,7 +232,7 @@ module ery_regfile_commit
 
   // core check
   assign core_crc_next = crc32c_word(core_crc_q, shadow_words[core_index_q]);
-  assign core_done = state_q[BankCore] == CS_CHECK && 32'(core_index_q) == CoreCfgWords - 1;
+  assign core_done = state_q[BankCore] == CS_CHECK && 32'(core_index_q) == BankWords - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,14 +251,26 @@ module ery_regfile_commit
   assign check_crc  = {check_crc_i, ~core_crc_next};
 
   // commit state per bank
+  // While paired, a matched bank is swapped only when the pairing control allows it, and
+  // may be rejected there instead. The active bank decides, so the commit that enables
+  // pairing is swapped as without it.
+  logic paired;
+  logic [NumBanks-1:0] matched;
   logic [NumBanks-1:0] swap;
   logic [NumBanks-1:0] reject;
+  logic [NumBanks-1:0] pair_reject;
+
+  assign paired = active_pair[PairCtrl][0];
 
   always_comb begin
-    swap   = '0;
-    reject = '0;
+    swap        = '0;
+    reject      = '0;
+    pair_reject = '0;
     for (int k = 0; k < NumBanks; k++) begin
-      swap[k] = state_q[k] == CS_WAIT && cfg_boundary_i;
+      matched[k] = state_q[k] == CS_WAIT;
+      swap[k] = matched[k] && cfg_boundary_i && (!paired || swap_allow_i[k]);
+      pair_reject[k] = matched[k] && cfg_boundary_i && paired && !swap_allow_i[k] &&
+          swap_reject_i[k];
       reject[k] = check_done[k] && ((check_crc[k] != crc_expected_q[k]) ||
           (k == BankCore && !rules_ok_q));
     end
@@ -199,7 +282,7 @@ module ery_regfile_commit
       result_q          <= {NumBanks{CR_NONE}};
       crc_calc_q        <= '0;
       crc_ref_q         <= {JobsResetCrc, AnalogResetCrc, CoreResetCrc};
-      active_q          <= CoreCfgReset;
+      active_q          <= BankReset;
       analog_active_q   <= 1'b0;
       jobs_active_q     <= 1'b0;
       jobs_commit_q     <= 1'b0;
@@ -207,7 +290,7 @@ module ery_regfile_commit
       commit_rejected_o <= 1'b0;
     end else begin
       commit_done_o     <= swap != '0;
-      commit_rejected_o <= reject != '0;
+      commit_rejected_o <= (reject | pair_reject) != '0;
       jobs_commit_q     <= swap[BankJobs];
       for (int k = 0; k < NumBanks; k++) begin
         if (commit_start[k]) begin
@@ -224,6 +307,9 @@ module ery_regfile_commit
           state_q[k]   <= CS_IDLE;
           result_q[k]  <= CR_COMMITTED;
           crc_ref_q[k] <= crc_calc_q[k];
+        end else if (pair_reject[k]) begin
+          state_q[k]  <= CS_IDLE;
+          result_q[k] <= CR_CRC;
         end
       end
       if (swap[BankCore]) begin
@@ -238,9 +324,26 @@ module ery_regfile_commit
     end
   end
 
-  assign lock_o          = locked;
-  assign commit_start_o  = commit_start;
-  assign core_cfg_o      = active_q;
+  assign lock_o         = locked;
+  assign commit_start_o = commit_start;
+  assign core_cfg_o     = active_core;
+  assign core_words_o   = active_q;
+  assign crc_pending_o  = crc_calc_q;
+  assign matched_o      = matched;
+
+  always_comb begin
+    pair_cfg_o               = '0;
+    pair_cfg_o.enable        = active_pair[PairCtrl][0];
+    pair_cfg_o.startup_count = active_pair[PairCtrl][15:8];
+    pair_cfg_o.ready_count   = active_pair[PairCtrl][23:16];
+    pair_cfg_o.commit_wait   = active_pair[PairCtrl][31:24];
+    pair_cfg_o.wdog          = active_pair[PairWdog][PairWdogWidth-1:0];
+    pair_cfg_o.id            = active_pair[PairId];
+    pair_cfg_o.latency       = active_pair[PairLatency][PairTickWidth-1:0];
+    pair_cfg_o.slew          = active_pair[PairSlew][PairTickWidth-1:0];
+    pair_cfg_o.lock          = active_pair[PairLock][PairTickWidth-1:0];
+    pair_cfg_o.decide_limit  = active_pair[PairDecideLimit][PairLimitWidth-1:0];
+  end
   assign analog_active_o = analog_active_q;
   assign jobs_active_o   = jobs_active_q;
   assign crc_ref_o       = crc_ref_q;
@@ -262,19 +365,23 @@ module ery_regfile_commit
         rd_data_o = crc_calc_q[k];
       end
     end
-    if (in_block(rd_addr_i, AddrCoreShadow, CoreCfgWords)) begin
+    if (in_block(rd_addr_i, AddrCoreShadow, BankWords)) begin
       rd_data_o = shadow_words[CoreIndexWidth'(rd_addr_i-AddrCoreShadow)];
     end
-    if (in_block(rd_addr_i, AddrCoreActive, CoreCfgWords)) begin
+    if (in_block(rd_addr_i, AddrCoreActive, BankWords)) begin
       rd_data_o = active_words[CoreIndexWidth'(rd_addr_i-AddrCoreActive)];
     end
   end
 
   `ERY_ASSERT(SwapOnlyAtBoundary_A, swap != '0 |-> cfg_boundary_i, clk_i, rst_ni)
+  `ERY_ASSERT(PairRejectOnlyMatched_A,
+              pair_reject != '0 |-> paired && (pair_reject & ~matched) == '0, clk_i, rst_ni)
+  `ERY_ASSERT(SwapGatedWhilePaired_A, paired && swap != '0 |-> (swap & ~swap_allow_i) == '0, clk_i,
+              rst_ni)
   `ERY_ASSERT(CheckOnlyWhenLocked_A, check_done != '0 |-> (check_done & ~locked) == '0, clk_i,
               rst_ni)
-  `ERY_ASSERT(RefMatchesExpected_A, swap[BankJobs] |=> crc_ref_o[BankJobs] == crc_expected_q[BankJobs],
-              clk_i, rst_ni)
+  `ERY_ASSERT(RefMatchesExpected_A,
+              swap[BankJobs] |=> crc_ref_o[BankJobs] == crc_expected_q[BankJobs], clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(StateKnown_A, {state_q, lock_o, jobs_commit_o}, clk_i, rst_ni)
 
 endmodule

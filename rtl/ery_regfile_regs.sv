@@ -12,6 +12,8 @@ module ery_regfile_regs
     output logic       [WordWidth-1:0] rd_data_o,
     input  status_t                    status_i,
     input  logic       [   NumIrq-1:0] unit_irq_i,
+    input  logic                       pair_irq_i,
+    input  logic                       standby_i,
     input  logic                       commit_done_i,
     input  logic                       commit_rejected_i,
     output sw_cmd_t                    cmd_o,
@@ -82,6 +84,8 @@ module ery_regfile_regs
   localparam int unsigned IrqReadback = 6;
   localparam int unsigned IrqAckRefused = 7;
   localparam int unsigned NumLocalIrq = 8;
+  localparam int unsigned IrqPair = NumIrq;
+  localparam int unsigned IrqWidth = NumIrq + 1;
 
   word_t wr_mask;
 
@@ -94,11 +98,11 @@ module ery_regfile_regs
   sw_cmd_t cmd_d;
   sw_cmd_t cmd_new;
   logic restart_refused_q;
-  logic [NumIrq-1:0] irq_status_q;
-  logic [NumIrq-1:0] irq_status_d;
-  logic [NumIrq-1:0] irq_enable_q;
-  logic [NumIrq-1:0] irq_enable_d;
-  logic [NumIrq-1:0] irq_event;
+  logic [IrqWidth-1:0] irq_status_q;
+  logic [IrqWidth-1:0] irq_status_d;
+  logic [IrqWidth-1:0] irq_enable_q;
+  logic [IrqWidth-1:0] irq_enable_d;
+  logic [IrqWidth-1:0] irq_event;
   logic irq_q;
   logic pulse_armed_q;
   logic [GroupWidth-1:0] pulse_group_q;
@@ -140,6 +144,11 @@ module ery_regfile_regs
       endcase
     end
     cmd_d = (cmd_taken_i ? '0 : cmd_q) | cmd_new;
+
+    // a standby takes no channel command, so none may wait for the role change
+    if (standby_i) begin
+      cmd_d = '0;
+    end
   end
 
   // interrupt sources
@@ -152,27 +161,28 @@ module ery_regfile_regs
   logic [3:1] prev_refused_q;
 
   always_comb begin
-    irq_event                    = '0;
-    irq_event[IrqTrip]           = (status_i.trip_latched & ~prev_latched_q) != '0;
-    irq_event[IrqRelease]        = prev_tripped_q && !status_i.tripped;
-    irq_event[IrqMode]           = status_i.health.mode != prev_mode_q;
-    irq_event[IrqChanState]      = status_i.health.state != prev_state_q;
-    irq_event[IrqReadback]       = (status_i.readback_alarm & ~prev_alarm_q) != '0;
-    irq_event[IrqAckRefused]     = (status_i.ack_status[3:1] & ~prev_refused_q) != '0;
-    irq_event                    = prev_valid_q ? irq_event : '0;
-    irq_event[IrqCommitDone]     = commit_done_i;
-    irq_event[IrqCommitRejected] = commit_rejected_i;
+    irq_event                       = '0;
+    irq_event[IrqTrip]              = (status_i.trip_latched & ~prev_latched_q) != '0;
+    irq_event[IrqRelease]           = prev_tripped_q && !status_i.tripped;
+    irq_event[IrqMode]              = status_i.health.mode != prev_mode_q;
+    irq_event[IrqChanState]         = status_i.health.state != prev_state_q;
+    irq_event[IrqReadback]          = (status_i.readback_alarm & ~prev_alarm_q) != '0;
+    irq_event[IrqAckRefused]        = (status_i.ack_status[3:1] & ~prev_refused_q) != '0;
+    irq_event                       = prev_valid_q ? irq_event : '0;
+    irq_event[IrqCommitDone]        = commit_done_i;
+    irq_event[IrqCommitRejected]    = commit_rejected_i;
     irq_event[NumIrq-1:NumLocalIrq] = unit_irq_i[NumIrq-1:NumLocalIrq];
+    irq_event[IrqPair]              = pair_irq_i;
 
     // An event in the clock of its clear is kept.
-    irq_status_d                 = irq_status_q;
-    irq_enable_d                 = irq_enable_q;
+    irq_status_d                    = irq_status_q;
+    irq_enable_d                    = irq_enable_q;
     if (wr_valid_i && addr_i == AddrIrqStatus) begin
-      irq_status_d = irq_status_q & ~(wr_data_i[NumIrq-1:0] & wr_mask[NumIrq-1:0]);
+      irq_status_d = irq_status_q & ~(wr_data_i[IrqWidth-1:0] & wr_mask[IrqWidth-1:0]);
     end
     if (wr_valid_i && addr_i == AddrIrqEnable) begin
-      irq_enable_d = (irq_enable_q & ~wr_mask[NumIrq-1:0]) |
-          (wr_data_i[NumIrq-1:0] & wr_mask[NumIrq-1:0]);
+      irq_enable_d = (irq_enable_q & ~wr_mask[IrqWidth-1:0]) |
+          (wr_data_i[IrqWidth-1:0] & wr_mask[IrqWidth-1:0]);
     end
     irq_status_d = irq_status_d | irq_event;
   end
@@ -215,7 +225,7 @@ module ery_regfile_regs
         restart_refused_q <= !status_i.tripped;
       end
 
-      if (pulse_cmd_taken_i) begin
+      if (pulse_cmd_taken_i || standby_i) begin
         pulse_armed_q <= 1'b0;
       end
       if (wr_valid_i && addr_i == AddrPulseCmd) begin
@@ -349,6 +359,7 @@ module ery_regfile_regs
               clk_i, rst_ni)
   `ERY_ASSERT(KeyPulseAfterWrite_A, ack_arm_o |-> $past(wr_valid_i && addr_i == AddrAckArm), clk_i,
               rst_ni)
+  `ERY_ASSERT(NoCommandOnStandby_A, standby_i |=> cmd_o == '0 && !pulse_cmd_o.valid, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(IrqKnown_A, {irq_o, cmd_o, pulse_cmd_o.valid}, clk_i, rst_ni)
 
 endmodule

@@ -1096,10 +1096,22 @@ module ery_top
     .win_req_o        (win_req),
     .win_rsp_i        (win_rsp),
     .unit_irq_i       (unit_irq),
+    .pair_irq_i       (1'b0),
+    .standby_i        (1'b0),
     .status_i         (status),
     .cfg_boundary_i   (cfg_boundary),
     .idle_i           (idle),
     .core_cfg_o       (core_cfg),
+    // pairing outputs stay open until the pairing control is instanced
+    /* verilator lint_off PINCONNECTEMPTY */
+    .pair_cfg_o       (),
+    .period_o         (),
+    .crc_active_o     (),
+    .crc_pending_o    (),
+    .matched_o        (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .swap_allow_i     ('0),
+    .swap_reject_i    ('0),
     .atab_re_i        (atab_re),
     .atab_addr_i      (atab_addr),
     .atab_rdata_o     (atab_rdata),

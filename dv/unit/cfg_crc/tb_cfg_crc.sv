@@ -3,7 +3,7 @@ module tb_cfg_crc;
 
   localparam int unsigned Seed = 32'hCC0C_0001;
   localparam longint unsigned WatchdogClocks = 2_000_000;
-  localparam int unsigned CoreWords = 18;
+  localparam int unsigned CoreWords = 25;
   localparam int unsigned AnalogWords = 512;
   localparam int unsigned JobsWords = 256;
   localparam logic [71:0] CheckText = "123456789";

@@ -4,7 +4,7 @@ module tb_regfile;
 
   localparam int unsigned Seed = 32'h4E6_0001;
   localparam longint unsigned WatchdogClocks = 2_000_000;
-  localparam int unsigned CoreWords = 18;
+  localparam int unsigned CoreWords = 25;
   localparam int unsigned AnalogPoints = 256;
   localparam int unsigned Jobs = 128;
 
@@ -32,6 +32,8 @@ module tb_regfile;
   localparam logic [15:0] RegAnalogBase = 16'h1000;
   localparam logic [15:0] RegJobsBase = 16'h2000;
   localparam logic [15:0] RegWindowBase = 16'h0400;
+  localparam logic [15:0] RegPeerCmd = 16'h0904;
+  localparam logic [15:0] RegPairCmd = 16'h0A04;
   localparam int unsigned UnitIrqBits = 7;
 
   localparam logic [31:0] KeyAckArm = 32'hA5A5_5A5A;
@@ -69,6 +71,15 @@ module tb_regfile;
   win_req_t [NumWindows-1:0] win_req;
   win_rsp_t [NumWindows-1:0] win_rsp;
   logic [NumIrq-1:0] unit_irq = '0;
+  logic pair_irq = 1'b0;
+  logic standby = 1'b0;
+  pair_cfg_t pair_cfg;
+  logic [31:0] period;
+  logic [2:0][31:0] crc_active;
+  logic [2:0][31:0] crc_pending;
+  logic [2:0] matched;
+  logic [2:0] swap_allow = '0;
+  logic [2:0] swap_reject = '0;
   status_t status = '0;
   logic cfg_boundary = 1'b0;
   logic idle = 1'b0;
@@ -141,10 +152,19 @@ module tb_regfile;
       .win_req_o        (win_req),
       .win_rsp_i        (win_rsp),
       .unit_irq_i       (unit_irq),
+      .pair_irq_i       (pair_irq),
+      .standby_i        (standby),
       .status_i         (status),
       .cfg_boundary_i   (cfg_boundary),
       .idle_i           (idle),
       .core_cfg_o       (core_cfg),
+      .pair_cfg_o       (pair_cfg),
+      .period_o         (period),
+      .crc_active_o     (crc_active),
+      .crc_pending_o    (crc_pending),
+      .matched_o        (matched),
+      .swap_allow_i     (swap_allow),
+      .swap_reject_i    (swap_reject),
       .atab_re_i        (atab_re),
       .atab_addr_i      (atab_addr),
       .atab_rdata_o     (atab_rdata),
@@ -243,8 +263,8 @@ module tb_regfile;
   logic [63:0] jobs_m[2][Jobs];
   int analog_active;
   int jobs_active;
-  logic [14:0] irq_m;
-  logic [14:0] irq_enable_m;
+  logic [15:0] irq_m;
+  logic [15:0] irq_enable_m;
   bit pulse_armed;
   logic [4:0] pulse_group;
   logic [31:0] pulse_mask;
@@ -299,6 +319,13 @@ module tb_regfile;
     values[15] = 32'd300_000;
     values[16] = 32'd0;
     values[17] = 32'd0;
+    values[18] = 32'h1010_0300;
+    values[19] = 32'd3_200;
+    values[20] = 32'd0;
+    values[21] = 32'd0;
+    values[22] = 32'd64;
+    values[23] = 32'd256;
+    values[24] = 32'd1_024;
     for (int i = 0; i < CoreWords; i++) begin
       core_shadow[i] = values[i];
       core_active[i] = values[i];
@@ -344,7 +371,21 @@ module tb_regfile;
         close_at - open_at + 1 >= 1024 && core_shadow[3] >= 1 && core_shadow[3] <= 255 &&
         core_shadow[4] >= 1 && core_shadow[4] <= 15 && core_shadow[9] < core_shadow[10] &&
         core_shadow[11] != 0 && core_shadow[15] >= 1 && core_shadow[15] <= 1_048_575 &&
-        core_shadow[13][15:8] != 0;
+        core_shadow[13][15:8] != 0 && pair_rules_ok();
+  endfunction
+
+  function automatic bit pair_rules_ok();
+    longint unsigned span;
+    bit fields;
+    fields = core_shadow[18][15:8] >= 2 && core_shadow[18][23:16] != 0 &&
+        core_shadow[18][31:24] != 0 && core_shadow[19] >= 1 && core_shadow[19] <= 1_048_575 &&
+        core_shadow[21] <= 65_535 && core_shadow[22] >= 1 && core_shadow[22] <= 65_535 &&
+        core_shadow[23] >= 1 && core_shadow[23] <= 65_535 && core_shadow[24] >= 1 &&
+        core_shadow[24] <= 16_383;
+    if (!fields || !core_shadow[18][0]) return fields;
+    span = longint'(core_shadow[2]) + longint'(core_shadow[22]) + longint'(core_shadow[24]) + 1024;
+    return span < longint'(core_shadow[0]) &&
+        64 * longint'(core_shadow[19]) >= 3 * longint'(core_shadow[0]) + 4096;
   endfunction
 
   function automatic logic [31:0] bank_crc(int bank);
@@ -434,7 +475,7 @@ module tb_regfile;
       r.safety = 1'b1;
       r.banked = 1'b1;
       r.bank   = 2'd2;
-    end else if (addr >= RegWindowBase && addr < RegWindowBase + 16'h600) begin
+    end else if (addr >= RegWindowBase && addr < RegWindowBase + 16'h700) begin
       r.kind = K_WIN;
     end else begin
       r.mapped = 1'b0;
@@ -470,6 +511,10 @@ module tb_regfile;
     reg_info_t r;
     int bank;
     r = info(addr);
+    if (standby && (addr[15:2] == RegChanCmd[15:2] || addr[15:2] == RegPulseCmd[15:2] ||
+                    addr[15:2] == RegPeerCmd[15:2])) begin
+      return 1'b1;
+    end
     if (r.kind == K_WIN) begin
       return win_refused(win_of(addr), index_of(addr), 1'b1,
                          from_dap ? (status.tripped || status.maintenance) : prot[0]);
@@ -517,11 +562,11 @@ module tb_regfile;
       16'h010: v = status.eval_cycle;
       16'h014: for (int c = 0; c < 4; c++) v[4*c+:3] = status_states[3*c+:3];
       16'h018: v = {24'h0, status.cmp.compared, status.health.voting};
-      16'h01C: v = {22'h0, status.trip_latched};
-      16'h020: v = {22'h0, status.trip_present};
+      16'h01C: v = 32'(status.trip_latched);
+      16'h020: v = 32'(status.trip_present);
       RegCmdStatus: v = {22'h0, restart_refused, cmd_restart, cmd_resync, cmd_isolate};
-      RegIrqStatus: v = {17'h0, irq_m};
-      RegIrqEnable: v = {17'h0, irq_enable_m};
+      RegIrqStatus: v = {16'h0, irq_m};
+      RegIrqEnable: v = {16'h0, irq_enable_m};
       RegPulseCmd: v = {pulse_armed, 26'h0, pulse_group};
       RegPulseMask: v = pulse_mask;
       16'h050:
@@ -573,7 +618,7 @@ module tb_regfile;
         end else if (addr >= RegJobsBase && addr < RegJobsBase + 16'h400) begin
           e = jobs_m[1-jobs_active][offset(addr, RegJobsBase)/8];
           v = addr[2] ? e[63:32] : e[31:0];
-        end else if (addr >= RegWindowBase && addr < RegWindowBase + 16'h600) begin
+        end else if (addr >= RegWindowBase && addr < RegWindowBase + 16'h700) begin
           v = win_refused(win_of(addr), index_of(addr), 1'b0, 1'b0) ? 32'h0 :
               win_mem[win_of(addr)][index_of(addr)];
         end
@@ -657,7 +702,7 @@ module tb_regfile;
 
   bit prev_valid;
   status_t prev;
-  logic [14:0] commit_irq;
+  logic [15:0] commit_irq;
   bit apb_in_access;
   int irq_edges;
 
@@ -668,10 +713,11 @@ module tb_regfile;
       commit_irq = '0;
       apb_in_access = 1'b0;
     end else begin
-      logic [14:0] events;
+      logic [15:0] events;
       logic [31:0] mask;
       events = '0;
       events[14:8] = unit_irq[14:8];
+      events[15] = pair_irq;
       if (prev_valid) begin
         events[0] = (status.trip_latched & ~prev.trip_latched) != '0;
         events[1] = prev.tripped && !status.tripped;
@@ -685,12 +731,12 @@ module tb_regfile;
       // W1C and enable writes act in the first access clock, one clock before pready
       for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{pstrb[b]}};
       if (psel && penable && !apb_in_access && pwrite) begin
-        if (paddr == RegIrqStatus) irq_m &= ~(pwdata[14:0] & mask[14:0]);
-        if (paddr == RegIrqEnable) irq_enable_m = 15'(merge({17'h0, irq_enable_m}, pwdata, pstrb));
+        if (paddr == RegIrqStatus) irq_m &= ~(pwdata[15:0] & mask[15:0]);
+        if (paddr == RegIrqEnable) irq_enable_m = 16'(merge({16'h0, irq_enable_m}, pwdata, pstrb));
       end
       apb_in_access = psel && penable && !pready;
-      if (dap_gnt && dap_we && dap_addr == RegIrqStatus) irq_m &= ~dap_wdata[14:0];
-      if (dap_gnt && dap_we && dap_addr == RegIrqEnable) irq_enable_m = dap_wdata[14:0];
+      if (dap_gnt && dap_we && dap_addr == RegIrqStatus) irq_m &= ~dap_wdata[15:0];
+      if (dap_gnt && dap_we && dap_addr == RegIrqEnable) irq_enable_m = dap_wdata[15:0];
       irq_m |= events | commit_irq;
       commit_irq = '0;
 
@@ -702,6 +748,12 @@ module tb_regfile;
         cmd_restart = 1'b0;
       end
       if (pulse_cmd_taken) pulse_armed = 1'b0;
+      if (standby) begin
+        cmd_isolate = '0;
+        cmd_resync  = '0;
+        cmd_restart = 1'b0;
+        pulse_armed = 1'b0;
+      end
 
       prev = status;
       prev_valid = 1'b1;
@@ -760,6 +812,27 @@ module tb_regfile;
       if (peer_fields != peer_expected(core_active[13], core_active[14], core_active[15],
                                        core_active[16], core_active[17])) begin
         fail($sformatf("peer link fields %p of the active bank", peer_fields));
+      end
+      if (pair_cfg.enable != core_active[18][0] ||
+          pair_cfg.startup_count != core_active[18][15:8] ||
+          pair_cfg.ready_count != core_active[18][23:16] ||
+          pair_cfg.commit_wait != core_active[18][31:24] || pair_cfg.wdog != core_active[19][19:0] ||
+          pair_cfg.id != core_active[20] || pair_cfg.latency != core_active[21][15:0] ||
+          pair_cfg.slew != core_active[22][15:0] || pair_cfg.lock != core_active[23][15:0] ||
+          pair_cfg.decide_limit != core_active[24][13:0] || period != core_active[0]) begin
+        fail($sformatf("pairing fields %p or period %0d of the active bank", pair_cfg, period));
+      end
+      for (int b = 0; b < 3; b++) begin
+        if (commit_state[b] != 1 && matched[b] != (commit_state[b] == 2)) begin
+          fail($sformatf("matched_o[%0d] %0b in commit state %0d", b, matched[b], commit_state[b]));
+        end
+        if (matched[b] && crc_pending[b] != commit_crc[b]) begin
+          fail($sformatf("pending CRC of bank %0d %08x, expected %08x", b, crc_pending[b],
+                         commit_crc[b]));
+        end
+      end
+      if (crc_active != cfg_crc_ref) begin
+        fail("active CRCs differ from the references of the CRC job");
       end
       if (ecc_uncorr || atab_uncorr) begin
         fail("uncorrectable error flagged");
@@ -860,7 +933,7 @@ module tb_regfile;
   always @(posedge clk) begin
     logic [NumWindows-1:0] window_valid;
     window_valid = {win_req[0].valid, win_req[1].valid, win_req[2].valid, win_req[3].valid,
-                    win_req[4].valid, win_req[5].valid};
+                    win_req[4].valid, win_req[5].valid, win_req[6].valid};
     if (rst_n && $countones(window_valid) > 1) begin
       fail("two windows requested at once");
     end
@@ -941,7 +1014,11 @@ module tb_regfile;
   task automatic check_waits(logic [15:0] addr, bit err, int waits);
     reg_info_t r;
     r = info(addr);
-    if (r.kind == K_TABLE && !err) begin
+    if (standby && err && addr[15:2] == RegPeerCmd[15:2]) begin
+      if (waits != 1) begin
+        fail($sformatf("refused window write at %04x took %0d wait states", addr, waits));
+      end
+    end else if (r.kind == K_TABLE && !err) begin
       if (init_done_seen && (waits < 2 || waits > (contended ? 30 : 8))) begin
         fail($sformatf("table access at %04x took %0d wait states", addr, waits));
       end
@@ -1031,7 +1108,8 @@ module tb_regfile;
     r = info(addr);
     if (r.kind == K_WIN) begin
       expect_err = win_refused(win_of(addr), index_of(addr), write,
-                               status.tripped || status.maintenance);
+                               status.tripped || status.maintenance) ||
+          (write && standby && addr[15:2] == RegPeerCmd[15:2]);
     end else begin
       expect_err = write ? write_refused(addr, data, 4'hF, 3'b000, 1'b1) : !r.mapped;
     end
@@ -1150,11 +1228,27 @@ module tb_regfile;
   endtask
 
   task automatic boundary();
+    pair_boundary('0, '0);
+  endtask
+
+  // a boundary with the swap levels of the pairing control, which count only while paired
+  task automatic pair_boundary(logic [2:0] allow, logic [2:0] reject);
+    bit paired;
+    paired = core_active[18][0];
+    swap_allow <= allow;
+    swap_reject <= reject;
     cfg_boundary <= 1'b1;
     clock();
     cfg_boundary <= 1'b0;
+    swap_allow <= '0;
+    swap_reject <= '0;
     for (int b = 0; b < 3; b++) begin
-      if (commit_state[b] == 2) begin
+      if (commit_state[b] == 2 && paired && !allow[b] && reject[b]) begin
+        commit_state[b] = 0;
+        commit_result[b] = 2;
+        commit_irq[5] = 1'b1;
+        commits_rejected++;
+      end else if (commit_state[b] == 2 && (!paired || allow[b])) begin
         commit_state[b] = 0;
         commit_result[b] = 1;
         commit_irq[4] = 1'b1;
@@ -1192,8 +1286,8 @@ module tb_regfile;
     status.degraded_remaining <= $urandom;
     status.tripped <= 1'($urandom);
     status.maintenance <= 1'($urandom);
-    status.trip_latched <= 10'($urandom);
-    status.trip_present <= 10'($urandom);
+    status.trip_latched <= NumTripCauses'($urandom);
+    status.trip_present <= NumTripCauses'($urandom);
     status.trip_frame_accepted <= 1'($urandom);
     status.ack_status <= 4'($urandom);
     status.cmp <= cmp_result_t'({$urandom, $urandom});
@@ -1423,6 +1517,171 @@ module tb_regfile;
     end
   endtask
 
+  task automatic pair_word(int index, logic [31:0] value);
+    wr(RegCoreShadow + 16'(4 * index), value);
+  endtask
+
+  // one commit of the core bank that must fail on a rule and nothing else
+  task automatic pair_rule(int index, logic [31:0] value);
+    logic [31:0] saved;
+    saved = core_shadow[index];
+    pair_word(index, value);
+    if (pair_rules_ok()) fail($sformatf("bench rule table passes word %0d = %08x", index, value));
+    commit(3'b001, 1'b1);
+    wait_check(0, 100);
+    if (commit_result[0] != 3) fail($sformatf("word %0d = %08x not rejected by a rule", index, value));
+    pair_word(index, saved);
+  endtask
+
+  task automatic pair_checks();
+    int rejected_before;
+
+    // a standby drops pending commands and refuses new ones
+    status.tripped <= 1'b1;
+    status.maintenance <= 1'b0;
+    cmd_taken <= 1'b0;
+    clock();
+    wr(RegChanCmd, 32'h1A);
+    wr(RegChanCmd, 32'h25);
+    wr(RegPulseMask, 32'h00FF_00FF);
+    wr(RegPulseCmd, 32'h8000_0007);
+    check_cmd();
+    if (cmd.isolate == '0 || !pulse_cmd.valid) fail("commands not pending before standby");
+    standby <= 1'b1;
+    clock(2);
+    check_cmd();
+    if (cmd != '0 || pulse_cmd.valid) fail("pending commands kept on a standby");
+    wr(RegChanCmd, 32'h13);
+    wr(RegChanCmd, 32'h30, 4'hF, User);
+    wr(RegPulseCmd, 32'h8000_0009);
+    wr(RegPeerCmd, 32'h1);
+    wr(RegPulseMask, 32'h0F0F_0F0F);
+    rd(RegPulseCmd);
+    rd(RegPeerCmd);
+    dap(1'b1, RegChanCmd, 32'h13);
+    dap(1'b1, RegPeerCmd, 32'h1);
+    status.tripped <= 1'b0;
+    clock();
+    dap(1'b1, RegPeerCmd, 32'h1);
+    dap(1'b1, RegPulseCmd, 32'h8000_0001);
+    check_cmd();
+    if (cmd != '0 || pulse_cmd.valid) fail("a command was taken on a standby");
+    standby <= 1'b0;
+    status.tripped <= 1'b1;
+    clock();
+    wr(RegChanCmd, 32'h11);
+    wr(RegPeerCmd, 32'h1);
+    check_cmd();
+    if (cmd.isolate != 4'h1) fail("channel command refused after standby");
+    cmd_taken <= 1'b1;
+    clock();
+    cmd_taken <= 1'b0;
+    clock();
+
+    // IRQ_STATUS bit 15 from the pairing control
+    wr(RegIrqEnable, 32'h8000);
+    wr(RegIrqStatus, 32'hFFFF);
+    check_irq();
+    if (irq) fail("interrupt with no pairing record");
+    pair_irq <= 1'b1;
+    clock();
+    pair_irq <= 1'b0;
+    check_irq();
+    if (!irq_m[15] || !irq) fail("pairing record did not raise IRQ_STATUS bit 15");
+    wr(RegIrqStatus, 32'h8000);
+    check_irq();
+    if (irq_m[15]) fail("IRQ_STATUS bit 15 not cleared");
+
+    // reset values of the pairing words, then every pairing rule
+    for (int i = 18; i < CoreWords; i++) begin
+      rd(RegCoreShadow + 16'(4 * i));
+      rd(RegCoreActive + 16'(4 * i));
+    end
+    wr(RegIrqEnable, 32'h30);
+    wr(RegIrqStatus, 32'hFFFF);
+    pair_word(0, 32'd64_000);
+    pair_word(1, 32'd2_000);
+    pair_word(2, 32'd48_000);
+    pair_rule(18, 32'h1010_0100);
+    pair_rule(18, 32'h1000_0300);
+    pair_rule(18, 32'h0010_0300);
+    pair_rule(19, 32'd0);
+    pair_rule(19, 32'd1_048_576);
+    pair_rule(21, 32'd65_536);
+    pair_rule(22, 32'd0);
+    pair_rule(22, 32'd65_536);
+    pair_rule(23, 32'd0);
+    pair_rule(23, 32'd65_536);
+    pair_rule(24, 32'd0);
+    pair_rule(24, 32'd16_384);
+
+    // with pairing enabled the window, slew and decide limit must fit the period, and the
+    // pair watchdog must cover three periods and 4,096 clocks
+    pair_word(18, 32'h0302_0201);
+    pair_word(24, 32'd14_912);
+    pair_rule(19, 32'd3_063);
+    pair_rule(24, 32'd14_912);
+    pair_word(24, 32'd14_911);
+    pair_word(19, 32'd3_064);
+    pair_word(20, 32'hC0DE_0002);
+    pair_word(21, 32'd65_535);
+    pair_word(23, 32'd65_535);
+    commit(3'b001, 1'b1);
+    wait_check(0, 100);
+    if (commit_state[0] != 2) fail("the shortest legal paired timing was rejected");
+
+    // the commit that enables pairing is swapped as without it
+    pair_boundary('0, '0);
+    check_irq();
+    if (!pair_cfg.enable || core_active[18] != 32'h0302_0201) fail("pairing not enabled");
+
+    // paired: a matched bank waits without allow, is swapped with it, rejected without it
+    fill_table(1, 5);
+    commit(3'b010, 1'b1);
+    wait_check(1, 2000);
+    pair_word(1, 32'd3_000);
+    commit(3'b001, 1'b1);
+    wait_check(0, 100);
+    rd(RegCommitStatus);
+    pair_boundary('0, '0);
+    pair_boundary(3'b100, 3'b100);
+    rd(RegCommitStatus);
+    if (commit_state[0] != 2 || commit_state[1] != 2) fail("a bank swapped while paired");
+    pair_boundary(3'b010, 3'b000);
+    if (commit_state[1] != 0 || commit_result[1] != 1) fail("allowed analog swap missing");
+    rejected_before = commits_rejected;
+    pair_boundary(3'b000, 3'b001);
+    rd(RegCommitStatus);
+    rd(RegCrcCalcBase);
+    if (commit_state[0] != 0 || commit_result[0] != 2 || commits_rejected != rejected_before + 1)
+      fail("core bank not rejected by the pairing control");
+    check_irq();
+
+    // a rejected bank unlocks and can be committed again, allow winning over reject
+    pair_word(1, 32'd3_000);
+    commit(3'b001, 1'b1);
+    wait_check(0, 100);
+    pair_boundary(3'b001, 3'b001);
+    if (core_active[1] != 32'd3_000) fail("allowed core swap missing");
+
+    // disabling pairing is itself a paired swap, and after it swaps need no allow
+    pair_word(18, 32'h1010_0300);
+    pair_word(1, 32'd2_000);
+    commit(3'b001, 1'b1);
+    wait_check(0, 100);
+    pair_boundary(3'b000, 3'b000);
+    if (commit_state[0] != 2) fail("swap without allow while paired");
+    pair_boundary(3'b001, 3'b000);
+    if (pair_cfg.enable) fail("pairing still enabled");
+    fill_table(2, 5);
+    commit(3'b100, 1'b1);
+    wait_check(2, 2000);
+    pair_boundary(3'b000, 3'b100);
+    if (commit_state[2] != 0 || commit_result[2] != 1) fail("unpaired swap was gated");
+    check_irq();
+    for (int i = 0; i < CoreWords; i++) rd(RegCoreActive + 16'(4 * i));
+  endtask
+
   task automatic do_reset();
     rst_n <= 1'b0;
     psel <= 1'b1;
@@ -1445,9 +1704,9 @@ module tb_regfile;
     16'hFFFC,
     16'h2400,
     16'h1800,
-    16'h348,
+    16'h364,
     16'h2FC,
-    16'h248,
+    16'h264,
     16'h1FC,
     16'h120,
     16'h0FC,
@@ -1997,6 +2256,9 @@ module tb_regfile;
     commit(3'b100, 1'b1);
     wait_check(2, 2000);
     boundary();
+
+    // pairing: standby refusals, the pairing interrupt, the pairing rules and gated swaps
+    pair_checks();
 
     // reset in the middle of a table check and of a table write
     fill_table(1, 10);
