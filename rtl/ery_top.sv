@@ -1252,10 +1252,22 @@ module ery_top
     .win_req_o        (win_req),
     .win_rsp_i        (win_rsp),
     .unit_irq_i       (unit_irq),
+    .pair_irq_i       (1'b0),
+    .standby_i        (1'b0),
     .status_i         (status),
     .cfg_boundary_i   (cfg_boundary),
     .idle_i           (idle),
     .core_cfg_o       (core_cfg),
+    // pairing outputs stay open until the pairing control is instanced
+    /* verilator lint_off PINCONNECTEMPTY */
+    .pair_cfg_o       (),
+    .period_o         (),
+    .crc_active_o     (),
+    .crc_pending_o    (),
+    .matched_o        (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .swap_allow_i     ('0),
+    .swap_reject_i    ('0),
     .atab_re_i        (atab_re),
     .atab_addr_i      (atab_addr),
     .atab_rdata_o     (atab_rdata),
@@ -1545,6 +1557,8 @@ module ery_top
     soe_event[ES_PORT]   = port_event;
     soe_valid[ES_PEER]   = peer_event_valid;
     soe_event[ES_PEER]   = peer_event;
+    soe_valid[ES_PAIR]   = 1'b0;
+    soe_event[ES_PAIR]   = '0;
   end
 
   ery_soe u_soe (
