@@ -35,9 +35,7 @@ module ery_cfg_crc
   // belongs to the next step or to the final compare.
   localparam logic [BudgetWidth-1:0] StepClocks = 12'd4;
 
-  localparam int unsigned PairWords = 7;
-
-  localparam logic [AddrWidth-1:0] CoreLast = AddrWidth'(CoreCfgWords + PairWords - 1);
+  localparam logic [AddrWidth-1:0] CoreLast = AddrWidth'(CoreBankWords - 1);
   localparam logic [AddrWidth-1:0] AnalogLast = AddrWidth'(2 * NumAnalog - 1);
   localparam logic [AddrWidth-1:0] JobsLast = AddrWidth'(2 * NumJobs - 1);
 

@@ -597,6 +597,19 @@ package ery_pkg;
     32'd64_000  // period
   };
 
+  // pairing words after the core words in the core bank, last word first
+  localparam int unsigned CorePairWords = 7;
+  localparam int unsigned CoreBankWords = CoreCfgWords + CorePairWords;
+  localparam logic [CorePairWords-1:0][31:0] CorePairReset = {
+    32'd1_024,  // decide limit
+    32'd256,  // lock
+    32'd64,  // slew
+    32'd0,  // latency
+    32'd0,  // id
+    32'd3_200,  // watchdog
+    32'h1010_0300  // control
+  };
+
   // peer link fields of the core bank
   function automatic peer_cfg_t peer_cfg(core_cfg_t core);
     peer_cfg_t cfg;

@@ -3,9 +3,7 @@
 module ery_regfile
   import ery_pkg::*;
 #(
-    localparam int unsigned NumBanks = 3,
-    localparam int unsigned PairWords = 7,
-    localparam int unsigned BankWords = CoreCfgWords + PairWords
+    localparam int unsigned NumBanks = 3
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -173,8 +171,8 @@ module ery_regfile
       dec.mapped = 1'b1;
       dec.cfg    = 1'b1;
     end else begin
-      dec.cfg = in_range(addr, AddrCoreShadow, BankWords) ||
-          in_range(addr, AddrCoreActive, BankWords);
+      dec.cfg = in_range(addr, AddrCoreShadow, CoreBankWords) ||
+          in_range(addr, AddrCoreActive, CoreBankWords);
       dec.table_window = in_range(addr, AddrAnalogBase, AnalogWindowWords) ||
           in_range(addr, AddrJobsBase, JobsWindowWords);
       dec.unit_window = in_range(addr, WindowBase, NumWindows * WindowWords);
@@ -216,7 +214,7 @@ module ery_regfile
       end
       default:                                  ;
     endcase
-    if (in_range(addr, AddrCoreShadow, BankWords)) begin
+    if (in_range(addr, AddrCoreShadow, CoreBankWords)) begin
       dec.attr.safety         = 1'b1;
       dec.attr.bank[BankCore] = 1'b1;
     end

@@ -10,9 +10,7 @@ module ery_regfile_cfg
     localparam int unsigned TabIndexWidth = 7,
     localparam int unsigned CfgWordWidth = 9,
     localparam int unsigned AtabTestAddrWidth = TabIndexWidth + 2,
-    localparam int unsigned JtabTestAddrWidth = TabIndexWidth + 1,
-    localparam int unsigned PairWords = 7,
-    localparam int unsigned BankWords = CoreCfgWords + PairWords
+    localparam int unsigned JtabTestAddrWidth = TabIndexWidth + 1
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -78,7 +76,7 @@ module ery_regfile_cfg
   localparam int unsigned EntryWidth = 64;
   localparam int unsigned TabDepth = 1 << TabIndexWidth;
   localparam int unsigned AnalogEntries = 2 * TabDepth;
-  localparam int unsigned CoreIndexWidth = $clog2(BankWords);
+  localparam int unsigned CoreIndexWidth = $clog2(CoreBankWords);
   localparam int unsigned CoreTableWords = 1 << CoreIndexWidth;
 
   // bank numbers
@@ -109,7 +107,7 @@ module ery_regfile_cfg
   logic [NumBanks-1:1][WordWidth-1:0] check_crc;
   logic analog_active_q;
   logic jobs_active_q;
-  logic [BankWords-1:0][WordWidth-1:0] core_active;
+  logic [CoreBankWords-1:0][WordWidth-1:0] core_active;
 
   ery_regfile_commit u_commit (
       .clk_i            (clk_i),
@@ -550,7 +548,7 @@ module ery_regfile_cfg
       end
       cf_rvalid_q <= cf_read_q || (cf_issue && !cf_issue_analog && !cf_issue_jobs);
       if (cf_issue && !cf_issue_analog && !cf_issue_jobs) begin
-        cf_rdata_q  <= (cf_issue_core && 32'(cf_addr) < BankWords) ?
+        cf_rdata_q  <= (cf_issue_core && 32'(cf_addr) < CoreBankWords) ?
             core_words[CoreIndexWidth'(cf_addr)] : '0;
         cf_uncorr_q <= 1'b0;
       end else if (cf_read_q) begin

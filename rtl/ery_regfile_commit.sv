@@ -5,9 +5,7 @@ module ery_regfile_commit
   import ery_crc_pkg::*;
 #(
     localparam int unsigned NumBanks = 3,
-    localparam int unsigned CfgAddrWidth = 8,
-    localparam int unsigned PairWords = 7,
-    localparam int unsigned BankWords = CoreCfgWords + PairWords
+    localparam int unsigned CfgAddrWidth = 8
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -27,7 +25,7 @@ module ery_regfile_commit
     output logic                                        commit_rejected_o,
     input  logic                                        cfg_boundary_i,
     output core_cfg_t                                   core_cfg_o,
-    output logic      [   BankWords-1:0][WordWidth-1:0] core_words_o,
+    output logic      [   CoreBankWords-1:0][WordWidth-1:0] core_words_o,
     output pair_cfg_t                                   pair_cfg_o,
     output logic      [    NumBanks-1:0][WordWidth-1:0] crc_ref_o,
     output logic      [    NumBanks-1:0][WordWidth-1:0] crc_pending_o,
@@ -37,7 +35,7 @@ module ery_regfile_commit
     output logic                                        jobs_commit_o
 );
 
-  localparam int unsigned CoreIndexWidth = $clog2(BankWords);
+  localparam int unsigned CoreIndexWidth = $clog2(CoreBankWords);
   localparam int unsigned CoreTableWords = 1 << CoreIndexWidth;
   localparam int unsigned CoreTableBits = CoreTableWords * WordWidth;
 
@@ -55,19 +53,10 @@ module ery_regfile_commit
   localparam int unsigned PairLock = 5;
   localparam int unsigned PairDecideLimit = 6;
 
-  typedef logic [BankWords-1:0][WordWidth-1:0] bank_t;
-  typedef logic [PairWords-1:0][WordWidth-1:0] pair_words_t;
+  typedef logic [CoreBankWords-1:0][WordWidth-1:0] bank_t;
+  typedef logic [CorePairWords-1:0][WordWidth-1:0] pair_words_t;
 
-  localparam pair_words_t PairReset = {
-    32'd1_024,  // decide limit
-    32'd256,  // lock
-    32'd64,  // slew
-    32'd0,  // latency
-    32'd0,  // id
-    32'd3_200,  // watchdog
-    32'h1010_0300  // control
-  };
-  localparam bank_t BankReset = {PairReset, CoreCfgReset};
+  localparam bank_t BankReset = {CorePairReset, CoreCfgReset};
 
   // word addresses
   localparam logic [CfgAddrWidth-1:0] AddrCommitCtrl = 8'h40;
@@ -111,7 +100,7 @@ module ery_regfile_commit
   function automatic logic [WordWidth-1:0] core_reset_crc();
     logic [WordWidth-1:0] crc;
     crc = CRC32C_INIT;
-    for (int i = 0; i < BankWords; i++) begin
+    for (int i = 0; i < CoreBankWords; i++) begin
       crc = crc32c_word(crc, BankReset[i]);
     end
     return ~crc;
@@ -148,8 +137,8 @@ module ery_regfile_commit
 
   assign shadow_core = core_cfg_t'(shadow_q[CoreCfgWords-1:0]);
   assign active_core = core_cfg_t'(active_q[CoreCfgWords-1:0]);
-  assign shadow_pair = shadow_q[BankWords-1:CoreCfgWords];
-  assign active_pair = active_q[BankWords-1:CoreCfgWords];
+  assign shadow_pair = shadow_q[CoreBankWords-1:CoreCfgWords];
+  assign active_pair = active_q[CoreBankWords-1:CoreCfgWords];
 
   for (genvar k = 0; k < NumBanks; k++) begin : g_lock
     assign locked[k] = state_q[k] != CS_IDLE;
@@ -164,7 +153,7 @@ module ery_regfile_commit
       shadow_q       <= BankReset;
       crc_expected_q <= '0;
     end else if (wr_valid_i) begin
-      for (int i = 0; i < BankWords; i++) begin
+      for (int i = 0; i < CoreBankWords; i++) begin
         if (wr_addr_i == AddrCoreShadow + CfgAddrWidth'(i) && !locked[BankCore]) begin
           shadow_q[i] <= merge_word(shadow_q[i], wr_data_i, wr_strb_i);
         end
@@ -232,7 +221,7 @@ module ery_regfile_commit
 
   // core check
   assign core_crc_next = crc32c_word(core_crc_q, shadow_words[core_index_q]);
-  assign core_done = state_q[BankCore] == CS_CHECK && 32'(core_index_q) == BankWords - 1;
+  assign core_done = state_q[BankCore] == CS_CHECK && 32'(core_index_q) == CoreBankWords - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,10 +354,10 @@ module ery_regfile_commit
         rd_data_o = crc_calc_q[k];
       end
     end
-    if (in_block(rd_addr_i, AddrCoreShadow, BankWords)) begin
+    if (in_block(rd_addr_i, AddrCoreShadow, CoreBankWords)) begin
       rd_data_o = shadow_words[CoreIndexWidth'(rd_addr_i-AddrCoreShadow)];
     end
-    if (in_block(rd_addr_i, AddrCoreActive, BankWords)) begin
+    if (in_block(rd_addr_i, AddrCoreActive, CoreBankWords)) begin
       rd_data_o = active_words[CoreIndexWidth'(rd_addr_i-AddrCoreActive)];
     end
   end

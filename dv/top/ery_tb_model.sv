@@ -35,8 +35,8 @@ module ery_tb_model
   localparam int unsigned ChunkIndexMax = 256;
 
   // configuration
-  logic [31:0] core_active[CoreCfgWords];
-  logic [31:0] core_shadow[CoreCfgWords];
+  logic [31:0] core_active[CoreBankWords];
+  logic [31:0] core_shadow[CoreBankWords];
   logic [31:0] analog_active[2*NumAnalog];
   logic [31:0] analog_shadow[2*NumAnalog];
   logic [31:0] job_active[2*NumJobs];
@@ -614,8 +614,8 @@ module ery_tb_model
   endfunction
 
   function automatic void reset_model();
-    foreach (core_active[i]) core_active[i] = CoreCfgReset[32*i+:32];
-    foreach (core_shadow[i]) core_shadow[i] = CoreCfgReset[32*i+:32];
+    foreach (core_active[i]) core_active[i] = core_reset_word(i);
+    foreach (core_shadow[i]) core_shadow[i] = core_reset_word(i);
     foreach (analog_active[i]) analog_active[i] = '0;
     foreach (analog_shadow[i]) analog_shadow[i] = '0;
     foreach (job_active[i]) job_active[i] = '0;
@@ -823,7 +823,7 @@ module ery_tb_model
     rules_ok = 1'b1;
     crc = '1;
     if (bank == 0) begin
-      for (int i = 0; i < CoreCfgWords; i++) crc = crc32c_next(crc, core_shadow[i]);
+      for (int i = 0; i < CoreBankWords; i++) crc = crc32c_next(crc, core_shadow[i]);
       crc_ok = (~crc == core_crc_reg);
       rules_ok = core_rules_ok();
     end else if (bank == 1) begin
@@ -847,7 +847,7 @@ module ery_tb_model
   endfunction
 
   function automatic bit core_rules_ok();
-    logic [31:0] w[CoreCfgWords];
+    logic [31:0] w[CoreBankWords];
     foreach (w[i]) w[i] = core_shadow[i];
     if (w[CorePeriod] < PeriodMin || w[CorePeriod] > PeriodMax) return 1'b0;
     if (w[CoreWinOpen] >= w[CoreWinClose]) return 1'b0;
@@ -859,7 +859,28 @@ module ery_tb_model
     if (w[CoreAckWindow] == 0) return 1'b0;
     if (w[CorePeerWdog] < 1 || w[CorePeerWdog] >= (1 << PeerWdogWidth)) return 1'b0;
     if (w[CorePeerCtrl][15:8] == 0) return 1'b0;
+    if (w[CorePairCtrl][15:8] < 2 || w[CorePairCtrl][23:16] == 0) return 1'b0;
+    if (w[CorePairCtrl][31:24] == 0) return 1'b0;
+    if (w[CorePairWdog] < 1 || w[CorePairWdog] >= (1 << PairWdogWidth)) return 1'b0;
+    if (w[CorePairLatency] > 65_535) return 1'b0;
+    if (w[CorePairSlew] < 1 || w[CorePairSlew] > 65_535) return 1'b0;
+    if (w[CorePairLock] < 1 || w[CorePairLock] > 65_535) return 1'b0;
+    if (w[CorePairDecideLimit] < 1 || w[CorePairDecideLimit] > 16_383) return 1'b0;
+    if (w[CorePairCtrl][0] && !pair_rules_ok(w)) return 1'b0;
     return 1'b1;
+  endfunction
+
+  function automatic bit pair_rules_ok(logic [31:0] w[CoreBankWords]);
+    longint unsigned shortest_span;
+    shortest_span = longint'(w[CoreWinClose]) + w[CorePairSlew] + w[CorePairDecideLimit] + 1_024;
+    if (shortest_span >= w[CorePeriod]) return 1'b0;
+    if (64 * longint'(w[CorePairWdog]) < 3 * longint'(w[CorePeriod]) + 4_096) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic [31:0] core_reset_word(int unsigned index);
+    if (index < CoreCfgWords) return CoreCfgReset[32*index+:32];
+    return CorePairReset[index-CoreCfgWords];
   endfunction
 
   // swap at the configuration boundary of an evaluation

@@ -69,6 +69,12 @@ package ery_tb_pkg;
   localparam int unsigned CoreResyncTimeout = 12;
   localparam int unsigned CorePeerCtrl = 13;
   localparam int unsigned CorePeerWdog = 15;
+  localparam int unsigned CorePairCtrl = 18;
+  localparam int unsigned CorePairWdog = 19;
+  localparam int unsigned CorePairLatency = 21;
+  localparam int unsigned CorePairSlew = 22;
+  localparam int unsigned CorePairLock = 23;
+  localparam int unsigned CorePairDecideLimit = 24;
 
   // result code of an uncorrectable chunk buffer word, and the codes counted in RESYNC_ABORTS
   localparam int unsigned RsBufferEcc = 10;

@@ -231,7 +231,7 @@
   function automatic logic [31:0] core_shadow_crc();
     logic [31:0] crc;
     crc = '1;
-    for (int i = 0; i < CoreCfgWords; i++) crc = crc32c_next(crc, u_model.core_shadow[i]);
+    for (int i = 0; i < CoreBankWords; i++) crc = crc32c_next(crc, u_model.core_shadow[i]);
     return ~crc;
   endfunction
 
