@@ -20,6 +20,7 @@ module ery_safety_state
     input  peer_reason_e                 rx_reason_i,
     input  logic         [31:0]          rx_seq_i,
     input  logic         [31:0]          rx_echo_i,
+    input  logic         [7:0]           rx_epoch_i = '0,
     input  logic                         tx_load_i,
     input  logic         [31:0]          tx_load_seq_i,
     input  logic                         mirror_load_i,
@@ -102,9 +103,24 @@ module ery_safety_state
 
   assign unused_mirror = ^{mirror_i.held, mirror_i.next_seq};
 
+  // sender epoch
+
+  // A link without an epoch leaves rx_epoch_i at 0, so every telegram is of the same epoch
+  // and the checks below are those of the sequence alone.
+  logic        relearn_q;
+  logic [7:0]  epoch_q;
+  logic [7:0]  epoch_step;
+  logic        epoch_higher;
+  logic        stale;
+  logic        offered;
+
+  assign epoch_step   = rx_epoch_i - epoch_q;
+  assign epoch_higher = epoch_step != '0 && !epoch_step[7];
+  assign offered      = rx_done_i && !relink && state_q != PEER_DISABLED;
+  assign stale        = rx_reason_i == PR_NONE && !relearn_q && epoch_step[7];
+
   // sequence check
 
-  logic         relearn_q;
   logic [31:0]  seq_q;
   peer_reason_e check_reason;
   logic         decided;
@@ -114,14 +130,14 @@ module ery_safety_state
   always_comb begin
     if (rx_reason_i != PR_NONE) begin
       check_reason = rx_reason_i;
-    end else if (!relearn_q && rx_seq_i != seq_q + 32'd1) begin
+    end else if (!relearn_q && !epoch_higher && rx_seq_i != seq_q + 32'd1) begin
       check_reason = PR_SEQUENCE;
     end else begin
       check_reason = PR_NONE;
     end
   end
 
-  assign decided      = rx_done_i && !relink && state_q != PEER_DISABLED;
+  assign decided      = offered && !stale;
   assign take_valid   = decided && check_reason == PR_NONE;
   assign take_invalid = decided && check_reason != PR_NONE;
 
@@ -211,6 +227,7 @@ module ery_safety_state
       state_q       <= PEER_DISABLED;
       relearn_q     <= 1'b1;
       seq_q         <= '0;
+      epoch_q       <= '0;
       run_q         <= '0;
       refused_q     <= 1'b0;
       last_reason_q <= PR_NONE;
@@ -223,9 +240,11 @@ module ery_safety_state
         relearn_q <= 1'b0;
       end
       if (enable_event) begin
-        seq_q <= '0;
+        seq_q   <= '0;
+        epoch_q <= '0;
       end else if (take_valid) begin
-        seq_q <= rx_seq_i;
+        seq_q   <= rx_seq_i;
+        epoch_q <= rx_epoch_i;
       end
       if (startup_entry || disable_event) begin
         run_q <= '0;
@@ -275,9 +294,13 @@ module ery_safety_state
   `ERY_ASSERT(OkOnlyFromStartup_A, state_d == PEER_OK && !load |->
                                    state_q inside {PEER_STARTUP, PEER_OK}, clk_i, rst_ni)
   `ERY_ASSERT(ActingIsValid_A, take_acting_o |-> take_valid, clk_i, rst_ni)
+  `ERY_ASSERT(StaleNotDecided_A, offered && stale |-> !take_valid && !take_invalid, clk_i, rst_ni)
+  `ERY_ASSERT(EpochOnlyRises_A, take_valid && !relearn_q |-> !epoch_step[7], clk_i, rst_ni)
   `ERY_ASSERT(LoadSetsState_A, load |=> state_q == $past(load_state), clk_i, rst_ni)
   `ERY_COVER(EchoRestart_C, echo_restart, clk_i, rst_ni)
   `ERY_COVER(Expiry_C, expiry, clk_i, rst_ni)
   `ERY_COVER(Load_C, load, clk_i, rst_ni)
+  `ERY_COVER(EpochRelearn_C, take_valid && !relearn_q && epoch_higher, clk_i, rst_ni)
+  `ERY_COVER(EpochDrop_C, offered && stale, clk_i, rst_ni)
 
 endmodule
