@@ -685,8 +685,20 @@ at the match point.
        votes alone, and not at the decision
    * - ``ery_peer_link``
      - takes ``role_i``, ``epoch_i``, the mirror load and the applied
-       word override; gives ``peer_mirror_t`` and its applied words;
-       builds no telegram and masks ``trip_o`` while STANDBY
+       word override, and gives ``mirror_o`` and ``applied_o``. While
+       STANDBY it builds no telegram, discards a waiting one and holds
+       ``trip_o`` low. A load is dropped on the clocks on which the
+       link state unit drops it. A vote pass that starts with
+       ``applied_override_valid_i`` high applies the override and
+       neither samples nor restarts the held words. ``mirror_o`` gives
+       the held words as the clock leaves them, and ``applied_o`` the
+       applied words of the vote pass that starts on the clock, or else
+       of the latest one. Header bits 23:16 carry ``epoch_i`` bits 7:0.
+       ``ery_safety_state`` takes the received byte on ``rx_epoch_i``,
+       which reads 0 where the pair link leaves it open.
+       ``PEER_EPOCH`` bits 15:8 count the valid telegrams whose epoch
+       is higher than that of the valid telegram before, whether or
+       not the sequence was being relearned.
    * - ``ery_out_ctrl``
      - puts ``out_role_o`` and the side into header word 2 and the epoch
        into payload word 0, takes ``primary_pulse_o`` in place of its

@@ -884,35 +884,47 @@ module ery_top
   assign peer_config = peer_cfg(core_cfg);
   assign vote_group  = sweep_word.addr[GroupWidth-1:0];
 
+  // mirror state and applied words, for the pairing control once it is instanced
+  peer_mirror_t peer_mirror;
+  logic [PeerCrossWords-1:0][WordWidth-1:0] peer_applied;
+
   // The transmitter takes copy A's words as the output controller does, masked during a
   // voter test.
   ery_peer_link u_peer_link (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .s_tvalid_i      (peer_rx_tvalid_i),
-    .s_tready_o      (peer_rx_tready_o),
-    .s_tdata_i       (peer_rx_tdata_i),
-    .s_tlast_i       (peer_rx_tlast_i),
-    .m_tvalid_o      (peer_tx_tvalid_o),
-    .m_tready_i      (peer_tx_tready_i),
-    .m_tdata_o       (peer_tx_tdata_o),
-    .m_tlast_o       (peer_tx_tlast_o),
-    .cfg_i           (peer_config),
-    .cfg_boundary_i  (cfg_boundary),
-    .us_tick_i       (us_tick),
-    .vote_start_i    (vote_start),
-    .vote_group_i    (vote_group),
-    .vote_peer_trip_o(vote_peer_trip),
-    .local_valid_i   (vote_a_valid && !voter_busy),
-    .local_i         (vote_a),
-    .tripped_i       (tripped),
-    .mode_i          (health_a.mode),
-    .win_req_i       (win_req[WIN_PEER]),
-    .win_rsp_o       (win_rsp[WIN_PEER]),
-    .trip_o          (peer_trip),
-    .event_valid_o   (peer_event_valid),
-    .event_o         (peer_event),
-    .state_change_o  (peer_state_change)
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .s_tvalid_i               (peer_rx_tvalid_i),
+    .s_tready_o               (peer_rx_tready_o),
+    .s_tdata_i                (peer_rx_tdata_i),
+    .s_tlast_i                (peer_rx_tlast_i),
+    .m_tvalid_o               (peer_tx_tvalid_o),
+    .m_tready_i               (peer_tx_tready_i),
+    .m_tdata_o                (peer_tx_tdata_o),
+    .m_tlast_o                (peer_tx_tlast_o),
+    .cfg_i                    (peer_config),
+    .cfg_boundary_i           (cfg_boundary),
+    .us_tick_i                (us_tick),
+    .vote_start_i             (vote_start),
+    .vote_group_i             (vote_group),
+    .vote_peer_trip_o         (vote_peer_trip),
+    .local_valid_i            (vote_a_valid && !voter_busy),
+    .local_i                  (vote_a),
+    .tripped_i                (tripped),
+    .mode_i                   (health_a.mode),
+    .win_req_i                (win_req[WIN_PEER]),
+    .win_rsp_o                (win_rsp[WIN_PEER]),
+    .trip_o                   (peer_trip),
+    .event_valid_o            (peer_event_valid),
+    .event_o                  (peer_event),
+    .state_change_o           (peer_state_change),
+    .role_i                   (ROLE_ALONE),
+    .epoch_i                  ('0),
+    .mirror_load_i            (1'b0),
+    .mirror_i                 ('0),
+    .mirror_o                 (peer_mirror),
+    .applied_override_valid_i (1'b0),
+    .applied_override_i       ('1),
+    .applied_o                (peer_applied)
   );
 
   // pairing window, answered as an unmapped window until the pairing control is instanced
@@ -1431,7 +1443,7 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    sec_tick, since_tick, vote_ready, win_req[WIN_PAIR]
+    sec_tick, since_tick, vote_ready, win_req[WIN_PAIR], peer_mirror, peer_applied
   };
 
   // every RAM is clear before the first tick

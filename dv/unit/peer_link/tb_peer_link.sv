@@ -23,6 +23,7 @@ module tb_peer_link;
   localparam int unsigned RegErrSeq = 13;
   localparam int unsigned RegTxCount = 14;
   localparam int unsigned RegTxReplaced = 15;
+  localparam int unsigned RegEpoch = 16;
 
   // transport faults of the peer
   localparam int unsigned FaultNone = 0;
@@ -61,6 +62,12 @@ module tb_peer_link;
   logic                  tripped = 1'b0;
   sys_mode_e             mode = MODE_2OO4;
   win_req_t              win_req = '0;
+  pair_role_e            role = ROLE_ALONE;
+  logic [PairEpochWidth-1:0] epoch = '0;
+  logic                  mirror_load = 1'b0;
+  peer_mirror_t          mirror_in = '0;
+  logic                  override_valid = 1'b0;
+  logic [1:0][31:0]      override = '1;
 
   // results
   logic                  s_tready;
@@ -73,6 +80,8 @@ module tb_peer_link;
   logic                  event_valid;
   event_req_t            event_out;
   logic                  state_change;
+  peer_mirror_t          mirror_out;
+  logic [1:0][31:0]      applied_out;
 
   ery_peer_link dut (
       .clk_i           (clk),
@@ -100,7 +109,15 @@ module tb_peer_link;
       .trip_o          (trip),
       .event_valid_o   (event_valid),
       .event_o         (event_out),
-      .state_change_o  (state_change)
+      .state_change_o  (state_change),
+      .role_i          (role),
+      .epoch_i         (epoch),
+      .mirror_load_i   (mirror_load),
+      .mirror_i        (mirror_in),
+      .mirror_o        (mirror_out),
+      .applied_override_valid_i(override_valid),
+      .applied_override_i(override),
+      .applied_o       (applied_out)
   );
 
   `include "tb_checks.svh"
@@ -259,6 +276,7 @@ module tb_peer_link;
   logic [31:0] peer_echo = '0;
   logic [1:0][31:0] peer_words = '1;
   bit peer_tripped = 1'b0;
+  logic [7:0] peer_epoch = '0;
   int unsigned peer_fault = FaultNone;
   bit peer_babble = 1'b0;
   telegram_t peer_last_sent = '0;
@@ -267,7 +285,7 @@ module tb_peer_link;
 
   function automatic telegram_t peer_build(logic [31:0] seq, logic [31:0] id, logic [7:0] ttype);
     telegram_t words;
-    words[0] = {ttype, 8'd0, peer_tripped, 3'(MODE_2OO4), 2'b00, 2'(PEER_OK), 8'd0};
+    words[0] = {ttype, peer_epoch, peer_tripped, 3'(MODE_2OO4), 2'b00, 2'(PEER_OK), 8'd0};
     words[1] = seq;
     words[2] = peer_echo;
     words[3] = peer_words[0];
@@ -470,6 +488,9 @@ module tb_peer_link;
   logic [1:0][31:0] m_local;
   bit              m_event_valid;
   logic [31:0]     m_event_data;
+  logic [7:0]      m_rx_epoch;
+  logic [7:0]      m_epoch_relearns;
+  logic [15:0]     m_epoch_drops;
 
   // what the tests look at
   longint unsigned startup_entries = 0;
@@ -532,6 +553,9 @@ module tb_peer_link;
     m_local = '0;
     m_event_valid = 1'b0;
     m_event_data = '0;
+    m_rx_epoch = '0;
+    m_epoch_relearns = '0;
+    m_epoch_drops = '0;
   endtask
 
   function automatic logic [31:0] model_status();
@@ -563,6 +587,7 @@ module tb_peer_link;
       RegErrSeq: return {m_expiry, m_sequence};
       RegTxCount: return m_sent;
       RegTxReplaced: return m_replaced;
+      RegEpoch: return {m_epoch_drops, m_epoch_relearns, m_rx_epoch};
       default: return '0;
     endcase
   endfunction
@@ -595,7 +620,8 @@ module tb_peer_link;
       if (m_tlast !== (m_send_beat == PeerTelegramWords - 1)) fail("tx tlast");
     end
     checks++;
-    if (trip !== (cfg.trip_on_loss && (m_state == PEER_STARTUP || m_state == PEER_FAILED))) begin
+    if (trip !== (cfg.trip_on_loss && role != ROLE_STANDBY &&
+                  (m_state == PEER_STARTUP || m_state == PEER_FAILED))) begin
       fail($sformatf("trip_o %b in state %0d", trip, m_state));
     end
     checks++;
@@ -612,7 +638,7 @@ module tb_peer_link;
     check32($sformatf("peer trip of group %0d", vote_group), vote_peer_trip,
             model_peer_trip(vote_group));
     if (win_req.valid) begin
-      mapped = 32'(win_req.index) <= RegTxReplaced;
+      mapped = 32'(win_req.index) <= RegEpoch;
       want_err = !mapped || (win_req.write && (32'(win_req.index) != RegCmd ||
                                                !win_req.safety_ok));
       checks++;
@@ -632,6 +658,8 @@ module tb_peer_link;
     bit auto_restart, startup_entry, relink;
     bit valid, invalid, expiry, echo_restart, fault, to_ok, take_held;
     bit build, send_last, slot_free, queue_load, load, beat;
+    bit loaded, standby, sample, stale, higher;
+    logic [7:0] epoch_step;
     logic [2:0] reason, fault_reason, change_reason;
     logic [7:0] run_next;
     logic [31:0] seq_base;
@@ -651,22 +679,37 @@ module tb_peer_link;
     auto_restart    = commit && cfg.auto_restart && m_state == PEER_FAILED;
     startup_entry   = !disable_event && (enable_event || id_event || restart_taken || auto_restart);
     relink          = enable_event || disable_event || startup_entry;
+    loaded  = mirror_load && m_state != PEER_DISABLED && !disable_event && !startup_entry;
+    standby = role == ROLE_STANDBY;
+    sample  = vote_start && !override_valid;
+
+    // mirror state of this clock, the held words after it
+    check32("mirror state", 32'(mirror_out.state), 32'(m_state));
+    check32("mirror next sequence number", mirror_out.next_seq, m_tx_seq);
+    check32("mirror mark", mirror_out.mark_seq, m_mark);
+    check32("mirror mark flag", 32'(mirror_out.marked), 32'(m_mark_valid));
+    check32("mirror watchdog count", 32'(mirror_out.rt_count), 32'(m_wdog));
 
     // outcome of the telegram that ended on the clock before
     valid = 1'b0;
     invalid = 1'b0;
+    stale = 1'b0;
+    higher = 1'b0;
     reason = PR_NONE;
     if (m_pending && m_pending_keep && !relink && m_state != PEER_DISABLED) begin
+      epoch_step = m_pending_words[0][23:16] - m_rx_epoch;
+      higher = epoch_step != 0 && !epoch_step[7];
       if (m_pending_beats < PeerTelegramWords) reason = PR_SHORT;
       else if (m_pending_beats > PeerTelegramWords) reason = PR_LONG;
       else if (crc_telegram(m_pending_id, m_pending_words) != m_pending_words[5]) reason = PR_CRC;
       else if (m_pending_words[0][31:24] != PeerTelegramType) reason = PR_TYPE;
-      else if (!m_relearn && m_pending_words[1] != m_seq + 32'd1) reason = PR_SEQUENCE;
-      valid = reason == PR_NONE;
-      invalid = !valid;
+      else if (!m_relearn && epoch_step[7]) stale = 1'b1;
+      else if (!m_relearn && !higher && m_pending_words[1] != m_seq + 32'd1) reason = PR_SEQUENCE;
+      valid = !stale && reason == PR_NONE;
+      invalid = !stale && reason != PR_NONE;
     end
 
-    expiry = m_state != PEER_DISABLED && !disable_event && !startup_entry && us_tick &&
+    expiry = m_state != PEER_DISABLED && !disable_event && !startup_entry && !loaded && us_tick &&
         m_wdog + 1 >= 32'(cfg.wdog);
     echo_restart = valid && m_mark_valid && (m_pending_words[2] - m_mark) < 32'h8000_0000;
     fault = expiry || invalid;
@@ -677,20 +720,22 @@ module tb_peer_link;
     next_state = m_state;
     if (disable_event) next_state = PEER_DISABLED;
     else if (startup_entry) next_state = PEER_STARTUP;
+    else if (loaded) next_state = mirror_in.state == PEER_DISABLED ? PEER_STARTUP : mirror_in.state;
     else if (m_state == PEER_STARTUP || m_state == PEER_OK) begin
       if (fault) next_state = PEER_FAILED;
       else if (m_state == PEER_STARTUP && to_ok) next_state = PEER_OK;
     end
 
     // transmit decisions
-    build      = commit && cfg.enable;
+    build      = commit && cfg.enable && !standby;
     send_last  = m_send_valid && m_tready && m_send_beat == PeerTelegramWords - 1;
     slot_free  = !m_send_valid || send_last;
-    queue_load = m_queue_valid && !disable_event;
-    seq_base   = enable_event ? '0 : m_tx_seq;
+    queue_load = m_queue_valid && !disable_event && !standby;
+    seq_base   = enable_event ? '0 : loaded ? mirror_in.next_seq : m_tx_seq;
     load       = slot_free && (queue_load || build);
     built = '0;
     built[0][31:24] = PeerTelegramType;
+    built[0][23:16] = epoch[7:0];
     built[0][15] = tripped;
     built[0][14:12] = mode;
     built[0][9:8] = next_state;
@@ -702,6 +747,10 @@ module tb_peer_link;
     if (disable_event || (m_state == PEER_DISABLED && !startup_entry)) begin
       m_wdog = 0;
       m_mark_valid = 1'b0;
+    end else if (loaded) begin
+      m_wdog = 32'(mirror_in.rt_count);
+      m_mark_valid = mirror_in.marked;
+      m_mark = mirror_in.mark_seq;
     end else if (startup_entry || expiry || echo_restart) begin
       m_wdog = 0;
       m_mark_valid = load;
@@ -713,14 +762,14 @@ module tb_peer_link;
         m_mark = seq_base;
       end
     end
-    if (startup_entry) m_echo_seen = 1'b0;
+    if (startup_entry || loaded) m_echo_seen = 1'b0;
     else if (echo_restart) m_echo_seen = 1'b1;
 
     // link registers
     if ((next_state == PEER_STARTUP && m_state != PEER_STARTUP) ||
         (next_state == PEER_FAILED && m_state != PEER_FAILED)) begin
       m_relearn = 1'b1;
-    end else if (valid && m_state == PEER_STARTUP) begin
+    end else if (valid && m_state != PEER_FAILED) begin
       m_relearn = 1'b0;
     end
     if (startup_entry || disable_event) m_run = '0;
@@ -737,7 +786,8 @@ module tb_peer_link;
         m_held[k] = '1;
         m_newest[k] = '1;
       end else begin
-        m_held[k] = (vote_start ? m_newest[k] : m_held[k]) &
+        if (loaded) m_held[k] = mirror_in.held[k];
+        else m_held[k] = (sample ? m_newest[k] : m_held[k]) &
             (take_held ? m_pending_words[3+k] : 32'hFFFF_FFFF);
         if (take_held) m_newest[k] = m_pending_words[3+k];
       end
@@ -745,14 +795,23 @@ module tb_peer_link;
         entry = map_entry(cfg, k);
         m_effect[k] = m_state != PEER_DISABLED && entry.enable;
         m_target[k] = entry.group;
-        if (!m_effect[k]) m_applied[k] = '1;
+        if (override_valid) m_applied[k] = override[k];
+        else if (!m_effect[k]) m_applied[k] = '1;
         else if (m_state == PEER_OK) m_applied[k] = held_before[k];
         else m_applied[k] = entry.action ? '0 : '1;
       end
     end
 
+    check32("mirror held word 0", mirror_out.held[0], m_held[0]);
+    check32("mirror held word 1", mirror_out.held[1], m_held[1]);
+    check32("applied word 0 given", applied_out[0], m_applied[0]);
+    check32("applied word 1 given", applied_out[1], m_applied[1]);
+
     // counters and record
     m_valid_count = sat32(m_valid_count, valid);
+    m_epoch_relearns = m_epoch_relearns == '1 ? m_epoch_relearns :
+        m_epoch_relearns + 8'(valid && higher);
+    m_epoch_drops = sat16(m_epoch_drops, stale);
     m_short = sat16(m_short, invalid && reason == PR_SHORT);
     m_long = sat16(m_long, invalid && reason == PR_LONG);
     m_crc = sat16(m_crc, invalid && reason == PR_CRC);
@@ -780,8 +839,10 @@ module tb_peer_link;
     if (enable_event) begin
       m_seq = '0;
       m_flags = '0;
+      m_rx_epoch = '0;
     end else if (valid) begin
       m_seq = m_pending_words[1];
+      m_rx_epoch = m_pending_words[0][23:16];
       m_flags = {m_pending_words[0][9:8], m_pending_words[0][14:12], m_pending_words[0][15]};
     end
 
@@ -799,7 +860,7 @@ module tb_peer_link;
       m_send_beat = 0;
     end
     m_replaced = sat32(m_replaced, build && m_queue_valid && !slot_free);
-    if (disable_event) m_queue_valid = 1'b0;
+    if (disable_event || standby) m_queue_valid = 1'b0;
     else if (build && (m_queue_valid || !slot_free)) begin
       m_queue = built;
       m_queue_valid = 1'b1;
@@ -1323,6 +1384,177 @@ module tb_peer_link;
     wait_state(PEER_OK, 40, "after the reset");
   endtask
 
+  // a load on the clock before a vote start, with the primary's applied words in force from
+  // that start to the configuration boundary
+  task automatic load_at_match(peer_mirror_t value, logic [1:0][31:0] words);
+    while (phase != 0) next_clock();
+    mirror_in = value;
+    mirror_load = 1'b1;
+    next_clock();
+    mirror_load = 1'b0;
+    override = words;
+    override_valid = 1'b1;
+    expect_true("vote start after the load", vote_start);
+    while (phase != BoundaryOffset + 2) next_clock();
+    override_valid = 1'b0;
+    override = '1;
+  endtask
+
+  task automatic test_standby_silent();
+    longint unsigned telegrams_before;
+    logic [31:0] sequence_before;
+    $display("test: standby sends nothing and masks the loss trip");
+    peer_defaults();
+    bring_up("before standby");
+    tx_hold = 1'b1;
+    idle(2 * period);
+    expect_true("one telegram waits behind one in flight", m_send_valid && m_queue_valid);
+    telegrams_before = peer_telegrams;
+    role = ROLE_STANDBY;
+    idle(2);
+    expect_true("waiting telegram discarded", !m_queue_valid);
+    tx_hold = 1'b0;
+    idle(PeerTelegramWords + 2);
+    expect_true("telegram in flight sent whole", peer_telegrams == telegrams_before + 1);
+    sequence_before = m_tx_seq;
+    telegrams_before = peer_telegrams;
+    idle(3 * period);
+    expect_true("nothing sent as STANDBY", peer_telegrams == telegrams_before && !m_tvalid);
+    check32("sequence number held as STANDBY", m_tx_seq, sequence_before);
+    peer_period = 0;
+    wait_state(PEER_FAILED, 20, "standby without echoes");
+    idle(period);
+    expect_true("loss trip masked as STANDBY", cfg.trip_on_loss && !trip);
+    role = ROLE_ALONE;
+    idle(1);
+    expect_true("loss trip back without pairing", trip);
+    peer_defaults();
+    bring_up("after standby");
+  endtask
+
+  task automatic test_takeover();
+    peer_mirror_t primary;
+    logic [1:0][31:0] words;
+    logic [31:0] value;
+    $display("test: mirror load as STANDBY, then takeover");
+    peer_defaults();
+    bring_up("before the takeover");
+    role = ROLE_STANDBY;
+    idle(2 * period);
+    primary.state = PEER_OK;
+    primary.next_seq = 32'h7000_0000 + 32'($urandom_range(999));
+    primary.mark_seq = primary.next_seq - 32'd1;
+    primary.marked = 1'b1;
+    primary.rt_count = PeerWdogWidth'(5);
+    primary.held = {$urandom, $urandom};
+    words = {$urandom, $urandom};
+    load_at_match(primary, words);
+    expect_true("loaded state kept", m_state == PEER_OK);
+    read_reg(RegTxSeq, value);
+    check32("loaded sequence number", value, primary.next_seq);
+    read_reg(RegMark, value);
+    check32("loaded mark", value, primary.mark_seq);
+    read_reg(RegApplied, value);
+    check32("primary's applied word 0", value, words[0]);
+    read_reg(RegApplied + 1, value);
+    check32("primary's applied word 1", value, words[1]);
+
+    // the remote solver relearns from the higher epoch, here it only expects the number
+    role = ROLE_PRIMARY;
+    epoch = 16'h0305;
+    peer_expect = primary.next_seq;
+    peer_expect_valid = 1'b1;
+    while (!(m_send_valid && m_send_beat == 0)) next_clock();
+    while (m_send_valid) next_clock();
+    idle(2);
+    check32("first telegram continues the sequence", peer_newest[1], primary.next_seq);
+    check32("epoch byte in the header", 32'(peer_newest[0][23:16]), 32'h05);
+    idle(3 * period);
+    expect_true("link stays OK after the takeover", m_state == PEER_OK && !trip);
+    role = ROLE_ALONE;
+    epoch = '0;
+    idle(2 * period);
+    bring_up("after the takeover");
+  endtask
+
+  task automatic test_epoch_relearn();
+    telegram_t words;
+    logic [31:0] value;
+    logic [15:0] sequence_before;
+    $display("test: relearn on a higher epoch, drop on a lower one");
+    peer_defaults();
+    bring_up("before the epochs");
+    read_reg(RegEpoch, value);
+    check32("PEER_EPOCH with epoch 0", value, '0);
+    sequence_before = m_sequence;
+    peer_epoch = 8'd3;
+    peer_seq += 32'd1000;
+    idle(3 * peer_period);
+    expect_true("OK across a higher epoch", m_state == PEER_OK);
+    check32("no sequence fault", 32'(m_sequence), 32'(sequence_before));
+    read_reg(RegEpoch, value);
+    check32("PEER_EPOCH after the relearn", value, 32'h0000_0103);
+
+    // late telegram of the earlier primary, at any sequence number
+    peer_epoch = 8'd2;
+    words = peer_build($urandom, peer_id, PeerTelegramType);
+    peer_epoch = 8'd3;
+    push_telegram(words, 6);
+    idle(peer_period);
+    expect_true("OK across a lower epoch", m_state == PEER_OK);
+    read_reg(RegEpoch, value);
+    check32("PEER_EPOCH after the drop", value, 32'h0001_0103);
+
+    // steps below 128 are higher, also across the wrap of the byte
+    for (int step = 0; step < 3; step++) begin
+      peer_epoch = peer_epoch + 8'd117 + 8'(step);
+      peer_seq += 32'd77;
+      idle(2 * peer_period);
+    end
+    expect_true("OK across a wrapping epoch", m_state == PEER_OK);
+    check32("no sequence fault over the wrap", 32'(m_sequence), 32'(sequence_before));
+    read_reg(RegEpoch, value);
+    check32("PEER_EPOCH after the wrap", value, 32'h0001_0465);
+
+    // back to epoch 0, which is lower, so only a restart takes it
+    peer_epoch = 8'd0;
+    wait_state(PEER_FAILED, 20, "peer at a lower epoch");
+    read_reg(RegStatus, value);
+    check32("failed on the watchdog", 32'(value[4:2]), 32'(PR_WATCHDOG));
+    expect_true("lower epoch dropped", m_epoch_drops > 16'd3);
+    bring_up("after the epochs");
+    read_reg(RegEpoch, value);
+    check32("epoch byte relearned after the restart", 32'(value[7:0]), 32'h0);
+  endtask
+
+  task automatic test_epoch_zero();
+    logic [31:0] value;
+    logic [31:0] header;
+    logic [31:0] counts;
+    $display("test: epoch 0 leaves the peer telegram as without pairing");
+    peer_defaults();
+    bring_up("before epoch 0");
+    read_reg(RegEpoch, counts);
+    role = ROLE_PRIMARY;
+    epoch = 16'h0100;
+    idle(2 * period);
+    role = ROLE_ALONE;
+    epoch = '0;
+    idle(2 * period);
+    header = {PeerTelegramType, 8'h00, 1'b0, 3'(mode), 2'b00, 2'(PEER_OK), 8'h00};
+    check32("header without pairing", peer_newest[0], header);
+    check32("CRC without pairing", peer_newest[5], crc_telegram(cfg.tx_id, peer_newest));
+
+    // from an unpaired peer a skipped number still fails the sequence check
+    peer_fault = FaultSkip;
+    wait_state(PEER_FAILED, 4, "skip at epoch 0");
+    read_reg(RegStatus, value);
+    check32("sequence fault at epoch 0", 32'(value[4:2]), 32'(PR_SEQUENCE));
+    read_reg(RegEpoch, value);
+    check32("no relearn or drop at epoch 0", 32'(value[31:8]), 32'(counts[31:8]));
+    bring_up("after epoch 0");
+  endtask
+
   task automatic test_random(int unsigned cycles);
     peer_cfg_t setting;
     $display("test: random faults, rates and backpressure over %0d cycles", cycles);
@@ -1410,6 +1642,10 @@ module tb_peer_link;
     test_tripped();
     test_config_changes();
     test_reset_in_flight();
+    test_standby_silent();
+    test_takeover();
+    test_epoch_relearn();
+    test_epoch_zero();
     test_random(random_cycles);
 
     $display("%0d checks, %0d errors, %0d clocks, %0d telegrams taken, %0d sent, %0d state changes",
