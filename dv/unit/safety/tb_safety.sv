@@ -155,6 +155,7 @@ module tb_safety;
   peer_reason_e         st_rx_reason;
   logic [31:0]          st_rx_seq;
   logic [31:0]          st_rx_echo;
+  logic [7:0]           st_rx_epoch;
   logic                 st_tx_load;
   logic [31:0]          st_tx_load_seq;
   logic                 st_mirror_load;
@@ -198,6 +199,7 @@ module tb_safety;
       .rx_reason_i    (st_rx_reason),
       .rx_seq_i       (st_rx_seq),
       .rx_echo_i      (st_rx_echo),
+      .rx_epoch_i     (st_rx_epoch),
       .tx_load_i      (st_tx_load),
       .tx_load_seq_i  (st_tx_load_seq),
       .mirror_load_i  (st_mirror_load),
@@ -697,6 +699,7 @@ module tb_safety;
   logic [31:0]  m_mark_seq;
   logic [WdogWidth-1:0] m_count;
   bit           m_echo_seen;
+  logic [7:0]   m_epoch;
 
   int unsigned cover_loads;
   int unsigned cover_loads_dropped;
@@ -714,6 +717,9 @@ module tb_safety;
   int unsigned cover_to_ok_lost_to_expiry;
   int unsigned cover_relearn_in_ok;
   int unsigned cover_expiry;
+  int unsigned cover_epoch_relearn;
+  int unsigned cover_epoch_drop;
+  int unsigned cover_epoch_lower_in_relearn;
 
   always @(posedge clk) begin : state_model
     bit           enable_event;
@@ -730,6 +736,9 @@ module tb_safety;
     bit           echo_restart;
     bit           completes;
     bit           acting;
+    bit           higher;
+    bit           stale;
+    logic [7:0]   epoch_step;
     peer_reason_e reason;
     peer_state_e  next;
     logic [7:0]   run_next;
@@ -747,6 +756,7 @@ module tb_safety;
       m_mark_seq = '0;
       m_count = '0;
       m_echo_seen = 1'b0;
+      m_epoch = '0;
     end else begin
       // events of the configuration and restarts
       enable_event = st_enable && !m_enabled;
@@ -758,10 +768,13 @@ module tb_safety;
       relink = enable_event || disable_event || entry;
       loaded = st_mirror_load && m_enabled && st_enable && !entry;
 
-      // verdict with the sequence check
-      decided = st_done && !relink && m_state != PEER_DISABLED;
+      // verdict with the epoch and sequence checks
+      epoch_step = st_rx_epoch - m_epoch;
+      higher = epoch_step != 0 && !epoch_step[7];
+      stale = st_rx_reason == PR_NONE && !m_relearn && epoch_step[7];
+      decided = st_done && !relink && m_state != PEER_DISABLED && !stale;
       if (st_rx_reason != PR_NONE) reason = st_rx_reason;
-      else if (!m_relearn && st_rx_seq != m_seq + 32'd1) reason = PR_SEQUENCE;
+      else if (!m_relearn && !higher && st_rx_seq != m_seq + 32'd1) reason = PR_SEQUENCE;
       else reason = PR_NONE;
       valid = decided && reason == PR_NONE;
       invalid = decided && reason != PR_NONE;
@@ -831,6 +844,9 @@ module tb_safety;
       if (completes && expiry) cover_to_ok_lost_to_expiry++;
       if (valid && m_state == PEER_OK && m_relearn) cover_relearn_in_ok++;
       if (expiry) cover_expiry++;
+      if (valid && !m_relearn && higher && st_rx_seq != m_seq + 32'd1) cover_epoch_relearn++;
+      if (st_done && !relink && m_state != PEER_DISABLED && stale) cover_epoch_drop++;
+      if (valid && m_relearn && epoch_step[7]) cover_epoch_lower_in_relearn++;
 
       // registers
       if (next == PEER_STARTUP && m_state != PEER_STARTUP ||
@@ -839,8 +855,13 @@ module tb_safety;
       end else if (valid && m_state != PEER_FAILED) begin
         m_relearn = 1'b0;
       end
-      if (enable_event) m_seq = '0;
-      else if (valid) m_seq = st_rx_seq;
+      if (enable_event) begin
+        m_seq = '0;
+        m_epoch = '0;
+      end else if (valid) begin
+        m_seq = st_rx_seq;
+        m_epoch = st_rx_epoch;
+      end
       if (entry || disable_event) m_run = '0;
       else if (valid && m_state != PEER_FAILED) m_run = run_next;
       if (restart_taken) m_refused = 1'b0;
@@ -875,13 +896,15 @@ module tb_safety;
 
   // A remote side that echoes the numbers sent here and now and then loses, repeats or spoils a
   // telegram, with mirror loads of any state between its telegrams and on their clocks.
-  task automatic test_state(int unsigned clock_count);
+  task automatic test_state(int unsigned clock_count, bit epochs = 1'b0);
+    logic [7:0]  remote_epoch;
     logic [31:0] remote_seq;
     logic [31:0] local_seq;
     int unsigned gap;
     int unsigned off_clocks;
     int unsigned pick;
-    $display("test: link state over %0d clocks", clock_count);
+    $display("test: link state over %0d clocks, epochs %0d", clock_count, epochs);
+    remote_epoch = '0;
     remote_seq = $urandom;
     local_seq = $urandom;
     gap = 10;
@@ -923,6 +946,20 @@ module tb_safety;
         else if (pick < 6) st_rx_seq = remote_seq + 32'd2;
         else st_rx_seq = remote_seq + 32'd1;
         remote_seq = st_rx_seq;
+        st_rx_epoch = remote_epoch;
+
+        // a takeover raises the epoch and may jump the numbers, and a late telegram of an
+        // earlier sender comes at a lower epoch with any number
+        pick = epochs ? $urandom_range(99) : 99;
+        if (pick < 4) begin
+          remote_epoch = remote_epoch + 8'($urandom_range(1, 127));
+          if ($urandom_range(1) == 0) remote_seq = $urandom;
+          st_rx_epoch = remote_epoch;
+          st_rx_seq = remote_seq;
+        end else if (pick < 9) begin
+          st_rx_epoch = remote_epoch - 8'($urandom_range(1, 128));
+          st_rx_seq = $urandom;
+        end
         st_rx_reason = PR_NONE;
         if ($urandom_range(99) >= 93) st_rx_reason = peer_reason_e'($urandom_range(1, 4));
         pick = $urandom_range(99);
@@ -966,16 +1003,27 @@ module tb_safety;
     expect_true("load on the clock of a start", cover_load_with_start != 0);
     expect_true("load on a tick", cover_load_with_tick != 0);
     expect_true("load over an expiry", cover_load_over_expiry != 0);
+    if (epochs) begin
+      $display("epochs: %0d relearns, %0d drops, %0d lower taken in a relearn",
+               cover_epoch_relearn, cover_epoch_drop, cover_epoch_lower_in_relearn);
+      expect_true("relearn on a higher epoch", cover_epoch_relearn != 0);
+      expect_true("drop of a lower epoch", cover_epoch_drop != 0);
+      expect_true("lower epoch taken while relearning", cover_epoch_lower_in_relearn != 0);
+    end else begin
+      expect_true("no epoch effect at epoch 0", cover_epoch_relearn + cover_epoch_drop == 0);
+    end
   endtask
 
   int unsigned seed;
   int unsigned builds;
   int unsigned clock_count;
+  int unsigned epoch_clocks;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("builds=%d", builds)) builds = 600;
     if (!$value$plusargs("state_clocks=%d", clock_count)) clock_count = 200_000;
+    if (!$value$plusargs("epoch_clocks=%d", epoch_clocks)) epoch_clocks = 60_000;
     void'($urandom(seed));
     rst_n = 1'b0;
     loop = 1'b0;
@@ -1011,6 +1059,7 @@ module tb_safety;
     st_rx_reason = PR_NONE;
     st_rx_seq = '0;
     st_rx_echo = '0;
+    st_rx_epoch = '0;
     st_tx_load = 1'b0;
     st_tx_load_seq = '0;
     st_mirror_load = 1'b0;
@@ -1023,6 +1072,7 @@ module tb_safety;
     test_framing();
     test_loop(builds);
     test_state(clock_count);
+    test_state(epoch_clocks, 1'b1);
 
     $display("%0d checks, %0d errors, %0d clocks, %0d telegrams sent, %0d replaced", checks,
              errors, clocks, model_sent, model_replaced);
