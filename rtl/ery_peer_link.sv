@@ -230,10 +230,9 @@ module ery_peer_link
   end
 
   // A telegram that the state unit neither takes nor refuses was dropped for its epoch.
-  assign epoch_step   = rx_header[23:16] - rx_epoch_q;
+  assign epoch_step = rx_header[23:16] - rx_epoch_q;
   assign epoch_higher = epoch_step != '0 && !epoch_step[7];
-  assign epoch_drop   = rx_done && !relink && state != PEER_DISABLED && !take_valid &&
-      !take_invalid;
+  assign epoch_drop = rx_done && !relink && state != PEER_DISABLED && !take_valid && !take_invalid;
 
   // held and applied words
 
@@ -320,8 +319,7 @@ module ery_peer_link
     end
   end
 
-  assign trip_o = cfg_i.trip_on_loss && !standby &&
-      (state == PEER_STARTUP || state == PEER_FAILED);
+  assign trip_o = cfg_i.trip_on_loss && !standby && (state == PEER_STARTUP || state == PEER_FAILED);
 
   // transmit
 

@@ -107,12 +107,12 @@ module ery_safety_state
 
   // A link without an epoch leaves rx_epoch_i at 0, so every telegram is of the same epoch
   // and the checks below are those of the sequence alone.
-  logic        relearn_q;
-  logic [7:0]  epoch_q;
-  logic [7:0]  epoch_step;
-  logic        epoch_higher;
-  logic        stale;
-  logic        offered;
+  logic       relearn_q;
+  logic [7:0] epoch_q;
+  logic [7:0] epoch_step;
+  logic       epoch_higher;
+  logic       stale;
+  logic       offered;
 
   assign epoch_step   = rx_epoch_i - epoch_q;
   assign epoch_higher = epoch_step != '0 && !epoch_step[7];
