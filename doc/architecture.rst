@@ -695,8 +695,10 @@ at the match point.
        unchanged group mask and its pulsed group, and reports the
        readback check
    * - ``ery_chan_tx`` (4)
-     - role and side in header word 2 of every frame, epoch in SYNC
-       payload word 0
+     - takes ``role_i``, ``side_i`` and ``epoch_i`` on the clock on
+       which a frame's header is built, puts role and side into header
+       word 2 of every frame, command frames included, and the epoch into
+       SYNC payload word 0
    * - ``ery_resync``
      - starts nothing while ``standby_o`` is high, and on
        ``leave_primary_o`` returns to idle without a marker, with

@@ -5,31 +5,34 @@ module ery_chan_tx
 #(
     parameter int unsigned ChanId = 0
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         tick_i,
-    input  logic        [           31:0]                cycle_i,
-    input  health_out_t                                  health_i,
-    input  logic                                         tripped_i,
-    output logic                                         agreed_req_o,
-    output logic        [            1:0]                agreed_slot_o,
-    output logic        [            7:0]                agreed_index_o,
-    input  logic                                         agreed_gnt_i,
-    input  logic                                         agreed_rvalid_i,
-    input  logic        [  WordWidth-1:0]                agreed_rdata_i,
-    input  logic        [AgreedSlots-1:0]                agreed_valid_i,
-    input  logic        [NumCmdPorts-1:0]                cmd_valid_i,
-    output logic        [NumCmdPorts-1:0]                cmd_ready_o,
-    input  cmd_hdr_t    [NumCmdPorts-1:0]                cmd_hdr_i,
-    input  logic        [NumCmdPorts-1:0][WordWidth-1:0] cmd_data_i,
-    input  logic        [NumCmdPorts-1:0]                cmd_last_i,
-    input  logic        [NumCmdPorts-1:0]                cmd_bad_i,
-    output logic        [NumCmdPorts-1:0]                cmd_sent_o,
-    output logic                                         m_tvalid_o,
-    input  logic                                         m_tready_i,
-    output logic        [  WordWidth-1:0]                m_tdata_o,
-    output logic                                         m_tlast_o,
-    output logic        [           15:0]                sync_skipped_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            tick_i,
+    input  logic        [              31:0]                cycle_i,
+    input  health_out_t                                     health_i,
+    input  logic                                            tripped_i,
+    input  pair_role_e                                      role_i,
+    input  logic                                            side_i,
+    input  logic        [PairEpochWidth-1:0]                epoch_i,
+    output logic                                            agreed_req_o,
+    output logic        [               1:0]                agreed_slot_o,
+    output logic        [               7:0]                agreed_index_o,
+    input  logic                                            agreed_gnt_i,
+    input  logic                                            agreed_rvalid_i,
+    input  logic        [     WordWidth-1:0]                agreed_rdata_i,
+    input  logic        [   AgreedSlots-1:0]                agreed_valid_i,
+    input  logic        [   NumCmdPorts-1:0]                cmd_valid_i,
+    output logic        [   NumCmdPorts-1:0]                cmd_ready_o,
+    input  cmd_hdr_t    [   NumCmdPorts-1:0]                cmd_hdr_i,
+    input  logic        [   NumCmdPorts-1:0][WordWidth-1:0] cmd_data_i,
+    input  logic        [   NumCmdPorts-1:0]                cmd_last_i,
+    input  logic        [   NumCmdPorts-1:0]                cmd_bad_i,
+    output logic        [   NumCmdPorts-1:0]                cmd_sent_o,
+    output logic                                            m_tvalid_o,
+    input  logic                                            m_tready_i,
+    output logic        [     WordWidth-1:0]                m_tdata_o,
+    output logic                                            m_tlast_o,
+    output logic        [              15:0]                sync_skipped_o
 );
 
   localparam int unsigned SlotWidth = $clog2(AgreedSlots);
@@ -41,6 +44,8 @@ module ery_chan_tx
   localparam int unsigned PortWidth = (NumCmdPorts > 1) ? $clog2(NumCmdPorts) : 1;
   localparam int unsigned LengthWidth = 16;
   localparam logic [IndexWidth-1:0] LastAgreedIndex = IndexWidth'(AgreedWords - 1);
+  localparam int unsigned HeaderRoleLsb = 24;
+  localparam int unsigned HeaderSide = 26;
 
   typedef enum logic [3:0] {
     TX_IDLE,
@@ -68,13 +73,13 @@ module ery_chan_tx
 
   // payload word 0 of a SYNC frame
   typedef struct packed {
-    logic [15:0] reserved_high;
-    logic [6:0]  reserved_mid;
-    logic        agreed_valid;
-    logic [2:0]  reserved_low;
-    logic        no_voter;
-    logic        tripped;
-    sys_mode_e   mode;
+    logic [PairEpochWidth-1:0] epoch;
+    logic [6:0]                reserved_mid;
+    logic                      agreed_valid;
+    logic [2:0]                reserved_low;
+    logic                      no_voter;
+    logic                      tripped;
+    sys_mode_e                 mode;
   } sync_status_t;
 
   tx_state_e state_q;
@@ -93,6 +98,11 @@ module ery_chan_tx
   logic [LengthWidth-1:0] payload_count_q;
   logic command_frame_q;
   logic bad_frame_q;
+
+  // pairing fields, taken with the header
+  pair_role_e frame_role_q;
+  logic frame_side_q;
+  logic [PairEpochWidth-1:0] frame_epoch_q;
 
   // tick capture
   sync_info_t tick_info;
@@ -214,6 +224,7 @@ module ery_chan_tx
     status_word.tripped      = frame_info_q.tripped;
     status_word.no_voter     = frame_info_q.no_voter;
     status_word.agreed_valid = frame_info_q.agreed_valid;
+    status_word.epoch        = frame_epoch_q;
 
     frame_state              = frame_info_q.state;
     states_word              = '0;
@@ -241,21 +252,32 @@ module ery_chan_tx
   // next word of the frame
   assign load = !out_valid_q || m_tready_i;
 
+  // role and side in word 2 of every frame
+  logic [WordWidth-1:0] sync_word2;
+  logic [WordWidth-1:0] command_word2;
+
+  always_comb begin
+    hdr_word2_t length;
+    length                                  = '0;
+    length.length                           = 16'(SyncPayloadWords);
+    sync_word2                              = length;
+    command_word2                           = command_hdr.word2;
+    sync_word2[HeaderSide:HeaderRoleLsb]    = {frame_side_q, frame_role_q};
+    command_word2[HeaderSide:HeaderRoleLsb] = {frame_side_q, frame_role_q};
+  end
+
   always_comb begin
     hdr_word0_t header;
-    hdr_word2_t length;
 
-    header        = '0;
-    header.id     = 8'(ChanId);
-    header.seq    = seq_q;
-    length        = '0;
-    length.length = 16'(SyncPayloadWords);
+    header     = '0;
+    header.id  = 8'(ChanId);
+    header.seq = seq_q;
 
-    word          = '0;
-    word_ok       = 1'b0;
-    word_last     = 1'b0;
-    start_sync    = 1'b0;
-    state_d       = state_q;
+    word       = '0;
+    word_ok    = 1'b0;
+    word_last  = 1'b0;
+    start_sync = 1'b0;
+    state_d    = state_q;
     case (state_q)
       TX_IDLE: begin
         if (pending_q) begin
@@ -277,7 +299,7 @@ module ery_chan_tx
         state_d = TX_LENGTH;
       end
       TX_LENGTH: begin
-        word    = length;
+        word    = sync_word2;
         word_ok = 1'b1;
         state_d = TX_STATUS;
       end
@@ -308,7 +330,7 @@ module ery_chan_tx
         state_d = TX_CMD_WORD2;
       end
       TX_CMD_WORD2: begin
-        word    = command_hdr.word2;
+        word    = command_word2;
         word_ok = 1'b1;
         state_d = TX_COMMAND;
       end
@@ -368,10 +390,16 @@ module ery_chan_tx
       payload_count_q <= '0;
       command_frame_q <= 1'b0;
       bad_frame_q     <= 1'b0;
+      frame_role_q    <= ROLE_ALONE;
+      frame_side_q    <= 1'b0;
+      frame_epoch_q   <= '0;
     end else begin
       if (start_frame) begin
         command_frame_q <= !start_sync;
         bad_frame_q     <= 1'b0;
+        frame_role_q    <= role_i;
+        frame_side_q    <= side_i && role_i != ROLE_ALONE;
+        frame_epoch_q   <= epoch_i;
       end else if (advance && state_q == TX_COMMAND && cmd_bad_i[port_q]) begin
         bad_frame_q <= 1'b1;
       end
@@ -406,6 +434,7 @@ module ery_chan_tx
   assign m_tlast_o      = out_last_q;
   assign sync_skipped_o = skipped_q;
 
+  `ERY_ASSERT_KNOWN(RoleKnown_A, {role_i, side_i}, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(ControlKnown_A, {tick_i, m_tready_i, agreed_gnt_i, agreed_rvalid_i, cmd_valid_i
                     }, clk_i, rst_ni)
   `ERY_ASSERT(OutputHeld_A, m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(m_tdata_o)

@@ -18,6 +18,9 @@ module tb_chan_tx;
   logic [31:0] cycle;
   health_out_t health;
   logic tripped;
+  pair_role_e role;
+  logic side;
+  logic [PairEpochWidth-1:0] epoch;
   logic agreed_req;
   logic [1:0] agreed_slot;
   logic [7:0] agreed_index;
@@ -46,6 +49,9 @@ module tb_chan_tx;
       .cycle_i        (cycle),
       .health_i       (health),
       .tripped_i      (tripped),
+      .role_i         (role),
+      .side_i         (side),
+      .epoch_i        (epoch),
       .agreed_req_o   (agreed_req),
       .agreed_slot_o  (agreed_slot),
       .agreed_index_o (agreed_index),
@@ -214,6 +220,20 @@ module tb_chan_tx;
   int alternations;
   int previous_port;
 
+  // pairing fields the header was built with, from the clock before the first beat shows
+  pair_role_e role_seen;
+  logic side_seen;
+  logic [PairEpochWidth-1:0] epoch_seen;
+  logic [2:0] frame_pair;
+  logic [PairEpochWidth-1:0] frame_epoch;
+  bit pair_wander;
+  int paired_frames;
+
+  function automatic logic [31:0] with_pair(logic [31:0] word2);
+    word2[26:24] = frame_pair;
+    return word2;
+  endfunction
+
   // frame monitor
   logic [31:0] header_word;
   bit in_frame;
@@ -238,15 +258,17 @@ module tb_chan_tx;
       $error("SYNC frame for cycle %0d that was never ticked", frame[1]);
       return;
     end
-    if (frame.size() != int'(SyncWords) - 1 || frame[2] != 32'(SyncPayloadWords)) begin
+    if (frame.size() != int'(SyncWords) - 1 || frame[2] != with_pair(32'(SyncPayloadWords))) begin
       errors++;
       $error("SYNC frame of %0d frame, length field %0d", frame.size(), frame[2]);
       return;
     end
-    if (frame[3] !== rec_status[rec] || frame[4] !== rec_states[rec]) begin
+    expected = rec_status[rec];
+    expected[31:16] = frame_epoch;
+    if (frame[3] !== expected || frame[4] !== rec_states[rec]) begin
       errors++;
       $error("SYNC %0d status %h states %h, expected %h %h", frame[1], frame[3], frame[4],
-             rec_status[rec], rec_states[rec]);
+             expected, rec_states[rec]);
     end
     slot = int'(frame[1] - 32'd2) & 3;
     for (int i = 0; i < int'(AgreedWords); i++) begin
@@ -292,9 +314,11 @@ module tb_chan_tx;
              frame[0], len + 1, header);
     end else begin
       for (int i = 0; i < len; i++) begin
-        if (frame[1+i] !== expect_word_of(port, i)) begin
+        logic [31:0] word;
+        word = (i == 1) ? with_pair(expect_word_of(port, i)) : expect_word_of(port, i);
+        if (frame[1+i] !== word) begin
           errors++;
-          $error("command word %0d is %h, expected %h", i + 1, frame[1+i], expect_word_of(port, i));
+          $error("command word %0d is %h, expected %h", i + 1, frame[1+i], word);
           break;
         end
       end
@@ -341,6 +365,9 @@ module tb_chan_tx;
       // first beat of a frame, on the clock it first shows
       if (tvalid && !in_frame && frame.size() == 0 && frame_start < 0) begin
         frame_start = clocks;
+        frame_pair  = {side_seen && role_seen != ROLE_ALONE, role_seen};
+        frame_epoch = epoch_seen;
+        if (frame_pair != '0 || frame_epoch != '0) paired_frames++;
         if (tdata[31:24] == FT_SYNC) begin
           last_sync_start = clocks;
         end else if (rec_clock.size() != 0 && rec_clock[rec_clock.size()-1] <= clocks - 3 &&
@@ -405,6 +432,9 @@ module tb_chan_tx;
           frame_start = -1;
         end
       end
+      role_seen  = role;
+      side_seen  = side;
+      epoch_seen = epoch;
     end
   end
 
@@ -448,6 +478,11 @@ module tb_chan_tx;
       health.state = channel_state;
       tripped = 1'($urandom);
       agreed_flags = 4'($urandom);
+    end
+    if (pair_wander && rand_range(1, 100) <= 3) begin
+      role  = pair_role_e'(rand_range(0, 2));
+      side  = 1'($urandom);
+      epoch = PairEpochWidth'($urandom);
     end
   end
 
@@ -669,6 +704,11 @@ module tb_chan_tx;
     cycle = '0;
     health = '0;
     tripped = 1'b1;
+    role = ROLE_ALONE;
+    side = 1'b0;
+    epoch = '0;
+    pair_wander = 1'b0;
+    paired_frames = 0;
     agreed_flags = '0;
     cmd_valid = '0;
     cmd_hdr = '0;
@@ -753,6 +793,35 @@ module tb_chan_tx;
                   ));
     end
     test_tick_at_start();
+    expect_true(paired_frames == 0, "pairing fields set while pairing is off");
+
+    // pairing fields that change between and during frames, each frame keeps those of its header
+    pair_wander   = 1'b1;
+    ready_percent = 60;
+    grant_percent = 60;
+    for (int i = 0; i < 40; i++) begin
+      if (rand_range(1, 100) <= 60) queue_command(int'(rand_range(0, 1)));
+      if (rand_range(1, 100) <= 50) do_tick();
+      repeat (rand_range(5, 300)) @(negedge clk);
+    end
+    drain(20000);
+    pair_wander = 1'b0;
+    expect_true(paired_frames > 20, $sformatf("%0d frames with pairing fields", paired_frames));
+
+    // a standby on side B with the largest epoch, then alone with the side still set
+    @(negedge clk);
+    role  = ROLE_STANDBY;
+    side  = 1'b1;
+    epoch = '1;
+    do_tick();
+    queue_command(0);
+    drain(5000);
+    role  = ROLE_ALONE;
+    epoch = '0;
+    do_tick();
+    queue_command(1);
+    drain(5000);
+    side = 1'b0;
 
     // reset in the middle of a SYNC frame
     ready_percent = 50;
