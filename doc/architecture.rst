@@ -688,12 +688,24 @@ at the match point.
        word override; gives ``peer_mirror_t`` and its applied words;
        builds no telegram and masks ``trip_o`` while STANDBY
    * - ``ery_out_ctrl``
-     - puts ``out_role_o`` and the side into header word 2 and the epoch
-       into payload word 0, takes ``primary_pulse_o`` in place of its
-       own pulse test, gives the payload CRC; ``ery_out_readback`` keeps
-       with the last frame sent whole whether it was marked STANDBY, its
-       unchanged group mask and its pulsed group, and reports the
-       readback check
+     - takes ``out_role_i`` (``out_role_o``), ``side_i`` and ``epoch_i``
+       on the clock on which a frame's header is built and puts them into
+       header word 2 and payload word 0. While ``primary_valid_i`` is
+       high at the start of a per-cycle frame, ``primary_pulse_i``
+       (``primary_pulse_o``) is its pulse test, the software command
+       stays armed and an armed job is reported as not run.
+       ``payload_crc_o`` is taken when the end beat of a per-cycle frame
+       is generated, so a cut frame leaves it unchanged.
+       ``ery_out_readback`` keeps with the last frame sent whole whether
+       it was marked STANDBY, its unchanged group mask and its pulsed
+       group. A group counts as changed when a vote pass since the last
+       per-cycle frame sent whole stored a different word in it, and no
+       group counts as unchanged after a frame with the trip flag. On the
+       clock after the last beat of a good readback of a per-cycle frame,
+       ``readback_good_o`` pulses and ``readback_cycle_o`` takes its
+       cycle. ``readback_checked_o`` pulses with it when the pair check
+       applies, and ``readback_fault_o`` when the check fails. The pulse
+       results in the readback of a frame marked STANDBY are not taken.
    * - ``ery_chan_tx`` (4)
      - takes ``role_i``, ``side_i`` and ``epoch_i`` on the clock on
        which a frame's header is built, puts role and side into header

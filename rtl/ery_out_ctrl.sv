@@ -4,42 +4,52 @@ module ery_out_ctrl
   import ery_pkg::*;
   import ery_crc_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          vote_start_i,
-    input  logic          [         31:0] eval_cycle_i,
-    input  logic                          vote_a_valid_i,
-    input  vote_out_t                     vote_a_i,
-    input  logic                          vote_b_valid_i,
-    input  vote_out_t                     vote_b_i,
-    input  logic                          tripped_i,
-    input  logic                          trip_new_i,
-    input  pulse_cmd_t                    pulse_cmd_i,
-    output logic                          pulse_cmd_taken_o,
-    input  logic                          job_pulse_arm_i,
-    input  pulse_cmd_t                    job_pulse_i,
-    output logic                          job_pulse_taken_o,
-    output logic                          job_pulse_done_o,
-    output job_result_e                   job_pulse_result_o,
-    output logic                          m_tvalid_o,
-    input  logic                          m_tready_i,
-    output logic          [WordWidth-1:0] m_tdata_o,
-    output logic                          m_tlast_o,
-    input  logic                          s_tvalid_i,
-    output logic                          s_tready_o,
-    input  logic          [WordWidth-1:0] s_tdata_i,
-    input  logic                          s_tlast_i,
-    output logic                          vote_done_o,
-    output logic                          frame_start_o,
-    output logic                          frame_end_o,
-    output logic                          frame_end_tripflag_o,
-    output logic                          trip_frame_accepted_o,
-    output logic          [NumGroups-1:0] readback_alarm_o,
-    output logic          [         15:0] readback_faults_o,
-    output pulse_result_t                 pulse_result_o,
-    output logic          [         31:0] output_frames_o,
-    output logic                          event_valid_o,
-    output event_req_t                    event_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               vote_start_i,
+    input  logic          [              31:0] eval_cycle_i,
+    input  logic                               vote_a_valid_i,
+    input  vote_out_t                          vote_a_i,
+    input  logic                               vote_b_valid_i,
+    input  vote_out_t                          vote_b_i,
+    input  logic                               tripped_i,
+    input  logic                               trip_new_i,
+    input  pair_role_e                         out_role_i,
+    input  logic                               side_i,
+    input  logic          [PairEpochWidth-1:0] epoch_i,
+    input  logic                               primary_valid_i,
+    input  pulse_cmd_t                         primary_pulse_i,
+    input  pulse_cmd_t                         pulse_cmd_i,
+    output logic                               pulse_cmd_taken_o,
+    input  logic                               job_pulse_arm_i,
+    input  pulse_cmd_t                         job_pulse_i,
+    output logic                               job_pulse_taken_o,
+    output logic                               job_pulse_done_o,
+    output job_result_e                        job_pulse_result_o,
+    output logic                               m_tvalid_o,
+    input  logic                               m_tready_i,
+    output logic          [     WordWidth-1:0] m_tdata_o,
+    output logic                               m_tlast_o,
+    input  logic                               s_tvalid_i,
+    output logic                               s_tready_o,
+    input  logic          [     WordWidth-1:0] s_tdata_i,
+    input  logic                               s_tlast_i,
+    output logic                               vote_done_o,
+    output logic                               frame_start_o,
+    output logic                               frame_end_o,
+    output logic                               frame_end_tripflag_o,
+    output logic                               trip_frame_accepted_o,
+    output logic          [     NumGroups-1:0] readback_alarm_o,
+    output logic          [              15:0] readback_faults_o,
+    output pulse_result_t                      pulse_result_o,
+    output logic          [              31:0] output_frames_o,
+    output logic          [              31:0] payload_crc_o,
+    output logic                               readback_good_o,
+    output logic          [              31:0] readback_cycle_o,
+    output logic                               readback_checked_o,
+    output logic                               readback_fault_o,
+    output logic                               event_valid_o,
+    output event_req_t                         event_o
 );
 
   // beats of a frame
@@ -53,10 +63,15 @@ module ery_out_ctrl
   localparam int unsigned BeatCrc = FrameWords - 1;
   localparam int unsigned CountWidth = $clog2(DemandWords + 1);
 
+  // header word 2
+  localparam int unsigned HeaderRoleLsb = 24;
+  localparam int unsigned HeaderSide = 26;
+
   // payload word 0
   localparam int unsigned FlagTrip = 0;
   localparam int unsigned FlagPulse = 1;
   localparam int unsigned FlagGroupLsb = 8;
+  localparam int unsigned FlagEpochLsb = 16;
 
   typedef enum logic [1:0] {
     GEN_IDLE,
@@ -205,6 +220,9 @@ module ery_out_ctrl
   logic frame_job_q;
   logic frame_job_d;
   pulse_cmd_t job_cmd_q;
+  pair_role_e frame_role_q;
+  logic frame_side_q;
+  logic [PairEpochWidth-1:0] frame_epoch_q;
   logic job_armed;
   logic frame_stale_q;
   logic frame_stale_d;
@@ -224,6 +242,8 @@ module ery_out_ctrl
   logic image_beat;
   logic [GroupWidth-1:0] beat_group;
   logic [31:0] frame_crc;
+  logic [31:0] payload_crc;
+  logic [31:0] payload_crc_q;
 
   // presented beat
   logic out_valid_q;
@@ -278,7 +298,10 @@ module ery_out_ctrl
       beat_data = frame_cycle_q;
     end else if (beat_q == BeatWidth'(BeatLength)) begin
       beat_data = length_word;
+      beat_data[HeaderRoleLsb+:$bits(pair_role_e)] = frame_role_q;
+      beat_data[HeaderSide] = frame_side_q;
     end else if (beat_q == BeatWidth'(BeatFlags)) begin
+      beat_data[FlagEpochLsb+:PairEpochWidth] = frame_epoch_q;
       beat_data[FlagTrip] = frame_tripflag_q;
       beat_data[FlagPulse] = frame_pulse_q.valid;
       beat_data[FlagGroupLsb+:GroupWidth] = frame_pulse_q.group;
@@ -351,7 +374,11 @@ module ery_out_ctrl
           frame_tripflag_d = tripped_i || (pass_tripped_q && !vote_start_i);
           frame_pulse_d    = '0;
           frame_job_d      = 1'b0;
-          if (!frame_tripflag_d && pulse_cmd_i.valid) begin
+          if (primary_valid_i) begin
+            if (!frame_tripflag_d && primary_pulse_i.valid) begin
+              frame_pulse_d = primary_pulse_i;
+            end
+          end else if (!frame_tripflag_d && pulse_cmd_i.valid) begin
             frame_pulse_d = pulse_cmd_i;
           end else if (!frame_tripflag_d && job_armed) begin
             frame_pulse_d = job_cmd_q;
@@ -390,6 +417,27 @@ module ery_out_ctrl
       .crc_o  (frame_crc)
   );
 
+  // payload CRC, leaving out the header
+  ery_crc32c u_payload_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(start_trip || start_cycle),
+      .valid_i(load_crc_data && frame_open && beat_q >= BeatWidth'(BeatFlags)),
+      .data_i (load_data),
+      .crc_o  (payload_crc)
+  );
+
+  // The end beat of a generated frame is never cut, so the CRC is taken when it is loaded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_crc_q <= '0;
+    end else if (load_end && gen_state_q == GEN_CYCLE) begin
+      payload_crc_q <= payload_crc;
+    end
+  end
+
+  assign payload_crc_o = payload_crc_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_state_q      <= GEN_IDLE;
@@ -402,6 +450,9 @@ module ery_out_ctrl
       frame_tripflag_q <= 1'b1;
       frame_pulse_q    <= '0;
       frame_job_q      <= 1'b0;
+      frame_role_q     <= ROLE_ALONE;
+      frame_side_q     <= 1'b0;
+      frame_epoch_q    <= '0;
       frame_stale_q    <= 1'b1;
       frame_start_q    <= 1'b0;
       pulse_taken_q    <= 1'b0;
@@ -418,10 +469,15 @@ module ery_out_ctrl
       frame_job_q      <= frame_job_d;
       frame_stale_q    <= frame_stale_d;
       frame_start_q    <= start_cycle;
-      pulse_taken_q    <= start_cycle && frame_pulse_d.valid && !frame_job_d;
+      pulse_taken_q    <= start_cycle && frame_pulse_d.valid && !frame_job_d && !primary_valid_i;
       reset_hold_q     <= 1'b0;
       if (vote_start_i) begin
         pending_cycle_q <= eval_cycle_i;
+      end
+      if (start_trip || start_cycle) begin
+        frame_role_q  <= out_role_i;
+        frame_side_q  <= side_i && out_role_i != ROLE_ALONE;
+        frame_epoch_q <= epoch_i;
       end
     end
   end
@@ -484,29 +540,41 @@ module ery_out_ctrl
   logic rx_pulse_passed;
   logic [NumGroups-1:0] rx_mismatch;
   logic [31:0] rx_cycle;
+  logic frame_standby;
+
+  assign frame_standby = frame_role_q == ROLE_STANDBY;
 
   ery_out_readback u_readback (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .vote_start_i    (vote_start_i),
-      .image_i         (image_q),
-      .frame_whole_i   (frame_whole),
-      .frame_stale_i   (frame_stale_q),
-      .frame_cycle_i   (frame_cycle_q),
-      .frame_tripflag_i(frame_tripflag_q),
-      .frame_pulse_i   (frame_pulse_q.valid),
-      .frame_group_i   (frame_pulse_q.group),
-      .s_tvalid_i      (s_tvalid_i),
-      .s_tready_o      (s_tready_o),
-      .s_tdata_i       (s_tdata_i),
-      .s_tlast_i       (s_tlast_i),
-      .good_o          (rx_good),
-      .pulse_passed_o  (rx_pulse_passed),
-      .mismatch_o      (rx_mismatch),
-      .cycle_o         (rx_cycle),
-      .alarm_o         (readback_alarm_o),
-      .faults_o        (readback_faults_o),
-      .pulse_result_o  (pulse_result_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .vote_start_i     (vote_start_i),
+      .image_i          (image_q),
+      .frame_whole_i    (frame_whole),
+      .frame_stale_i    (frame_stale_q),
+      .frame_cycle_i    (frame_cycle_q),
+      .frame_tripflag_i (frame_tripflag_q),
+      .frame_pulse_i    (frame_pulse_q.valid),
+      .frame_group_i    (frame_pulse_q.group),
+      .frame_per_cycle_i(out_cycle_frame_q),
+      .frame_standby_i  (frame_standby),
+      .store_valid_i    (vote_strobe),
+      .store_group_i    (store_group),
+      .store_word_i     (vote_word),
+      .s_tvalid_i       (s_tvalid_i),
+      .s_tready_o       (s_tready_o),
+      .s_tdata_i        (s_tdata_i),
+      .s_tlast_i        (s_tlast_i),
+      .good_o           (rx_good),
+      .pulse_passed_o   (rx_pulse_passed),
+      .mismatch_o       (rx_mismatch),
+      .cycle_o          (rx_cycle),
+      .alarm_o          (readback_alarm_o),
+      .faults_o         (readback_faults_o),
+      .pulse_result_o   (pulse_result_o),
+      .pair_good_o      (readback_good_o),
+      .pair_cycle_o     (readback_cycle_o),
+      .pair_checked_o   (readback_checked_o),
+      .pair_fault_o     (readback_fault_o)
   );
 
   // pulse command of a diagnostics job
@@ -651,6 +719,12 @@ module ery_out_ctrl
   `ERY_ASSERT(JobArmWhenFree_A, job_pulse_arm_i |-> job_state_q == JP_IDLE, clk_i, rst_ni)
   `ERY_ASSERT(JobFrameNotTrip_A, frame_job_q |-> !frame_tripflag_q, clk_i, rst_ni)
   `ERY_ASSERT(JobSoftwareFirst_A, start_cycle && frame_job_d |-> !pulse_cmd_i.valid, clk_i, rst_ni)
+
+  // pairing
+  `ERY_ASSERT(PrimaryPulseOnly_A, start_cycle && primary_valid_i |-> !frame_job_d, clk_i, rst_ni)
+  `ERY_ASSERT(PrimaryKeepsCommand_A, start_cycle && primary_valid_i |=> !pulse_cmd_taken_o, clk_i,
+              rst_ni)
+  `ERY_ASSERT_KNOWN(RoleKnown_A, {out_role_i, side_i, primary_valid_i}, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(JobKnown_A, {job_pulse_arm_i, job_pulse_done_o}, clk_i, rst_ni)
 
 endmodule

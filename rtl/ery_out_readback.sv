@@ -13,6 +13,11 @@ module ery_out_readback
     input  logic                                           frame_tripflag_i,
     input  logic                                           frame_pulse_i,
     input  logic          [ GroupWidth-1:0]                frame_group_i,
+    input  logic                                           frame_per_cycle_i,
+    input  logic                                           frame_standby_i,
+    input  logic                                           store_valid_i,
+    input  logic          [ GroupWidth-1:0]                store_group_i,
+    input  logic          [  WordWidth-1:0]                store_word_i,
     input  logic                                           s_tvalid_i,
     output logic                                           s_tready_o,
     input  logic          [  WordWidth-1:0]                s_tdata_i,
@@ -23,7 +28,11 @@ module ery_out_readback
     output logic          [           31:0]                cycle_o,
     output logic          [  NumGroups-1:0]                alarm_o,
     output logic          [           15:0]                faults_o,
-    output pulse_result_t                                  pulse_result_o
+    output pulse_result_t                                  pulse_result_o,
+    output logic                                           pair_good_o,
+    output logic          [           31:0]                pair_cycle_o,
+    output logic                                           pair_checked_o,
+    output logic                                           pair_fault_o
 );
 
   // beats of a readback frame, laid out as an output frame
@@ -43,12 +52,50 @@ module ery_out_readback
 
   typedef logic [WordWidth-1:0] word_t;
 
+  // Groups whose word a vote pass changed since the last per-cycle frame sent whole. A word
+  // that changes and changes back counts as changed, which leaves it out of the pair check.
+  logic [NumGroups-1:0] changed_q;
+  logic [NumGroups-1:0] changed_d;
+  logic [NumGroups-1:0] unchanged;
+  logic prev_tripflag_q;
+  logic cycle_frame_whole;
+
+  assign cycle_frame_whole = frame_whole_i && frame_per_cycle_i;
+
+  always_comb begin
+    changed_d = changed_q;
+    if (cycle_frame_whole) begin
+      changed_d = '0;
+    end
+    if (store_valid_i && store_word_i != image_i[store_group_i]) begin
+      changed_d[store_group_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      changed_q       <= '0;
+      prev_tripflag_q <= 1'b1;
+    end else begin
+      changed_q <= changed_d;
+      if (cycle_frame_whole) begin
+        prev_tripflag_q <= frame_tripflag_i;
+      end
+    end
+  end
+
+  // a trip flag in the frame before leaves no energized output to compare
+  assign unchanged = prev_tripflag_q ? '0 : ~changed_q;
+
   // last frame sent whole
   logic last_valid_q;
   logic [31:0] last_cycle_q;
   logic last_tripflag_q;
   logic last_pulse_q;
   logic [GroupWidth-1:0] last_group_q;
+  logic last_per_cycle_q;
+  logic last_standby_q;
+  logic [NumGroups-1:0] last_unchanged_q;
   logic basis_stale_q;
   logic basis_stale_d;
 
@@ -61,20 +108,26 @@ module ery_out_readback
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q    <= 1'b0;
-      last_cycle_q    <= '0;
-      last_tripflag_q <= 1'b0;
-      last_pulse_q    <= 1'b0;
-      last_group_q    <= '0;
-      basis_stale_q   <= 1'b1;
+      last_valid_q     <= 1'b0;
+      last_cycle_q     <= '0;
+      last_tripflag_q  <= 1'b0;
+      last_pulse_q     <= 1'b0;
+      last_group_q     <= '0;
+      last_per_cycle_q <= 1'b0;
+      last_standby_q   <= 1'b0;
+      last_unchanged_q <= '0;
+      basis_stale_q    <= 1'b1;
     end else begin
       basis_stale_q <= basis_stale_d;
       if (frame_whole_i) begin
-        last_valid_q    <= 1'b1;
-        last_cycle_q    <= frame_cycle_i;
-        last_tripflag_q <= frame_tripflag_i;
-        last_pulse_q    <= frame_pulse_i;
-        last_group_q    <= frame_group_i;
+        last_valid_q     <= 1'b1;
+        last_cycle_q     <= frame_cycle_i;
+        last_tripflag_q  <= frame_tripflag_i;
+        last_pulse_q     <= frame_pulse_i;
+        last_group_q     <= frame_group_i;
+        last_per_cycle_q <= frame_per_cycle_i;
+        last_standby_q   <= frame_standby_i;
+        last_unchanged_q <= unchanged;
       end
     end
   end
@@ -89,6 +142,7 @@ module ery_out_readback
   logic [FlagPassed:0] rx_flags_q;
   word_t rx_fail_q;
   logic [NumGroups-1:0] rx_mismatch_q;
+  logic [NumGroups-1:0] rx_dropped_q;
   logic rx_basis_moved_q;
   logic [31:0] rx_crc;
   logic [GroupWidth-1:0] rx_group;
@@ -129,6 +183,7 @@ module ery_out_readback
       rx_flags_q       <= '0;
       rx_fail_q        <= '0;
       rx_mismatch_q    <= '0;
+      rx_dropped_q     <= '0;
       rx_basis_moved_q <= 1'b0;
     end else begin
       rx_ready_q <= 1'b1;
@@ -163,6 +218,7 @@ module ery_out_readback
         end
         if (rx_index_q >= BeatWidth'(BeatImage) && rx_index_q < BeatWidth'(BeatCrc)) begin
           rx_mismatch_q[rx_group] <= s_tdata_i != basis_word;
+          rx_dropped_q[rx_group]  <= (basis_word & ~s_tdata_i) != '0;
         end
       end
     end
@@ -177,7 +233,7 @@ module ery_out_readback
     end else if (rx_end) begin
       if (rx_good) begin
         alarm_q <= rx_mismatch_q;
-        if (last_pulse_q) begin
+        if (last_pulse_q && !last_standby_q) begin
           pulse_result_q.valid     <= rx_flags_q[FlagPulse];
           pulse_result_q.pass      <= rx_flags_q[FlagPassed];
           pulse_result_q.group     <= last_group_q;
@@ -185,6 +241,39 @@ module ery_out_readback
         end
       end else if (faults_q != '1) begin
         faults_q <= faults_q + 1'b1;
+      end
+    end
+  end
+
+  // pair readback check
+  logic pair_check;
+  logic [NumGroups-1:0] pulsed_group;
+  logic pair_good_q;
+  logic [31:0] pair_cycle_q;
+  logic pair_checked_q;
+  logic pair_fault_q;
+
+  always_comb begin
+    pulsed_group = '0;
+    if (last_pulse_q) begin
+      pulsed_group[last_group_q] = 1'b1;
+    end
+  end
+
+  assign pair_check = rx_good && last_per_cycle_q && last_standby_q && !last_tripflag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_good_q    <= 1'b0;
+      pair_cycle_q   <= '0;
+      pair_checked_q <= 1'b0;
+      pair_fault_q   <= 1'b0;
+    end else begin
+      pair_good_q    <= rx_good && last_per_cycle_q;
+      pair_checked_q <= pair_check;
+      pair_fault_q   <= pair_check && (rx_dropped_q & last_unchanged_q & ~pulsed_group) != '0;
+      if (rx_good) begin
+        pair_cycle_q <= rx_cycle_q;
       end
     end
   end
@@ -197,11 +286,17 @@ module ery_out_readback
   assign alarm_o = alarm_q;
   assign faults_o = faults_q;
   assign pulse_result_o = pulse_result_q;
+  assign pair_good_o = pair_good_q;
+  assign pair_cycle_o = pair_cycle_q;
+  assign pair_checked_o = pair_checked_q;
+  assign pair_fault_o = pair_fault_q;
 
   `ERY_ASSERT(RxReadyHeld_A, s_tready_o |=> s_tready_o, clk_i, rst_ni)
   `ERY_ASSERT(GoodAtEnd_A, good_o |-> rx_end && last_valid_q, clk_i, rst_ni)
   `ERY_ASSERT(AlarmOnGood_A, !(rx_end && rx_good) |=> $stable(alarm_o), clk_i, rst_ni)
   `ERY_ASSERT(FaultsOnBad_A, !(rx_end && !rx_good) |=> $stable(faults_o), clk_i, rst_ni)
+  `ERY_ASSERT(PairFaultChecked_A, pair_fault_o |-> pair_checked_o, clk_i, rst_ni)
+  `ERY_ASSERT(PairCheckedGood_A, pair_checked_o |-> pair_good_o, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(GoodKnown_A, {s_tready_o, good_o}, clk_i, rst_ni)
 
 endmodule

@@ -949,6 +949,13 @@ module ery_top
     .mismatch_o            (dup_mismatch)
   );
 
+  // pairing results of the output frames, for the pairing control
+  logic [31:0] out_payload_crc;
+  logic out_readback_good;
+  logic [31:0] out_readback_cycle;
+  logic out_readback_checked;
+  logic out_readback_fault;
+
   ery_out_ctrl u_out_ctrl (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
@@ -960,6 +967,11 @@ module ery_top
     .vote_b_i             (vote_b),
     .tripped_i            (tripped),
     .trip_new_i           (trip_new),
+    .out_role_i           (ROLE_ALONE),
+    .side_i               (1'b0),
+    .epoch_i              ('0),
+    .primary_valid_i      (1'b0),
+    .primary_pulse_i      ('0),
     .pulse_cmd_i          (pulse_cmd),
     .pulse_cmd_taken_o    (pulse_cmd_taken),
     .job_pulse_arm_i      (job_pulse_arm),
@@ -984,6 +996,11 @@ module ery_top
     .readback_faults_o    (readback_faults),
     .pulse_result_o       (pulse_result),
     .output_frames_o      (output_frames),
+    .payload_crc_o        (out_payload_crc),
+    .readback_good_o      (out_readback_good),
+    .readback_cycle_o     (out_readback_cycle),
+    .readback_checked_o   (out_readback_checked),
+    .readback_fault_o     (out_readback_fault),
     .event_valid_o        (out_event_valid),
     .event_o              (out_event)
   );
@@ -1434,7 +1451,8 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    sec_tick, since_tick, vote_ready, win_req[WIN_PAIR]
+    sec_tick, since_tick, vote_ready, win_req[WIN_PAIR], out_payload_crc, out_readback_good,
+    out_readback_cycle, out_readback_checked, out_readback_fault
   };
 
   // every RAM is clear before the first tick

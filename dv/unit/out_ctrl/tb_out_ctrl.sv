@@ -22,6 +22,11 @@ module tb_out_ctrl;
   logic tripped = 1'b1;
   logic trip_new = 1'b0;
   pulse_cmd_t pulse_cmd = '0;
+  pair_role_e out_role = ROLE_ALONE;
+  logic side = 1'b0;
+  logic [PairEpochWidth-1:0] epoch = '0;
+  logic primary_valid = 1'b0;
+  pulse_cmd_t primary_pulse = '0;
   logic job_pulse_arm = 1'b0;
   pulse_cmd_t job_pulse = '0;
   logic m_tready = 1'b1;
@@ -44,6 +49,11 @@ module tb_out_ctrl;
   logic [15:0] readback_faults;
   pulse_result_t pulse_result;
   logic [31:0] output_frames;
+  logic [31:0] payload_crc;
+  logic readback_good;
+  logic [31:0] readback_cycle;
+  logic readback_checked;
+  logic readback_fault;
   logic job_pulse_taken;
   logic job_pulse_done;
   job_result_e job_pulse_result;
@@ -61,6 +71,11 @@ module tb_out_ctrl;
       .vote_b_i             (vote_b),
       .tripped_i            (tripped),
       .trip_new_i           (trip_new),
+      .out_role_i           (out_role),
+      .side_i               (side),
+      .epoch_i              (epoch),
+      .primary_valid_i      (primary_valid),
+      .primary_pulse_i      (primary_pulse),
       .pulse_cmd_i          (pulse_cmd),
       .pulse_cmd_taken_o    (pulse_cmd_taken),
       .job_pulse_arm_i      (job_pulse_arm),
@@ -85,6 +100,11 @@ module tb_out_ctrl;
       .readback_faults_o    (readback_faults),
       .pulse_result_o       (pulse_result),
       .output_frames_o      (output_frames),
+      .payload_crc_o        (payload_crc),
+      .readback_good_o      (readback_good),
+      .readback_cycle_o     (readback_cycle),
+      .readback_checked_o   (readback_checked),
+      .readback_fault_o     (readback_fault),
       .event_valid_o        (event_valid),
       .event_o              (event_out)
   );
@@ -127,6 +147,15 @@ module tb_out_ctrl;
         QReadback: crc = crc_bytes(crc, rx_words[i]);
         default: crc = crc_bytes(crc, rb_words[i]);
       endcase
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [31:0] crc_payload();
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = HeaderWords; i < FrameLen - 1; i++) begin
+      crc = crc_bytes(crc, beats[i]);
     end
     return ~crc;
   endfunction
@@ -178,6 +207,11 @@ module tb_out_ctrl;
   logic [31:0] rb_flags_now;
   int job_results[4];
   pulse_cmd_t pulse_prev;
+  pair_role_e role_prev;
+  logic side_prev;
+  logic [PairEpochWidth-1:0] epoch_prev;
+  bit primary_prev;
+  pulse_cmd_t primary_pulse_prev;
   logic [31:0] eval_prev;
   longint unsigned last_trip_time;
   longint unsigned last_vote_start;
@@ -192,6 +226,9 @@ module tb_out_ctrl;
   bit is_trip;
   bit frame_flag;
   pulse_cmd_t frame_pulse;
+  pair_role_e frame_role;
+  bit frame_side;
+  logic [PairEpochWidth-1:0] frame_epoch;
   logic [31:0] frame_cycle;
   int presented;
   int cut_len;
@@ -211,6 +248,23 @@ module tb_out_ctrl;
   longint unsigned last_done_time;
   logic [31:0] frames_m;
   bit accepted_m;
+
+  // pairing: payload CRC, groups changed since the last per-cycle frame sent whole, and the
+  // pair readback check of the last frame
+  logic [31:0] payload_crc_m;
+  logic [NumGroups-1:0] changed_m;
+  bit prev_flag_m;
+  bit last_per_cycle;
+  bit last_standby;
+  logic [NumGroups-1:0] last_unchanged;
+  bit pair_good_due;
+  bit pair_checked_due;
+  bit pair_fault_due;
+  logic [31:0] pair_cycle_m;
+  int pair_checks;
+  int pair_faults;
+  int standby_frames;
+  int primary_pulse_frames;
 
   // readback
   longint unsigned rx_first_time;
@@ -266,11 +320,26 @@ module tb_out_ctrl;
     held            = 1'b0;
     rst_age         = 0;
     beats.delete();
-    cut_len    = 0;
-    seq_m      = '0;
-    last_valid = 1'b0;
-    frames_m   = '0;
-    accepted_m = 1'b0;
+    cut_len            = 0;
+    seq_m              = '0;
+    last_valid         = 1'b0;
+    frames_m           = '0;
+    accepted_m         = 1'b0;
+    payload_crc_m      = '0;
+    changed_m          = '0;
+    prev_flag_m        = 1'b1;
+    last_per_cycle     = 1'b0;
+    last_standby       = 1'b0;
+    last_unchanged     = '0;
+    pair_good_due      = 1'b0;
+    pair_checked_due   = 1'b0;
+    pair_fault_due     = 1'b0;
+    pair_cycle_m       = '0;
+    role_prev          = ROLE_ALONE;
+    side_prev          = 1'b0;
+    epoch_prev         = '0;
+    primary_prev       = 1'b0;
+    primary_pulse_prev = '0;
     rx_words.delete();
     alarm_m      = '0;
     faults_m     = '0;
@@ -302,10 +371,11 @@ module tb_out_ctrl;
     if (beats[1] != frame_cycle) begin
       fail($sformatf("frame cycle %0d, expected %0d", beats[1], frame_cycle));
     end
-    if (beats[2] != 32'd34) begin
+    if (beats[2] != {5'h0, frame_side, frame_role, 24'd34}) begin
       fail($sformatf("length word %08x", beats[2]));
     end
     flags_word = '0;
+    flags_word[31:16] = frame_epoch;
     flags_word[0] = frame_flag;
     flags_word[1] = frame_pulse.valid;
     flags_word[12:8] = frame_pulse.valid ? frame_pulse.group : '0;
@@ -354,6 +424,17 @@ module tb_out_ctrl;
       last_flag      = frame_flag;
       last_pulse     = frame_pulse.valid;
       last_group     = frame_pulse.group;
+      last_per_cycle = !is_trip;
+      last_standby   = frame_role == ROLE_STANDBY;
+      if (!is_trip) begin
+        payload_crc_m  = crc_payload();
+        last_unchanged = prev_flag_m ? '0 : ~changed_m;
+        changed_m      = '0;
+        prev_flag_m    = frame_flag;
+      end
+      if (frame_role == ROLE_STANDBY) begin
+        standby_frames++;
+      end
       last_load_time = frame_load_time;
       last_done_time = cycles;
       for (int g = 0; g < NumGroups; g++) begin
@@ -363,6 +444,9 @@ module tb_out_ctrl;
         frames_m++;
       end
       answer_push();
+    end
+    if (payload_crc != payload_crc_m) begin
+      fail($sformatf("payload CRC %08x, expected %08x", payload_crc, payload_crc_m));
     end
     open = 1'b0;
     last_shown = 1'b0;
@@ -403,11 +487,26 @@ module tb_out_ctrl;
     for (int g = 0; g < NumGroups; g++) begin
       mismatch[g] = rx_words[ImageBeat+g] != (last_flag ? 32'h0 : last_image[g]);
     end
-    alarm_m      = mismatch;
-    rb_pending_m = rb_pending_m | mismatch;
-    rb_set_now   = mismatch;
-    rb_cycle_m   = rx_words[1];
-    if (last_pulse) begin
+    alarm_m       = mismatch;
+    rb_pending_m  = rb_pending_m | mismatch;
+    rb_set_now    = mismatch;
+    rb_cycle_m    = rx_words[1];
+    pair_cycle_m  = rx_words[1];
+    pair_good_due = last_per_cycle;
+    if (last_per_cycle && last_standby && !last_flag) begin
+      pair_checked_due = 1'b1;
+      pair_checks++;
+      for (int g = 0; g < NumGroups; g++) begin
+        if (last_unchanged[g] && !(last_pulse && int'(last_group) == g) &&
+            (last_image[g] & ~rx_words[ImageBeat+g]) != '0) begin
+          pair_fault_due = 1'b1;
+        end
+      end
+      if (pair_fault_due) begin
+        pair_faults++;
+      end
+    end
+    if (last_pulse && !last_standby) begin
       pulse_m.valid     = flags[1];
       pulse_m.pass      = flags[2];
       pulse_m.group     = last_group;
@@ -444,6 +543,23 @@ module tb_out_ctrl;
       if (pulse_result != pulse_m) begin
         fail($sformatf("pulse_result %p, expected %p", pulse_result, pulse_m));
       end
+      if (readback_good != pair_good_due || readback_checked != pair_checked_due ||
+          readback_fault != pair_fault_due || readback_cycle != pair_cycle_m) begin
+        fail($sformatf(
+             "pair readback good %0b checked %0b fault %0b cycle %0d, expected %0b %0b %0b %0d",
+             readback_good,
+             readback_checked,
+             readback_fault,
+             readback_cycle,
+             pair_good_due,
+             pair_checked_due,
+             pair_fault_due,
+             pair_cycle_m
+             ));
+      end
+      pair_good_due    = 1'b0;
+      pair_checked_due = 1'b0;
+      pair_fault_due   = 1'b0;
       if (vote_done != vote_done_due) begin
         fail($sformatf("vote_done %0b, expected %0b", vote_done, vote_done_due));
       end
@@ -506,6 +622,9 @@ module tb_out_ctrl;
         presented = 0;
         cut_len = 0;
         frame_load_time = cycles - 1;
+        frame_role = role_prev;
+        frame_side = side_prev && role_prev != ROLE_ALONE;
+        frame_epoch = epoch_prev;
         if (trip_pending) begin
           is_trip = 1'b1;
           trip_pending = 1'b0;
@@ -528,8 +647,20 @@ module tb_out_ctrl;
           exp_taken = frame_pulse.valid;
           frame_job = 1'b0;
 
-          // the job command goes when no software command does
-          if (job_state == JOB_ARMED && cycles - 1 >= job_armed_from && !frame_flag) begin
+          // the primary's pulse test replaces both commands, and an armed job is not run
+          if (primary_prev) begin
+            frame_pulse = (!frame_flag && primary_pulse_prev.valid) ? primary_pulse_prev : '0;
+            exp_taken   = 1'b0;
+            if (frame_pulse.valid) begin
+              primary_pulse_frames++;
+            end
+            if (job_state == JOB_ARMED && cycles - 1 >= job_armed_from && frame_pulse.valid) begin
+              job_state      = JOB_IDLE;
+              job_done_now   = 1'b1;
+              job_result_now = JR_NOT_RUN;
+            end
+          end else if (job_state == JOB_ARMED && cycles - 1 >= job_armed_from && !frame_flag) begin
+            // the job command goes when no software command does
             if (pulse_prev.valid) begin
               job_state      = JOB_IDLE;
               job_done_now   = 1'b1;
@@ -691,18 +822,26 @@ module tb_out_ctrl;
         job_cmd_m.valid = 1'b1;
       end
       vote_done_prev = vote_done;
-      pulse_prev     = pulse_cmd;
-      eval_prev      = eval_cycle;
+      pulse_prev = pulse_cmd;
+      eval_prev = eval_cycle;
+      role_prev = out_role;
+      side_prev = side;
+      epoch_prev = epoch;
+      primary_prev = primary_valid;
+      primary_pulse_prev = primary_pulse;
 
       // vote words
-      store_now      = !vote_start && store_index < NumGroups && (vote_a_valid || !vote_b_valid);
-      vote_done_due  = 1'b0;
-      change_due     = 1'b0;
+      store_now = !vote_start && store_index < NumGroups && (vote_a_valid || !vote_b_valid);
+      vote_done_due = 1'b0;
+      change_due = 1'b0;
       if (store_now) begin
         bit blocked;
         blocked = tripped || pass_tripped;
         store_value = (agree(vote_a_valid, vote_a, vote_b_valid, vote_b, store_index) && !blocked) ?
             (vote_a.energize & ~vote_b.energize) : '0;
+        if (store_value != image_m[store_index]) begin
+          changed_m[store_index] = 1'b1;
+        end
         if (store_value != recorded_m[store_index]) begin
           change_due  = 1'b1;
           change_aux  = 6'(store_index);
@@ -765,6 +904,22 @@ module tb_out_ctrl;
         2: m_tready <= ($urandom_range(99) < 85);
         default: m_tready <= ($urandom_range(99) < 10);
       endcase
+    end
+  end
+
+  // pairing fields that wander, applied after the stimulus of the same clock
+  bit pair_wander = 1'b0;
+  int dut_checks = 0;
+  int dut_faults = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && readback_checked) dut_checks++;
+    if (rst_n && readback_fault) dut_faults++;
+    #3;
+    if (pair_wander && $urandom_range(99) < 2) begin
+      out_role <= pair_role_e'($urandom_range(2));
+      side     <= 1'($urandom);
+      epoch    <= PairEpochWidth'($urandom);
     end
   end
 
@@ -969,7 +1124,7 @@ module tb_out_ctrl;
       fail($sformatf("%s: %0d output changes, more than the log holds", what, change_count));
     end
     for (int i = 0; i < change_count && i < ChangeLogDepth; i++) begin
-      item = change_log[i];
+      item  = change_log[i];
       group = int'(item.group);
       if (group >= NumGroups || seen[group]) begin
         fail($sformatf("%s: output change of group %0d repeated or out of range", what, group));
@@ -979,12 +1134,7 @@ module tb_out_ctrl;
       expected = zero ? '0 : energize_last[group];
       if (item.value != expected) begin
         fail($sformatf(
-             "%s: group %0d changed to %08x, expected %08x",
-             what,
-             group,
-             item.value,
-             expected
-             ));
+             "%s: group %0d changed to %08x, expected %08x", what, group, item.value, expected));
       end
       if (zero && (item.when < from ||
                    item.when - from > longint'(TripLatencyLimit) ||
@@ -1079,6 +1229,46 @@ module tb_out_ctrl;
     wait_idle();
     check_latency = 1'b0;
     release_trip();
+  endtask
+
+  // a group of the last frame that meets the given check, with a nonzero word and not pulsed,
+  // or -1
+  function automatic int pick_group(bit unchanged);
+    for (int g = 0; g < NumGroups; g++) begin
+      if (last_unchanged[g] == unchanged && last_image[g] != '0 &&
+          !(last_pulse && int'(last_group) == g)) begin
+        return g;
+      end
+    end
+    return -1;
+  endfunction
+
+  // readback of the last frame with the lowest set bit of a group cleared, or its lowest clear
+  // bit set
+  task automatic answer_changed(int group, bit clear);
+    logic [NumGroups*32-1:0] image;
+    logic [31:0] word;
+    for (int g = 0; g < NumGroups; g++) begin
+      image[32*g+:32] = last_image[g];
+    end
+    word = clear ? last_image[group] : ~last_image[group];
+    image[32*group+:32] ^= word & -word;
+    build_readback(last_cycle, {last_pulse, last_flag}, image, 0);
+    send_readback(0);
+    clock(2);
+  endtask
+
+  task automatic expect_pair(string what, int checks, int faults);
+    if (dut_checks != checks || dut_faults != faults) begin
+      fail($sformatf(
+           "%s: %0d pair checks and %0d faults, expected %0d and %0d",
+           what,
+           dut_checks,
+           dut_faults,
+           checks,
+           faults
+           ));
+    end
   endtask
 
   // bus holds in clocks for the trip frame timing, up to the longest that still meets it
@@ -1456,6 +1646,125 @@ module tb_out_ctrl;
     wait_idle();
     if (tripped) begin
       release_trip();
+    end
+
+    // pairing fields change between and during frames, and each frame keeps those of its header
+    if (standby_frames != 0 || dut_checks != 0) begin
+      fail($sformatf(
+           "%0d standby frames and %0d pair checks while pairing is off", standby_frames, dut_checks
+           ));
+    end
+    pair_wander = 1'b1;
+    for (int i = 0; i < 30; i++) begin
+      ready_mode = int'($urandom_range(2));
+      vote_pass(($urandom_range(3) == 0) ? int'($urandom_range(8)) : 0, 5);
+      clock($urandom_range(30, 200));
+    end
+    pair_wander = 1'b0;
+    ready_mode  = 0;
+    wait_idle();
+    clock(100);
+
+    // the primary's pulse test replaces an armed software command and an armed job
+    answer_rate = 100;
+    fault_rate  = 0;
+    flip_rate   = 0;
+    out_role <= ROLE_STANDBY;
+    side <= 1'b1;
+    epoch <= 16'hA55A;
+    arm_job(6, 1'b0, 16'h000F);
+    arm_pulse(5, 32'h0000_00F0);
+    primary_valid <= 1'b1;
+    primary_pulse.valid <= 1'b1;
+    primary_pulse.group <= 5'd9;
+    primary_pulse.mask <= 32'h0100_0001;
+    vote_pass();
+    wait_idle();
+    wait_job();
+    if (!pulse_cmd.valid) begin
+      fail("software pulse command taken beside the primary's");
+    end
+    primary_pulse.valid <= 1'b0;
+    vote_pass();
+    wait_idle();
+    primary_valid   <= 1'b0;
+    pulse_cmd.valid <= 1'b0;
+    clock(200);
+    if (primary_pulse_frames != 1) begin
+      fail($sformatf("%0d frames with the primary's pulse test", primary_pulse_frames));
+    end
+
+    // readback check of standby frames under random flips, with a trip among them
+    flip_rate = 100;
+    for (int i = 0; i < 30; i++) begin
+      if (i == 12) trip();
+      if (i == 15) begin
+        wait_idle();
+        release_trip();
+      end
+      vote_pass();
+      wait_idle();
+      clock(150);
+    end
+    flip_rate = 0;
+
+    // directed answers: a cleared output of an unchanged group fails the check, a set bit or a
+    // cleared output of a changed group does not, and a primary frame is not checked
+    answering = 1'b0;
+    while (answer_busy) clock();
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    vote_pass();
+    wait_idle();
+    clock(20);
+    begin
+      int group;
+      int checks_before;
+      int faults_before;
+      checks_before = dut_checks;
+      faults_before = dut_faults;
+      group = pick_group(1'b1);
+      if (group < 0) begin
+        fail("no unchanged group to clear");
+      end else begin
+        answer_changed(group, 1'b1);
+        expect_pair("unchanged group cleared", checks_before + 1, faults_before + 1);
+        answer_changed(group, 1'b0);
+        expect_pair("unchanged group set", checks_before + 2, faults_before + 1);
+      end
+      group = pick_group(1'b0);
+      if (group < 0) begin
+        fail("no changed group to clear");
+      end else begin
+        answer_changed(group, 1'b1);
+        expect_pair("changed group cleared", checks_before + 3, faults_before + 1);
+      end
+      out_role <= ROLE_PRIMARY;
+      vote_pass();
+      wait_idle();
+      clock(20);
+      group = pick_group(1'b1);
+      if (group >= 0) begin
+        answer_changed(group, 1'b1);
+      end
+      expect_pair("primary frame", checks_before + 3, faults_before + 1);
+    end
+    out_role <= ROLE_ALONE;
+    side <= 1'b0;
+    epoch <= '0;
+    answer_cycle.delete();
+    answer_flags.delete();
+    answer_image.delete();
+    answering   = 1'b1;
+    answer_rate = 85;
+    fault_rate  = 15;
+    flip_rate   = 20;
+    $display("pairing: %0d standby frames, %0d pair checks, %0d failed", standby_frames,
+             pair_checks, pair_faults);
+    if (standby_frames < 30 || pair_checks < 20 || pair_faults < 3 || pair_checks == pair_faults ||
+        dut_checks != pair_checks || dut_faults != pair_faults) begin
+      fail($sformatf(
+           "pairing coverage short, %0d pair checks and %0d faults seen", dut_checks, dut_faults));
     end
 
     // reset at idle and during a trip frame
