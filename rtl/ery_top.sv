@@ -575,6 +575,9 @@ module ery_top
       .cycle_i        (cycle),
       .health_i       (health_a),
       .tripped_i      (tripped),
+      .role_i         (ROLE_ALONE),
+      .side_i         (1'b0),
+      .epoch_i        ('0),
       .agreed_req_o   (agreed_rd_req[c]),
       .agreed_slot_o  (agreed_rd_slot[c]),
       .agreed_index_o (agreed_rd_index[c]),
@@ -1112,6 +1115,13 @@ module ery_top
     .mismatch_o            (dup_mismatch)
   );
 
+  // pairing results of the output frames, for the pairing control
+  logic [31:0] out_payload_crc;
+  logic out_readback_good;
+  logic [31:0] out_readback_cycle;
+  logic out_readback_checked;
+  logic out_readback_fault;
+
   ery_out_ctrl u_out_ctrl (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
@@ -1123,6 +1133,11 @@ module ery_top
     .vote_b_i             (vote_b),
     .tripped_i            (tripped),
     .trip_new_i           (trip_new),
+    .out_role_i           (ROLE_ALONE),
+    .side_i               (1'b0),
+    .epoch_i              ('0),
+    .primary_valid_i      (1'b0),
+    .primary_pulse_i      ('0),
     .pulse_cmd_i          (pulse_cmd),
     .pulse_cmd_taken_o    (pulse_cmd_taken),
     .job_pulse_arm_i      (job_pulse_arm),
@@ -1147,6 +1162,11 @@ module ery_top
     .readback_faults_o    (readback_faults),
     .pulse_result_o       (pulse_result),
     .output_frames_o      (output_frames),
+    .payload_crc_o        (out_payload_crc),
+    .readback_good_o      (out_readback_good),
+    .readback_cycle_o     (out_readback_cycle),
+    .readback_checked_o   (out_readback_checked),
+    .readback_fault_o     (out_readback_fault),
     .event_valid_o        (out_event_valid),
     .event_o              (out_event)
   );
@@ -1623,7 +1643,8 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    sec_tick, unused_pair, peer_mirror, peer_applied
+    sec_tick, unused_pair, peer_mirror, peer_applied, out_payload_crc, out_readback_good,
+    out_readback_cycle, out_readback_checked, out_readback_fault
   };
 
   // every RAM is clear before the first tick
