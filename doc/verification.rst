@@ -2062,14 +2062,24 @@ between the unit and the specification (cases DV-1 to DV-4: no
 ``TG_STATUS`` on the boundary that enables pairing, ``PAIR_STATUS`` bit 5
 cleared at a role change, a late release refused with reason 4 instead
 of 5, and ``TG_STATUS`` built one clock before its boundary). The RTL was
-fixed for all four. On the merged tree the whole run (``make
-run/unit/pair_ctrl SIM=icarus``, seed 1) passes all 22 tests in 371 s,
-with 11,614,733 checks and no error over 1,261,940 clocks. With
-``+model_only`` every test passes as well. The Verilator build of the
-bench grows past 9 GB in the front end and was not seen to finish on the
-shared machine, so the bench has not run under Verilator. It is listed
-in ``dv/unit/regress_only.txt``, which keeps it out of the CI set and in
-``make regress``, and in the known issues.
+fixed for all four. The test ``first_decision`` sends the first decision
+telegram after reset and checks the tick error taken from it.
+
+The Verilator front end grew past 9 GB while it unrolled the bench's
+64 x 64 event-matching loops. Those loops are marked not to be unrolled,
+and the bench now builds in about a minute and runs in the CI set
+(``make run/unit/pair_ctrl``, 23 tests, seed 1). It also passes under
+Icarus Verilog and with ``+model_only``.
+
+The seam between the unit and the cycle sequencer has a bench of its
+own, ``dv/unit/pair_seq``: two hubs, each an ``ery_pair_ctrl`` with an
+``ery_cycle_seq``, on clocks 100 ppm apart and joined by their pair
+links. It checks that every correction pulse stays within
+``PAIR_SLEW``, that the corrections of one interval add up to at most
+the slew, and that the standby's ticks follow the primary's within
+``PAIR_LOCK`` once locked. On the tree where the unit held the
+correction as a level, the bench failed with an interval corrected by
+-512 against a slew of 256.
 
 ``ery_pair_ctrl`` also has a smoke bench of its designer,
 ``dv/unit/pair_smoke``, with cold start, lock, readiness, handover,
