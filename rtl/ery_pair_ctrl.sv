@@ -277,6 +277,7 @@ module ery_pair_ctrl
       .rx_reason_i    (rx_reason),
       .rx_seq_i       (rx_words[1]),
       .rx_echo_i      (rx_echo),
+      .rx_epoch_i     ('0),
       .tx_load_i      (tx_load),
       .tx_load_seq_i  (tx_load_seq),
       .mirror_load_i  (1'b0),

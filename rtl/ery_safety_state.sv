@@ -20,7 +20,7 @@ module ery_safety_state
     input  peer_reason_e                 rx_reason_i,
     input  logic         [31:0]          rx_seq_i,
     input  logic         [31:0]          rx_echo_i,
-    input  logic         [7:0]           rx_epoch_i = '0,
+    input  logic         [7:0]           rx_epoch_i,
     input  logic                         tx_load_i,
     input  logic         [31:0]          tx_load_seq_i,
     input  logic                         mirror_load_i,
@@ -105,7 +105,7 @@ module ery_safety_state
 
   // sender epoch
 
-  // A link without an epoch leaves rx_epoch_i at 0, so every telegram is of the same epoch
+  // A link without an epoch ties rx_epoch_i to 0, so every telegram is of the same epoch
   // and the checks below are those of the sequence alone.
   logic       relearn_q;
   logic [7:0] epoch_q;
