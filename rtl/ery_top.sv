@@ -430,8 +430,27 @@ module ery_top
   event_req_t pair_event;
   logic pair_irq;
 
-  // Pairing stays off until the register file gives the pairing fields of the core bank.
-  localparam pair_cfg_t PairCfgOff = '0;
+  // pairing fields of the active core bank
+  pair_cfg_t pair_cfg;
+  logic [31:0] pair_period;
+  logic [NumCfgBanks-1:0][WordWidth-1:0] pair_crc_active;
+  logic [NumCfgBanks-1:0][WordWidth-1:0] pair_crc_pending;
+  logic [NumCfgBanks-1:0] pair_matched;
+  logic pair_skip_pulse;
+  logic pair_skip_loopback;
+  logic [NumAnalog-1:0] analog_trip;
+  sw_cmd_t decide_cmd;
+  health_out_t health_live;
+  health_out_t live_hold_q;
+  logic [NumChan-1:0][4:0] live_probation_q;
+  logic [NumChan-1:0][7:0] live_persist_q;
+  logic [31:0] live_remaining_q;
+  logic live_held;
+  logic [31:0] out_payload_crc;
+  logic out_readback_good;
+  logic [31:0] out_readback_cycle;
+  logic out_readback_checked;
+  logic out_readback_fault;
 
   // register file ports of the units
   logic [1:0] dap_err_reason;
@@ -573,11 +592,11 @@ module ery_top
       .rst_ni         (rst_n),
       .tick_i         (tick),
       .cycle_i        (cycle),
-      .health_i       (health_a),
+      .health_i       (health_live),
       .tripped_i      (tripped),
-      .role_i         (ROLE_ALONE),
-      .side_i         (1'b0),
-      .epoch_i        ('0),
+      .role_i         (pair_role),
+      .side_i         (pair_side_held),
+      .epoch_i        (pair_epoch),
       .agreed_req_o   (agreed_rd_req[c]),
       .agreed_slot_o  (agreed_rd_slot[c]),
       .agreed_index_o (agreed_rd_index[c]),
@@ -678,9 +697,6 @@ module ery_top
     .mt_rdata_o    (xcheck_mt_rdata)
   );
 
-  // no consumer before the pairing control
-  logic [NumAnalog-1:0] unused_analog_trip;
-
   ery_analog_sel u_analog_sel (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
@@ -699,9 +715,9 @@ module ery_top
     .agreed_valid_o(analog_agreed_valid),
     .agreed_o      (analog_agreed),
     .group_trip_o  (group_trip),
-    .trip_o        (unused_analog_trip),
-    .trip_load_i   (1'b0),
-    .trip_load_state_i('0),
+    .trip_o        (analog_trip),
+    .trip_load_i   (pair_analog_load),
+    .trip_load_state_i(pair_analog_trip),
     .ecc_uncorr_o  (analog_uncorr),
     .idle_i        (idle),
     .mt_req_i      (mt_req[RAM_ANALOG]),
@@ -754,15 +770,29 @@ module ery_top
     cmp.analog_attr  = analog_attr;
   end
 
-  // zero between decisions, because the health managers OR a self-test pattern into it
+  // The first decision after a claim isolates every channel still in RESYNC, as a software
+  // isolate would, so that its resync starts again from the new primary.
   always_comb begin
-    health_in = '0;
+    decide_cmd = sw_cmd;
+    for (int c = 0; c < NumChan; c++) begin
+      if (pair_isolate_resync && health_a.state[c] == CH_RESYNC) begin
+        decide_cmd.isolate[c] = 1'b1;
+      end
+    end
+  end
+
+  // Zero between decisions and loads, because the health managers OR a self-test pattern
+  // into it. The load comes at a match point, outside the decide strobe.
+  always_comb begin
+    health_in             = '0;
+    health_in.load        = pair_health_load;
+    health_in.load_result = pair_health_load ? pair_health_load_result : '0;
     if (decide) begin
       health_in.decide    = 1'b1;
       health_in.rx_status = rx_status;
       health_in.cmp       = cmp;
       health_in.resync    = resync_result;
-      health_in.cmd       = sw_cmd;
+      health_in.cmd       = decide_cmd;
       health_in.tripped   = tripped;
     end
   end
@@ -848,6 +878,25 @@ module ery_top
   assign degraded_remaining_a = health_busy ? degraded_hold_q : degraded_remaining_a_raw;
   assign decide_done          = decide_done_raw && !health_busy;
 
+  // Decision result of the live consumers. A STANDBY shows a new result only from its vote
+  // pass start, when the health copies hold the primary's load or the hub's own result.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      live_hold_q      <= '0;
+      live_probation_q <= '0;
+      live_persist_q   <= '0;
+      live_remaining_q <= '0;
+    end else if (!pair_standby || vote_start) begin
+      live_hold_q      <= health_a;
+      live_probation_q <= probation_count_a;
+      live_persist_q   <= persist_count_a;
+      live_remaining_q <= degraded_remaining_a;
+    end
+  end
+
+  assign live_held   = pair_standby && !vote_start;
+  assign health_live = live_held ? live_hold_q : health_a;
+
   // A fault of the shared exchange control can restore both copies to the same wrong state,
   // which the comparator cannot see. On the clock after the closing exchange the restored
   // state of copy A must therefore equal the one held since the clock before the job.
@@ -903,10 +952,12 @@ module ery_top
       vote_in.word.group  = sweep_word.addr[GroupWidth-1:0];
       vote_in.word.demand = sweep_word.data;
       vote_in.word.last   = sweep_word.last;
-      vote_in.voting      = health_a.voting;
-      vote_in.mode        = health_a.mode;
+      vote_in.voting      = health_live.voting;
+      vote_in.mode        = health_live.mode;
       vote_in.group_1oo2  = cfg_group_1oo2[sweep_word.addr[GroupWidth-1:0]];
-      vote_in.group_trip  = group_trip[sweep_word.addr[GroupWidth-1:0]];
+      vote_in.group_trip  = pair_primary_valid ?
+          pair_primary_group_trip[sweep_word.addr[GroupWidth-1:0]] :
+          group_trip[sweep_word.addr[GroupWidth-1:0]];
       vote_in.peer_trip   = vote_peer_trip;
     end
   end
@@ -941,7 +992,7 @@ module ery_top
   assign peer_config = peer_cfg(core_cfg);
   assign vote_group  = sweep_word.addr[GroupWidth-1:0];
 
-  // mirror state and applied words, for the pairing control once it is instanced
+  // mirror state and applied words, for the decision telegram
   peer_mirror_t peer_mirror;
   logic [PeerCrossWords-1:0][WordWidth-1:0] peer_applied;
 
@@ -967,20 +1018,20 @@ module ery_top
     .local_valid_i            (vote_a_valid && !voter_busy),
     .local_i                  (vote_a),
     .tripped_i                (tripped),
-    .mode_i                   (health_a.mode),
+    .mode_i                   (health_live.mode),
     .win_req_i                (win_req[WIN_PEER]),
     .win_rsp_o                (win_rsp[WIN_PEER]),
     .trip_o                   (peer_trip),
     .event_valid_o            (peer_event_valid),
     .event_o                  (peer_event),
     .state_change_o           (peer_state_change),
-    .role_i                   (ROLE_ALONE),
-    .epoch_i                  ('0),
-    .mirror_load_i            (1'b0),
-    .mirror_i                 ('0),
+    .role_i                   (pair_role),
+    .epoch_i                  (pair_epoch),
+    .mirror_load_i            (pair_mirror_load),
+    .mirror_i                 (pair_mirror),
     .mirror_o                 (peer_mirror),
-    .applied_override_valid_i (1'b0),
-    .applied_override_i       ('1),
+    .applied_override_valid_i (pair_primary_valid),
+    .applied_override_i       (pair_primary_applied),
     .applied_o                (peer_applied)
   );
 
@@ -1013,8 +1064,8 @@ module ery_top
     .m_tdata_o           (pair_tx_tdata_o),
     .m_tlast_o           (pair_tx_tlast_o),
     .side_i              (pair_side),
-    .cfg_i               (PairCfgOff),
-    .period_i            (core_cfg.period),
+    .cfg_i               (pair_cfg),
+    .period_i            (pair_period),
     .cfg_boundary_i      (cfg_boundary),
     .us_tick_i           (us_tick),
     .tick_i              (tick),
@@ -1033,7 +1084,7 @@ module ery_top
     .health_i            (pair_health),
     .health_load_o       (pair_health_load),
     .health_load_result_o(pair_health_load_result),
-    .analog_trip_i       ('0),
+    .analog_trip_i       (analog_trip),
     .analog_group_trip_i (group_trip),
     .analog_load_o       (pair_analog_load),
     .analog_trip_o       (pair_analog_trip),
@@ -1041,26 +1092,26 @@ module ery_top
     .primary_group_trip_o(pair_primary_group_trip),
     .primary_applied_o   (pair_primary_applied),
     .primary_pulse_o     (pair_primary_pulse),
-    .peer_mirror_i       ('0),
-    .peer_applied_i      ('0),
+    .peer_mirror_i       (peer_mirror),
+    .peer_applied_i      (peer_applied),
     .peer_mirror_load_o  (pair_mirror_load),
     .peer_mirror_o       (pair_mirror),
-    .payload_crc_i       ('0),
+    .payload_crc_i       (out_payload_crc),
     .pulse_i             ('0),
-    .readback_good_i     (1'b0),
-    .readback_cycle_i    ('0),
-    .readback_checked_i  (1'b0),
-    .readback_fault_i    (1'b0),
+    .readback_good_i     (out_readback_good),
+    .readback_cycle_i    (out_readback_cycle),
+    .readback_checked_i  (out_readback_checked),
+    .readback_fault_i    (out_readback_fault),
     .tripped_i           (tripped),
     .trip_new_i          (trip_new),
     .trip_latched_i      (trip_latched),
-    .crc_active_i        (cfg_crc_ref),
-    .crc_pending_i       ('0),
-    .matched_i           ('0),
+    .crc_active_i        (pair_crc_active),
+    .crc_pending_i       (pair_crc_pending),
+    .matched_i           (pair_matched),
     .swap_allow_o        (pair_swap_allow),
     .swap_reject_o       (pair_swap_reject),
-    .skip_pulse_i        (1'b0),
-    .skip_loopback_i     (1'b0),
+    .skip_pulse_i        (pair_skip_pulse),
+    .skip_loopback_i     (pair_skip_loopback),
     .role_o              (pair_role),
     .epoch_o             (pair_epoch),
     .side_o              (pair_side_held),
@@ -1076,16 +1127,6 @@ module ery_top
     .event_o             (pair_event),
     .irq_o               (pair_irq)
   );
-
-  // pairing outputs that no unit takes yet
-  logic unused_pair;
-  assign unused_pair = ^{
-    pair_health_load, pair_health_load_result, pair_analog_load, pair_analog_trip,
-    pair_primary_valid, pair_primary_group_trip, pair_primary_applied, pair_primary_pulse,
-    pair_mirror_load, pair_mirror, pair_swap_allow, pair_swap_reject, pair_role, pair_epoch,
-    pair_side_held, pair_out_role, pair_standby, pair_leave_primary, pair_isolate_resync,
-    pair_event_valid, pair_event, pair_irq
-  };
 
   ery_dup_cmp u_dup_cmp (
     .clk_i                 (clk_i),
@@ -1115,13 +1156,6 @@ module ery_top
     .mismatch_o            (dup_mismatch)
   );
 
-  // pairing results of the output frames, for the pairing control
-  logic [31:0] out_payload_crc;
-  logic out_readback_good;
-  logic [31:0] out_readback_cycle;
-  logic out_readback_checked;
-  logic out_readback_fault;
-
   ery_out_ctrl u_out_ctrl (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
@@ -1133,11 +1167,11 @@ module ery_top
     .vote_b_i             (vote_b),
     .tripped_i            (tripped),
     .trip_new_i           (trip_new),
-    .out_role_i           (ROLE_ALONE),
-    .side_i               (1'b0),
-    .epoch_i              ('0),
-    .primary_valid_i      (1'b0),
-    .primary_pulse_i      ('0),
+    .out_role_i           (pair_out_role),
+    .side_i               (pair_side_held),
+    .epoch_i              (pair_epoch),
+    .primary_valid_i      (pair_primary_valid),
+    .primary_pulse_i      (pair_primary_pulse),
     .pulse_cmd_i          (pulse_cmd),
     .pulse_cmd_taken_o    (pulse_cmd_taken),
     .job_pulse_arm_i      (job_pulse_arm),
@@ -1174,9 +1208,9 @@ module ery_top
   // trip causes
   always_comb begin
     trip_cause                  = '0;
-    trip_cause[TC_NO_VOTER]     = health_a.trip_no_voter;
-    trip_cause[TC_DEGRADED]     = health_a.trip_degraded;
-    trip_cause[TC_HASH_SPLIT]   = health_a.trip_hash_split;
+    trip_cause[TC_NO_VOTER]     = health_live.trip_no_voter;
+    trip_cause[TC_DEGRADED]     = health_live.trip_degraded;
+    trip_cause[TC_HASH_SPLIT]   = health_live.trip_hash_split;
     trip_cause[TC_DUP]          = dup_mismatch || selftest_port_fault || restore_fault_q;
     trip_cause[TC_ECC]          = sweep_ecc_trip || xcheck_uncorr || analog_uncorr ||
                                   agreed_uncorr || atab_uncorr || regfile_uncorr ||
@@ -1221,10 +1255,10 @@ module ery_top
     status                     = '0;
     status.cycle               = cycle;
     status.eval_cycle          = eval_cycle;
-    status.health              = health_a;
-    status.probation_count     = probation_count_a;
-    status.persist_count       = persist_count_a;
-    status.degraded_remaining  = degraded_remaining_a;
+    status.health              = health_live;
+    status.probation_count     = live_held ? live_probation_q : probation_count_a;
+    status.persist_count       = live_held ? live_persist_q : persist_count_a;
+    status.degraded_remaining  = live_held ? live_remaining_q : degraded_remaining_a;
     status.tripped             = tripped;
     status.maintenance         = maintenance;
     status.trip_latched        = trip_latched;
@@ -1284,22 +1318,19 @@ module ery_top
     .win_req_o        (win_req),
     .win_rsp_i        (win_rsp),
     .unit_irq_i       (unit_irq),
-    .pair_irq_i       (1'b0),
-    .standby_i        (1'b0),
+    .pair_irq_i       (pair_irq),
+    .standby_i        (pair_standby),
     .status_i         (status),
     .cfg_boundary_i   (cfg_boundary),
     .idle_i           (idle),
     .core_cfg_o       (core_cfg),
-    // pairing outputs stay open until the pairing control is instanced
-    /* verilator lint_off PINCONNECTEMPTY */
-    .pair_cfg_o       (),
-    .period_o         (),
-    .crc_active_o     (),
-    .crc_pending_o    (),
-    .matched_o        (),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .swap_allow_i     ('0),
-    .swap_reject_i    ('0),
+    .pair_cfg_o       (pair_cfg),
+    .period_o         (pair_period),
+    .crc_active_o     (pair_crc_active),
+    .crc_pending_o    (pair_crc_pending),
+    .matched_o        (pair_matched),
+    .swap_allow_i     (pair_swap_allow),
+    .swap_reject_i    (pair_swap_reject),
     .atab_re_i        (atab_re),
     .atab_addr_i      (atab_addr),
     .atab_rdata_o     (atab_rdata),
@@ -1351,13 +1382,13 @@ module ery_top
     .cycle_i       (cycle),
     .eval_cycle_i  (eval_cycle),
     .timeout_i     (core_cfg.resync_timeout),
-    .standby_i     (1'b0),
-    .leave_primary_i(1'b0),
+    .standby_i     (pair_standby),
+    .leave_primary_i(pair_leave_primary),
     .decide_i      (decide),
     .decide_done_i (decide_done),
     .health_i      (health_a),
     .cmp_i         (cmp),
-    .isolate_i     (sw_cmd.isolate),
+    .isolate_i     (decide_cmd.isolate),
     .result_o      (resync_result),
     .sweep_valid_i (sweep_valid),
     .sweep_word_i  (sweep_word),
@@ -1391,10 +1422,6 @@ module ery_top
     .mt_gnt_o      (resync_mt_gnt)
   );
 
-  // no consumer before the pairing control
-  logic unused_skip_pulse;
-  logic unused_skip_loopback;
-
   ery_diag_sched u_diag_sched (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -1402,10 +1429,10 @@ module ery_top
     .idle_i             (idle),
     .idle_left_i        (idle_left),
     .jobs_commit_i      (jobs_commit),
-    .standby_i          (1'b0),
-    .out_role_i         (ROLE_ALONE),
-    .skip_pulse_o       (unused_skip_pulse),
-    .skip_loopback_o    (unused_skip_loopback),
+    .standby_i          (pair_standby),
+    .out_role_i         (pair_out_role),
+    .skip_pulse_o       (pair_skip_pulse),
+    .skip_loopback_o    (pair_skip_loopback),
     .jtab_re_o          (jtab_re),
     .jtab_addr_o        (jtab_addr),
     .jtab_rvalid_i      (jtab_rvalid),
@@ -1589,8 +1616,8 @@ module ery_top
     soe_event[ES_PORT]   = port_event;
     soe_valid[ES_PEER]   = peer_event_valid;
     soe_event[ES_PEER]   = peer_event;
-    soe_valid[ES_PAIR]   = 1'b0;
-    soe_event[ES_PAIR]   = '0;
+    soe_valid[ES_PAIR]   = pair_event_valid;
+    soe_event[ES_PAIR]   = pair_event;
   end
 
   ery_soe u_soe (
@@ -1601,7 +1628,7 @@ module ery_top
     .usec_i            (usec),
     .sec_i             (sec),
     .posttrip_records_i(core_cfg.posttrip_records),
-    .no_voter_i        (health_a.trip_no_voter),
+    .no_voter_i        (health_live.trip_no_voter),
     .win_req_i         (win_req[WIN_SOE]),
     .win_rsp_o         (win_rsp[WIN_SOE]),
     .irq_frozen_o      (soe_irq_frozen),
@@ -1643,8 +1670,7 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    sec_tick, unused_pair, peer_mirror, peer_applied, out_payload_crc, out_readback_good,
-    out_readback_cycle, out_readback_checked, out_readback_fault
+    sec_tick
   };
 
   // every RAM is clear before the first tick
