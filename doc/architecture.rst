@@ -707,10 +707,22 @@ at the match point.
    * - voter input (``ery_top``)
      - ``vote_in_t.group_trip`` takes ``primary_group_trip_o`` while
        ``primary_valid_o`` is high
+   * - decision input (``ery_top``)
+     - while ``isolate_resync_o`` is high, the software command of a
+       decision also isolates every channel that copy A shows in
+       RESYNC, and the resync engine takes the same isolate mask
    * - decision result for the live consumers (``ery_top``)
      - on a STANDBY it is loaded when the vote pass starts, from the
        load at a match point or from the hub's own result when it
-       votes alone, and not at the decision
+       votes alone, and not at the decision. The top holds copy A's
+       result in a register that follows it while ``standby_o`` is low
+       and takes it only on the vote pass start while ``standby_o`` is
+       high, and shows copy A directly on that clock. The live
+       consumers are the voter input, the channel transmitters, the
+       mode of the peer link, the three trip causes of the decision,
+       the status registers and the no-voter input of the event
+       recorder. The compare and agreed passes, the resync engine, the
+       self-test comparison and ``health_i`` take copy A as it is
    * - ``ery_peer_link``
      - takes ``role_i``, ``epoch_i``, the mirror load and the applied
        word override, and gives ``mirror_o`` and ``applied_o``. While
@@ -807,9 +819,11 @@ at the match point.
 With ``PAIR_CTRL`` bit 0 clear, ``ery_pair_ctrl`` drives
 ``vote_wait_o``, ``tick_adjust_valid_o``, ``cycle_load_valid_o``,
 ``health_load_o``, ``analog_load_o``, ``primary_valid_o``,
-``standby_o`` and both trip outputs low, all header fields 0 and
-``swap_allow_o`` equal to ``matched_i``, so every other unit works as
-without pairing.
+``standby_o``, ``leave_primary_o``, ``isolate_resync_o`` and both trip
+outputs low, all header fields 0 (``out_role_o`` included) and
+``swap_allow_o`` equal to ``matched_i``. Every other unit therefore
+works as without pairing, and the live consumers see copy A on every
+clock.
 
 RAMs
 ----
