@@ -560,7 +560,8 @@ module ery_tb_chan_bfm
   function automatic void take_sync();
     int unsigned cycle;
     int unsigned slot;
-    if (rx_words[2] != SyncPayloadWords || rx_size != SyncFrameWords) begin
+    // role and side in bits 26:24 come from the pairing control
+    if ((rx_words[2] & ~32'h0700_0000) != SyncPayloadWords || rx_size != SyncFrameWords) begin
       tb_fail($sformatf("chan %0d: sync length field %0d, %0d words", Chan, rx_words[2], rx_size));
       return;
     end

@@ -58,7 +58,7 @@ module ery_tb_om_bfm
     for (int i = 0; i < current_size - 1; i++) crc = crc32c_next(crc, current[i]);
     if (~crc != current[current_size-1]) return 1'b0;
     if (current[0][31:24] != FT_OUTPUT || current[0][23:16] != 0) return 1'b0;
-    if (current[2] != OutPayloadWords) return 1'b0;
+    if ((current[2] & ~32'h0700_0000) != OutPayloadWords) return 1'b0;
     return 1'b1;
   endfunction
 
