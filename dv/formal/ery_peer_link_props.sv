@@ -23,7 +23,11 @@ module ery_peer_link_props
     input logic [PeerCrossWords-1:0][31:0]     held_q,
     input logic [PeerCrossWords-1:0]           effect_q,
     input logic [PeerCrossWords-1:0][GroupWidth-1:0] target_q,
-    input logic [PeerCrossWords-1:0][31:0]     applied_q
+    input logic [PeerCrossWords-1:0][31:0]     applied_q,
+    input logic                                mirror_load,
+    input peer_mirror_t                        mirror,
+    input logic                                override_valid,
+    input logic [PeerCrossWords-1:0][31:0]     override
 );
 
   // cross-trip words of the telegram on the stream, from the beats
@@ -50,9 +54,16 @@ module ery_peer_link_props
     end
   end
 
-  // zero bits of valid telegrams taken since the latest vote start
+  // Zero bits of valid telegrams taken since the latest sampling vote start. A load replaces the
+  // held words, so its zero bits are pending in place of all taken before or with it. A vote
+  // start with the override neither samples nor restarts them.
   logic [PeerCrossWords-1:0][31:0] pending_q;
   logic [PeerCrossWords-1:0][31:0] zero_new;
+  logic                            load;
+  logic                            sample;
+
+  assign load   = mirror_load && state_q != PEER_DISABLED && !disable_event && !startup_entry;
+  assign sample = vote_start_i && !override_valid;
 
   for (genvar k = 0; k < PeerCrossWords; k++) begin : g_zero
     assign zero_new[k] = (last_q && take_held) ? ~word_q[k] : '0;
@@ -63,15 +74,21 @@ module ery_peer_link_props
       pending_q <= '0;
     end else if (startup_entry || disable_event) begin
       pending_q <= '0;
+    end else if (load) begin
+      for (int k = 0; k < PeerCrossWords; k++) begin
+        pending_q[k] <= ~mirror.held[k];
+      end
     end else begin
       for (int k = 0; k < PeerCrossWords; k++) begin
-        pending_q[k] <= (vote_start_i ? '0 : pending_q[k]) | zero_new[k];
+        pending_q[k] <= (sample ? '0 : pending_q[k]) | zero_new[k];
       end
     end
   end
 
-  // the map and the state sampled at the latest vote start
+  // the map, the state and the override taken at the latest vote start
   logic                                      sampled_q;
+  logic                                      override_q;
+  logic [PeerCrossWords-1:0][31:0]           override_word_q;
   logic                                      ok_q;
   logic                                      disabled_q;
   logic [PeerCrossWords-1:0]                 enable_q;
@@ -82,6 +99,8 @@ module ery_peer_link_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sampled_q  <= 1'b0;
+      override_q <= 1'b0;
+      override_word_q <= '0;
       ok_q       <= 1'b0;
       disabled_q <= 1'b1;
       enable_q   <= '0;
@@ -90,6 +109,8 @@ module ery_peer_link_props
       zero_q     <= '0;
     end else if (vote_start_i) begin
       sampled_q  <= 1'b1;
+      override_q <= override_valid;
+      override_word_q <= override;
       ok_q       <= state_q == PEER_OK;
       disabled_q <= state_q == PEER_DISABLED;
       zero_q     <= pending_q;
@@ -101,20 +122,30 @@ module ery_peer_link_props
     end
   end
 
-  // a zero taken two or more clocks before an OK vote start de-energizes its output
+  // A zero taken two or more clocks before an OK vote start de-energizes its output. A pass
+  // started with the override applies the override words in every state.
   logic [PeerCrossWords-1:0] zero_reached;
   logic [31:0]               action_word;
+  logic [31:0]               override_trip;
   logic                      action_taken;
 
   always_comb begin
-    action_word = '0;
+    action_word   = '0;
+    override_trip = '0;
     for (int k = 0; k < PeerCrossWords; k++) begin
-      zero_reached[k] = !(sampled_q && ok_q && enable_q[k] && group_q[k] == vote_group_i) ||
-          (vote_peer_trip_o & zero_q[k]) == zero_q[k];
+      zero_reached[k] = !(sampled_q && !override_q && ok_q && enable_q[k] &&
+          group_q[k] == vote_group_i) || (vote_peer_trip_o & zero_q[k]) == zero_q[k];
       if (enable_q[k] && action_q[k] && group_q[k] == vote_group_i) action_word = '1;
+      if (!disabled_q && enable_q[k] && group_q[k] == vote_group_i) begin
+        override_trip = override_trip | ~override_word_q[k];
+      end
     end
-    action_taken = !sampled_q || ok_q ||
-        vote_peer_trip_o == (disabled_q ? '0 : action_word);
+    if (override_q) begin
+      action_taken = vote_peer_trip_o == override_trip;
+    end else begin
+      action_taken = !sampled_q || ok_q ||
+          vote_peer_trip_o == (disabled_q ? '0 : action_word);
+    end
   end
 
   // Helper invariants, proved with the rest, that make the two properties inductive: the
@@ -140,10 +171,13 @@ module ery_peer_link_props
       if (sampled_q) begin
         sample_kept = sample_kept && effect_q[k] == (!disabled_q && enable_q[k]) &&
             target_q[k] == group_q[k];
-        if (effect_q[k] && !ok_q) begin
+        if (override_q) begin
+          sample_kept = sample_kept && applied_q[k] == override_word_q[k];
+        end
+        if (effect_q[k] && !ok_q && !override_q) begin
           sample_kept = sample_kept && applied_q[k] == (action_q[k] ? '0 : '1);
         end
-        if (effect_q[k] && ok_q) begin
+        if (effect_q[k] && ok_q && !override_q) begin
           sample_kept = sample_kept && (applied_q[k] & zero_q[k]) == '0;
         end
       end
@@ -169,9 +203,9 @@ module ery_peer_link_props
       WordsKept : assert (words_kept);
       ZerosHeld : assert (zeros_held);
       SampleKept : assert (sample_kept);
-      ZeroApplied : cover (sampled_q && ok_q && enable_q[0] && group_q[0] == vote_group_i &&
+      ZeroApplied : cover (sampled_q && !override_q && ok_q && enable_q[0] && group_q[0] == vote_group_i &&
                            zero_q[0] != '0 && vote_peer_trip_o != '0);
-      ActionApplied : cover (sampled_q && !ok_q && !disabled_q && enable_q[0] && action_q[0] &&
+      ActionApplied : cover (sampled_q && !override_q && !ok_q && !disabled_q && enable_q[0] && action_q[0] &&
                              group_q[0] == vote_group_i);
     end
 `endif
@@ -216,7 +250,11 @@ bind ery_peer_link ery_peer_link_props u_peer_link_props (
     .held_q          (held_q),
     .effect_q        (effect_q),
     .target_q        (target_q),
-    .applied_q       (applied_q)
+    .applied_q       (applied_q),
+    .mirror_load     (mirror_load_i),
+    .mirror          (mirror_i),
+    .override_valid  (applied_override_valid_i),
+    .override        (applied_override_i)
 );
 
 // Numbers of the telegrams sent and the mark of the round-trip watchdog, followed from the
@@ -241,8 +279,16 @@ module ery_peer_seq_props
     input logic                 echo_restart,
     input logic                 mark_valid_q,
     input logic [31:0]          mark_seq_q,
-    input logic [31:0]          tx_seq_q
+    input logic [31:0]          tx_seq_q,
+    input logic                 mirror_load,
+    input peer_mirror_t         mirror
 );
+
+  // a mirror load that the link state takes
+  logic load;
+  logic load_q;
+
+  assign load = mirror_load && state_q != PEER_DISABLED && !disable_event && !startup_entry;
 
   // starts and beats on the stream
   logic        enabled_q;
@@ -270,28 +316,39 @@ module ery_peer_seq_props
       sending_q <= m_tvalid_o && !(m_tready_i && m_tlast_o);
       if (m_tvalid_o && m_tready_i) beat_q <= m_tlast_o ? 3'd0 : beat_q + 3'd1;
       if (start) number_q <= next_q;
-      next_q <= enable_event ? 32'd0 : next_q + 32'(start);
+      if (enable_event) next_q <= 32'd0;
+      else if (load) next_q <= mirror.next_seq;
+      else next_q <= next_q + 32'(start);
     end
   end
 
-  // the number of the telegram before, while no enable came between
+  // The number of the telegram before, while no enable came between. A load from its start on
+  // sets the number of the next one, so it leaves no telegram before.
   logic        previous_valid_q;
   logic [31:0] previous_q;
+  logic        loaded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       previous_valid_q <= 1'b0;
       previous_q       <= '0;
-    end else if (enable_event) begin
-      previous_valid_q <= 1'b0;
-    end else if (m_tvalid_o && m_tready_i && beat_q == 3'd1) begin
-      previous_valid_q <= 1'b1;
-      previous_q       <= m_tdata_o;
+      loaded_q         <= 1'b0;
+    end else begin
+      if (load) loaded_q <= 1'b1;
+      else if (start) loaded_q <= 1'b0;
+
+      if (enable_event || load) begin
+        previous_valid_q <= 1'b0;
+      end else if (m_tvalid_o && m_tready_i && beat_q == 3'd1) begin
+        previous_valid_q <= !loaded_q;
+        previous_q       <= m_tdata_o;
+      end
     end
   end
 
   // The first telegram that starts after a restart is the mark. One that starts on the restart
-  // clock itself is not, and the mark counts from its own start clock.
+  // clock itself is not, and the mark counts from its own start clock. A load replaces the mark
+  // and its flag, so the telegram that starts on the clock after it is not the mark either.
   logic        restart;
   logic        mark_valid_own_q;
   logic [31:0] mark_own_q;
@@ -299,7 +356,7 @@ module ery_peer_seq_props
   logic [31:0] mark;
   logic        echo_reached;
 
-  assign mark_valid   = mark_valid_own_q || start;
+  assign mark_valid   = mark_valid_own_q || (start && !load_q);
   assign mark         = mark_valid_own_q ? mark_own_q : next_q;
   assign echo_reached = take_valid && mark_valid && rx_echo - mark < 32'h8000_0000;
   assign restart      = startup_entry || expiry || echo_reached;
@@ -308,11 +365,20 @@ module ery_peer_seq_props
     if (!rst_ni) begin
       mark_valid_own_q <= 1'b0;
       mark_own_q       <= '0;
-    end else if (disable_event || (state_q == PEER_DISABLED && !startup_entry) || restart) begin
-      mark_valid_own_q <= 1'b0;
-    end else if (start && !mark_valid_own_q) begin
-      mark_valid_own_q <= 1'b1;
-      mark_own_q       <= next_q;
+      load_q           <= 1'b0;
+    end else begin
+      load_q <= load;
+      if (disable_event || (state_q == PEER_DISABLED && !startup_entry)) begin
+        mark_valid_own_q <= 1'b0;
+      end else if (load) begin
+        mark_valid_own_q <= mirror.marked;
+        mark_own_q       <= mirror.mark_seq;
+      end else if (restart) begin
+        mark_valid_own_q <= 1'b0;
+      end else if (start && !mark_valid_own_q && !load_q) begin
+        mark_valid_own_q <= 1'b1;
+        mark_own_q       <= next_q;
+      end
     end
   end
 
@@ -385,5 +451,7 @@ bind ery_peer_link ery_peer_seq_props u_peer_seq_props (
     .echo_restart (u_state.echo_restart),
     .mark_valid_q (mark_valid),
     .mark_seq_q   (mark_seq),
-    .tx_seq_q     (tx_seq)
+    .tx_seq_q     (tx_seq),
+    .mirror_load  (mirror_load_i),
+    .mirror       (mirror_i)
 );
