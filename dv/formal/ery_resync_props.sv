@@ -5,6 +5,8 @@ module ery_resync_props
     input logic                      rst_ni,
     input logic                      decide_i,
     input logic                      decide_done_i,
+    input logic                      leave_primary_i,
+    input resync_result_t            result_o,
     input health_out_t               health_i,
     input logic        [NumChan-1:0] cmd_valid_o,
     input logic        [NumChan-1:0] cmd_ready_i,
@@ -30,6 +32,14 @@ module ery_resync_props
   logic [        7:0]       credits_q;
   logic [        7:0]       forwarded_q;
   logic                     open_q;
+  logic                     decided_q;
+  logic                     window;
+  logic [NumChan-1:0]       ghost;
+  logic [NumChan-1:0]       flight_q;
+  logic                     left_q;
+  logic                     live_q;
+  logic [ChanIdWidth-1:0]   chan_q;
+  logic                     taken;
   logic                     credits_ok;
   logic                     order_ok;
 
@@ -58,6 +68,17 @@ module ery_resync_props
     end
   end
 
+  // Leaving PRIMARY ends a transfer at once, unless a decision took its result, after which it
+  // runs on to its marker. The queue is cleared and refills only at the next decision, so an
+  // FT_START or chunk that the command ports still offer before then belongs to the ended
+  // transfer. It goes out whole but neither opens nor continues a transfer.
+  assign window = (leave_primary_i && !decided_q) || left_q;
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_ghost
+    assign ghost[c] = flight_q[c] || (window && cmd_valid_o[c] &&
+        cmd_hdr_o[c].ftype inside {FT_START, FT_STATE_FWD});
+  end
+
   always_comb begin
     request = 1'b0;
     credit  = 1'b0;
@@ -65,7 +86,7 @@ module ery_resync_props
     opening = 1'b0;
     closing = 1'b0;
     for (int c = 0; c < NumChan; c++) begin
-      if (frame_end[c]) begin
+      if (frame_end[c] && !ghost[c]) begin
         request = request || cmd_hdr_o[c].ftype == FT_SNAP_REQ;
         credit  = credit || cmd_hdr_o[c].ftype == FT_CREDIT;
         forward = forward || cmd_hdr_o[c].ftype == FT_STATE_FWD;
@@ -76,12 +97,24 @@ module ery_resync_props
   end
 
   // credits granted and chunks forwarded since the snapshot request
+  assign taken = decide_done_i && live_q && health_i.state[chan_q] != CH_RESYNC &&
+      !leave_primary_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q   <= '0;
       forwarded_q <= '0;
       open_q      <= 1'b0;
+      decided_q   <= 1'b0;
+      live_q      <= 1'b0;
+      chan_q      <= '0;
+      flight_q    <= '0;
+      left_q      <= 1'b0;
     end else begin
+      if (leave_primary_i && !decided_q) left_q <= 1'b1;
+      else if (decide_done_i) left_q <= 1'b0;
+      flight_q <= ghost & ~frame_end;
+
       if (request) begin
         credits_q   <= '0;
         forwarded_q <= '0;
@@ -89,17 +122,33 @@ module ery_resync_props
         credits_q   <= credits_q + 8'(credit);
         forwarded_q <= forwarded_q + 8'(forward);
       end
-      if (opening) begin
+
+      if (leave_primary_i && !decided_q) begin
+        open_q <= 1'b0;
+      end else if (opening) begin
         open_q <= 1'b1;
       end else if (closing) begin
         open_q <= 1'b0;
+      end
+
+      // the result that each decision takes
+      if (leave_primary_i && !decided_q) begin
+        live_q <= 1'b0;
+      end else if (decide_i) begin
+        live_q <= result_o.running;
+        chan_q <= result_o.chan;
+      end
+      if (closing || (leave_primary_i && !decided_q)) begin
+        decided_q <= 1'b0;
+      end else if (taken) begin
+        decided_q <= 1'b1;
       end
     end
   end
 
   assign credits_ok = forwarded_q <= credits_q && credits_q - forwarded_q <= 8'(NumSlots);
 
-  // on the rejoining link FT_START opens, chunks follow, and one marker closes
+  // on the rejoining link FT_START opens, chunks follow, and one marker or a leave closes
   assign order_ok   = !(opening && open_q) && !((closing || forward) && !open_q);
 
 `ifdef FORMAL
@@ -166,6 +215,8 @@ bind ery_resync ery_resync_props u_resync_props (
     .rst_ni       (rst_ni),
     .decide_i     (decide_i),
     .decide_done_i(decide_done_i),
+    .leave_primary_i(leave_primary_i),
+    .result_o     (result_o),
     .health_i     (health_i),
     .cmd_valid_o  (cmd_valid_o),
     .cmd_ready_i  (cmd_ready_i),
