@@ -46,6 +46,9 @@ run_order = $(1) | awk 'FILENAME == "$(RUN_TIMES)" { if ($$1 !~ /^\#/) time[$$2 
 TOP_TESTS := $(shell $(call run_order,$(call first_runs,$(TEST_LISTS))))
 REGRESS_TESTS := $(shell $(call run_order,$(call all_runs,$(TEST_LISTS) $(wildcard $(LONG_LIST)))))
 LONG_TESTS := $(shell test -f $(LONG_LIST) && $(call run_order,$(call all_runs,$(LONG_LIST))))
+# the paired top-level bench, regression only
+PAIR_LIST := dv/pair/tests.list
+PAIR_TESTS := $(shell $(call all_runs,$(PAIR_LIST)) | tr ' ' ':')
 
 .PHONY: all lint test regress coverage-ci test-one test-long test-icarus test-icarus-top tally run-times coverage elab model mutants \
   mutants-ci mutants-prove clean
@@ -79,7 +82,7 @@ COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user d
 UNIT_OPT_FAST ?= -O0
 TOP_OPT_FAST ?= -O1
 SIM_BUILD_verilator = verilator --binary --assert --timing -j $(4) --output-groups 0 $(COVERAGE_FLAGS) \
-  -MAKEFLAGS "OPT_GLOBAL=-O3 OPT_FAST=$(if $(filter %/sim/top/verilator,$(3)),$(TOP_OPT_FAST),$(UNIT_OPT_FAST))" \
+  -MAKEFLAGS "OPT_GLOBAL=-O3 OPT_FAST=$(if $(filter %/sim/top/verilator %/sim/pair/verilator,$(3)),$(TOP_OPT_FAST),$(UNIT_OPT_FAST))" \
   --x-assign unique --x-initial unique -f $(1) --top-module $(2) -Mdir $(3) -o sim
 # Verilator draws a fresh start state for seed 0, so its seed is the test seed plus one.
 SIM_RUN_verilator = $(3)/sim +test=$(4) +seed=$(5) +verilator+seed+$$(($(5) + 1)) +verilator+rand+reset+2 \
@@ -108,9 +111,10 @@ flatten = awk 'function flat(list, line, word) { \
 $(BUILD)/sim/%/$(SIM)/built: $(SOURCES)
 	@mkdir -p $(@D)
 	@if [ "$*" = top ]; then list=dv/top/tb.f; top=tb_top; \
+	  elif [ "$*" = pair ]; then list=dv/pair/tb.f; top=tb_pair; \
 	  else list=dv/unit/$*/tb.f; top=tb_$*; fi; \
 	start=$$(date +%s); \
-	if $(call SIM_BUILD_$(SIM),$$list,$$top,$(@D),$(if $(filter top,$*),$(TOP_JOBS),$(JOBS))) > $(@D)/build.log 2>&1; then \
+	if $(call SIM_BUILD_$(SIM),$$list,$$top,$(@D),$(if $(filter top pair,$*),$(TOP_JOBS),$(JOBS))) > $(@D)/build.log 2>&1; then \
 	  echo $$(($$(date +%s) - start)) > $@; \
 	else echo "build of $* failed, see $(@D)/build.log"; rm -f $@; fi
 
@@ -118,6 +122,7 @@ $(BUILD)/sim/%/$(SIM)/built: $(SOURCES)
 define run_test
 	@mkdir -p $(RESULT_DIR)
 	@if [ "$(1)" = top ]; then list=dv/top/tb.f; top=tb_top; \
+	  elif [ "$(1)" = pair ]; then list=dv/pair/tb.f; top=tb_pair; \
 	  else list=dv/unit/$(1)/tb.f; top=tb_$(1); fi; \
 	dir=$(BUILD)/sim/$(1)/$(SIM); log=$$dir/$(2).$(3).log; \
 	reason=$$(awk -v t=$(2) '$$1 == t { $$1 = ""; sub(/^ /, ""); print }' dv/known_issues.txt 2>/dev/null); \
@@ -140,12 +145,15 @@ run_timeout = $(if $(filter $(1),$(LONG_TESTS)),$(LONG_TIMEOUT),$(TEST_TIMEOUT))
 run/top/%: $(BUILD)/sim/top/$(SIM)/built
 	$(call run_test,top,$(word 1,$(subst :, ,$*)),$(word 2,$(subst :, ,$*)),$(call run_timeout,$*))
 
-# a suite of runs into the results folder $(1): the top-level runs $(2) and the unit benches $(3)
-# go in two makes that share the job slots, because one make would start every build before the
-# first run
+run/pair/%: $(BUILD)/sim/pair/$(SIM)/built
+	$(call run_test,pair,$(word 1,$(subst :, ,$*)),$(word 2,$(subst :, ,$*)),$(TEST_TIMEOUT))
+
+# a suite of runs into the results folder $(1): the top-level runs $(2), with the further runs
+# $(4), and the unit benches $(3) go in two makes that share the job slots, because one make would
+# start every build before the first run
 define suite
 	@rm -rf $(1)
-	@$(MAKE) --no-print-directory -k RESULT_DIR=$(1) $(addprefix run/top/,$(2)) & \
+	@$(MAKE) --no-print-directory -k RESULT_DIR=$(1) $(addprefix run/top/,$(2)) $(4) & \
 	  $(MAKE) --no-print-directory -k RESULT_DIR=$(1) $(addprefix run/unit/,$(3)) & wait
 	@$(MAKE) --no-print-directory RESULT_DIR=$(1) tally
 endef
@@ -163,7 +171,7 @@ test:
 
 # every unit bench and every seed of every list, the long campaign included, outside CI
 regress:
-	$(call suite,$(REGRESS_DIR),$(REGRESS_TESTS),$(UNIT_BENCHES))
+	$(call suite,$(REGRESS_DIR),$(REGRESS_TESTS),$(UNIT_BENCHES),$(addprefix run/pair/,$(PAIR_TESTS)))
 
 # line, branch and cover-point coverage of the runs of the last make regress against the
 # targets, or of the last make test against the CI set's own thresholds, where the cover points
@@ -204,7 +212,8 @@ test-one:
 	@rm -f $(RESULT_DIR)/$(T).*
 	@if [ -f dv/unit/$(T)/tb.f ]; then $(MAKE) --no-print-directory run/unit/$(T); \
 	else runs=$$(awk -v t=$(T) -v s="$(if $(filter command line,$(origin SEED)),$(SEED))" \
-	  '$$1 == t && (s == "" || $$2 == s) { printf "run/top/%s:%s ", $$1, $$2 }' $(TEST_LISTS) $(LONG_LIST) 2>/dev/null); \
+	  '$$1 == t && (s == "" || $$2 == s) { printf "run/%s/%s:%s ", FILENAME == "$(PAIR_LIST)" ? "pair" : "top", $$1, $$2 }' \
+	  $(TEST_LISTS) $(LONG_LIST) $(PAIR_LIST) 2>/dev/null); \
 	  [ -n "$$runs" ] || { echo "no test named $(T)"; exit 2; }; \
 	  $(MAKE) --no-print-directory $$runs; fi
 	@! grep -L '^PASS' $(RESULT_DIR)/$(T).* | grep -q .
