@@ -618,13 +618,19 @@ and ``since_tick_i`` as 0 on it. The unit answers on these clocks:
   high on the match point, with their values. ``primary_valid_o`` is
   high from the clock after the match point up to and including the
   configuration boundary.
-* ``tick_adjust_valid_o`` rises two clocks after the outcome of the
-  correcting decision telegram and stays high with ``tick_adjust_o``
-  up to and including the next tick clock, or past it with the carried
-  remainder when that tick came late. ``cycle_load_valid_o`` and
-  ``cycle_load_o`` hold up to and including the next tick clock. The sequencer places that tick
+* ``tick_adjust_valid_o`` is high for one clock, two clocks after the
+  outcome of the correcting decision telegram. When the next tick comes
+  later than ``PERIOD`` + c clocks after the latest one, it is high for
+  one more clock on the clock after that tick, with the remainder, which
+  corrects the interval that this tick started. The remainder is limited
+  to -``PAIR_SLEW`` like c. The sequencer adds up the pulses of an
+  interval, so ``tick_adjust_o`` gives c less what the interval has
+  already received, and is limited to +/-65,535, which only a
+  ``PAIR_SLEW`` above 32,767 can reach. The sequencer places the tick
   ``PERIOD`` + c clocks after the latest one, or on the second clock
-  after ``tick_adjust_valid_o`` rises if that is later.
+  after the pulse if that is later. ``cycle_load_valid_o`` is high for
+  one clock with ``cycle_load_o``, together with the first pulse, and
+  the sequencer keeps the number for its next tick.
 * A decision telegram is built on the vote pass start, from the inputs
   of that clock. ``peer_mirror_i`` and ``peer_applied_i`` must then
   already show the state after this vote pass has sampled and restarted
@@ -681,11 +687,23 @@ at the match point.
        ``health_in_t``, so the table's patterns keep their meaning with
        them zero
    * - ``ery_sweep``
-     - the read set of the vote pass is the voting set less the
-       channels whose frame failed in this cycle
+     - unchanged. The read set of the vote pass is the voting set less
+       the channels whose frame failed in this cycle, which the top
+       already forms as ``health_a.voting & frame_ok`` and the sweep
+       takes at the start of the pass. Without pairing a failed frame
+       isolates a voting channel at the decision, so the read set is the
+       whole voting set. On a STANDBY the vote pass starts after the
+       load, so the set is the loaded voting set less the channels whose
+       frame failed at the standby, and these read as zero.
    * - ``ery_analog_sel``
-     - gives its trip states and group trip word, and loads trip states
-       on ``trip_load_i``
+     - gives its trip states on ``trip_o`` and its group trip word on
+       ``group_trip_o``. ``trip_o`` changes only during an agreed pass
+       and on a load, and ``group_trip_o`` only at the end of an agreed
+       pass, so both show the results of the latest agreed pass until
+       the next one. On ``trip_load_i`` the trip states take
+       ``trip_load_state_i`` on the next clock, and the next agreed pass
+       starts from them. A load does not change the group trip word and
+       must not fall inside an agreed pass.
    * - voter input (``ery_top``)
      - ``vote_in_t.group_trip`` takes ``primary_group_trip_o`` while
        ``primary_valid_o`` is high
@@ -695,37 +713,88 @@ at the match point.
        votes alone, and not at the decision
    * - ``ery_peer_link``
      - takes ``role_i``, ``epoch_i``, the mirror load and the applied
-       word override; gives ``peer_mirror_t`` and its applied words;
-       builds no telegram and masks ``trip_o`` while STANDBY
+       word override, and gives ``mirror_o`` and ``applied_o``. While
+       STANDBY it builds no telegram, discards a waiting one and holds
+       ``trip_o`` low. A load is dropped on the clocks on which the
+       link state unit drops it. A vote pass that starts with
+       ``applied_override_valid_i`` high applies the override and
+       neither samples nor restarts the held words. ``mirror_o`` gives
+       the held words as the clock leaves them, and ``applied_o`` the
+       applied words of the vote pass that starts on the clock, or else
+       of the latest one. Header bits 23:16 carry ``epoch_i`` bits 7:0.
+       ``ery_safety_state`` takes the received byte on ``rx_epoch_i``,
+       which reads 0 where the pair link leaves it open.
+       ``PEER_EPOCH`` bits 15:8 count the valid telegrams whose epoch
+       is higher than that of the valid telegram before, whether or
+       not the sequence was being relearned.
    * - ``ery_out_ctrl``
-     - puts ``out_role_o`` and the side into header word 2 and the epoch
-       into payload word 0, takes ``primary_pulse_o`` in place of its
-       own pulse test, gives the payload CRC; ``ery_out_readback`` keeps
-       with the last frame sent whole whether it was marked STANDBY, its
-       unchanged group mask and its pulsed group, and reports the
-       readback check
+     - takes ``out_role_i`` (``out_role_o``), ``side_i`` and ``epoch_i``
+       on the clock on which a frame's header is built and puts them into
+       header word 2 and payload word 0. While ``primary_valid_i`` is
+       high at the start of a per-cycle frame, ``primary_pulse_i``
+       (``primary_pulse_o``) is its pulse test, the software command
+       stays armed and an armed job is reported as not run.
+       ``payload_crc_o`` is taken when the end beat of a per-cycle frame
+       is generated, so a cut frame leaves it unchanged.
+       ``ery_out_readback`` keeps with the last frame sent whole whether
+       it was marked STANDBY, its unchanged group mask and its pulsed
+       group. A group counts as changed when a vote pass since the last
+       per-cycle frame sent whole stored a different word in it, and no
+       group counts as unchanged after a frame with the trip flag. On the
+       clock after the last beat of a good readback of a per-cycle frame,
+       ``readback_good_o`` pulses and ``readback_cycle_o`` takes its
+       cycle. ``readback_checked_o`` pulses with it when the pair check
+       applies, and ``readback_fault_o`` when the check fails. The pulse
+       results in the readback of a frame marked STANDBY are not taken.
    * - ``ery_chan_tx`` (4)
-     - role and side in header word 2 of every frame, epoch in SYNC
-       payload word 0
+     - takes ``role_i``, ``side_i`` and ``epoch_i`` on the clock on
+       which a frame's header is built, puts role and side into header
+       word 2 of every frame, command frames included, and the epoch into
+       SYNC payload word 0
    * - ``ery_resync``
-     - starts nothing while ``standby_o`` is high, and on
-       ``leave_primary_o`` returns to idle without a marker, with
-       result code 11, and clears its queue
+     - takes ``standby_o`` on ``standby_i`` and starts nothing while it
+       is high. On ``leave_primary_o``, taken on ``leave_primary_i``, a
+       transfer or a result waiting for its decision ends at once
+       without a marker, as result code 11, and the queue is cleared. A
+       marker owed for a result already taken at a decision is still
+       sent. Channels still in RESYNC enter the queue again at the next
+       decision, by channel number.
    * - ``ery_diag_sched``
-     - reports pulse and loopback jobs as not run while STANDBY, with a
-       pulse for each to ``PAIR_SKIPPED``, and pulse jobs while
-       ``out_role_o`` shows a settling claim as STANDBY
+     - takes ``standby_o`` and ``out_role_o`` on ``standby_i`` and
+       ``out_role_i``. A pulse job fetched while ``standby_i`` is high
+       or ``out_role_i`` is STANDBY, or a loopback job fetched while
+       ``standby_i`` is high, is reported as not run whatever its fit,
+       with a pulse on ``skip_pulse_o`` or
+       ``skip_loopback_o`` on the clock of the report, for
+       ``PAIR_SKIPPED``. Its age is not restarted, so it is due again at
+       the next sweep. A job reported as not run for want of idle time is
+       not fetched and gives no pulse.
    * - ``ery_safe_state``
-     - two more causes, ``TC_PAIR_PRIMARY`` (level) and ``TC_PAIR``
-       (event), ``NumTripCauses`` 12
+     - two more causes on ``cause_i``, ``TC_PAIR_PRIMARY`` (a level from
+       ``trip_primary_o``) and ``TC_PAIR`` (a one-clock event from
+       ``trip_pair_o``), with ``NumTripCauses`` 12. The unit treats them
+       as every other cause and is otherwise unchanged. As with
+       ``TC_PEER``, a confirm is refused while ``TC_PAIR_PRIMARY`` is
+       present, and the cause disarms only on the clock it is newly
+       latched.
    * - ``ery_regfile``
-     - core bank words 0x48 to 0x60 and ``pair_cfg_t``, the pairing
-       window (``WIN_PAIR``), swaps gated by ``swap_allow_o`` and
-       rejects by ``swap_reject_o`` while paired, ``CHAN_CMD``,
-       ``PULSE_CMD`` and ``PEER_CMD`` refused and pending channel
-       commands cleared while STANDBY, ``IRQ_STATUS`` bit 15
+     - holds core bank words 0x48 to 0x60 and covers them by the core
+       bank CRC and rules, gives ``pair_cfg_o`` (``pair_cfg_t``) and
+       ``period_o`` from the active bank, and ``crc_active_o``,
+       ``crc_pending_o`` and ``matched_o`` per bank. While the active
+       ``PAIR_CTRL`` bit 0 is set, a matched bank is swapped at the
+       boundary only with ``swap_allow_i`` and otherwise rejected with
+       ``swap_reject_i``. While ``standby_i`` is high, writes of
+       ``CHAN_CMD``, ``PULSE_CMD`` and ``PEER_CMD`` are refused and
+       pending channel commands and an armed ``PULSE_CMD`` are cleared.
+       ``pair_irq_i`` sets ``IRQ_STATUS`` bit 15. The pairing window is
+       ``WIN_PAIR``, and ``PAIR_CMD`` counts as an S register for the
+       refusal reason of the port.
    * - ``ery_soe``
-     - source ``ES_PAIR`` after ``ES_PEER``, record type ``EV_PAIR``
+     - source ``ES_PAIR`` after ``ES_PEER``, record type ``EV_PAIR``;
+       the intake FIFO has 16 banks of 8 entries, so that the nine
+       entries of one clock (eight sources and a marker) land in
+       different banks
    * - ``ery_selftest``
      - the health rows include the load strobe and the loaded state,
        so the load path of both copies is exercised and compared. A

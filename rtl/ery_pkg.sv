@@ -287,10 +287,11 @@ package ery_pkg;
     RS_MISMATCH     = 4'd7,
     RS_PAIR_LOST    = 4'd8,
     RS_ISOLATE      = 4'd9,
-    RS_BUFFER_ECC   = 4'd10
+    RS_BUFFER_ECC   = 4'd10,
+    RS_ROLE         = 4'd11
   } resync_code_e;
 
-  localparam int unsigned NumResyncAborts = 10;
+  localparam int unsigned NumResyncAborts = 11;
 
   // diagnostics results towards the proof-test tracker
   typedef enum logic [1:0] {
@@ -346,10 +347,11 @@ package ery_pkg;
     ES_RESYNC = 3,
     ES_DIAG   = 4,
     ES_PORT   = 5,
-    ES_PEER   = 6
+    ES_PEER   = 6,
+    ES_PAIR   = 7
   } event_source_e;
 
-  localparam int unsigned NumEventSources = 7;
+  localparam int unsigned NumEventSources = 8;
   localparam int unsigned SoeFifoDepth = 128;
 
   // register windows of the units, 64 words each from 0x400
@@ -593,6 +595,19 @@ package ery_pkg;
     32'd48_000,  // win_close
     32'd2_000,  // win_open
     32'd64_000  // period
+  };
+
+  // pairing words after the core words in the core bank, last word first
+  localparam int unsigned CorePairWords = 7;
+  localparam int unsigned CoreBankWords = CoreCfgWords + CorePairWords;
+  localparam logic [CorePairWords-1:0][31:0] CorePairReset = {
+    32'd1_024,  // decide limit
+    32'd256,  // lock
+    32'd64,  // slew
+    32'd0,  // latency
+    32'd0,  // id
+    32'd3_200,  // watchdog
+    32'h1010_0300  // control
   };
 
   // peer link fields of the core bank

@@ -109,7 +109,7 @@ module ery_resync_regs
       WindowIndexWidth'(2): reg_rdata = {committed_q, started_q};
       WindowIndexWidth'(3): reg_rdata = {aborts_q[3], aborts_q[2], aborts_q[1], aborts_q[0]};
       WindowIndexWidth'(4): reg_rdata = {aborts_q[7], aborts_q[6], aborts_q[5], aborts_q[4]};
-      WindowIndexWidth'(5): reg_rdata = {16'd0, aborts_q[9], aborts_q[8]};
+      WindowIndexWidth'(5): reg_rdata = {8'd0, aborts_q[10], aborts_q[9], aborts_q[8]};
       WindowIndexWidth'(6): reg_rdata = {sync_skipped_i[1], sync_skipped_i[0]};
       WindowIndexWidth'(7): reg_rdata = {sync_skipped_i[3], sync_skipped_i[2]};
       WindowIndexWidth'(8): reg_rdata = {ecc_uncorr_q, ecc_corr_q};

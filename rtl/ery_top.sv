@@ -575,6 +575,9 @@ module ery_top
       .cycle_i        (cycle),
       .health_i       (health_a),
       .tripped_i      (tripped),
+      .role_i         (ROLE_ALONE),
+      .side_i         (1'b0),
+      .epoch_i        ('0),
       .agreed_req_o   (agreed_rd_req[c]),
       .agreed_slot_o  (agreed_rd_slot[c]),
       .agreed_index_o (agreed_rd_index[c]),
@@ -675,6 +678,9 @@ module ery_top
     .mt_rdata_o    (xcheck_mt_rdata)
   );
 
+  // no consumer before the pairing control
+  logic [NumAnalog-1:0] unused_analog_trip;
+
   ery_analog_sel u_analog_sel (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
@@ -693,6 +699,9 @@ module ery_top
     .agreed_valid_o(analog_agreed_valid),
     .agreed_o      (analog_agreed),
     .group_trip_o  (group_trip),
+    .trip_o        (unused_analog_trip),
+    .trip_load_i   (1'b0),
+    .trip_load_state_i('0),
     .ecc_uncorr_o  (analog_uncorr),
     .idle_i        (idle),
     .mt_req_i      (mt_req[RAM_ANALOG]),
@@ -932,35 +941,47 @@ module ery_top
   assign peer_config = peer_cfg(core_cfg);
   assign vote_group  = sweep_word.addr[GroupWidth-1:0];
 
+  // mirror state and applied words, for the pairing control once it is instanced
+  peer_mirror_t peer_mirror;
+  logic [PeerCrossWords-1:0][WordWidth-1:0] peer_applied;
+
   // The transmitter takes copy A's words as the output controller does, masked during a
   // voter test.
   ery_peer_link u_peer_link (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .s_tvalid_i      (peer_rx_tvalid_i),
-    .s_tready_o      (peer_rx_tready_o),
-    .s_tdata_i       (peer_rx_tdata_i),
-    .s_tlast_i       (peer_rx_tlast_i),
-    .m_tvalid_o      (peer_tx_tvalid_o),
-    .m_tready_i      (peer_tx_tready_i),
-    .m_tdata_o       (peer_tx_tdata_o),
-    .m_tlast_o       (peer_tx_tlast_o),
-    .cfg_i           (peer_config),
-    .cfg_boundary_i  (cfg_boundary),
-    .us_tick_i       (us_tick),
-    .vote_start_i    (vote_start),
-    .vote_group_i    (vote_group),
-    .vote_peer_trip_o(vote_peer_trip),
-    .local_valid_i   (vote_a_valid && !voter_busy),
-    .local_i         (vote_a),
-    .tripped_i       (tripped),
-    .mode_i          (health_a.mode),
-    .win_req_i       (win_req[WIN_PEER]),
-    .win_rsp_o       (win_rsp[WIN_PEER]),
-    .trip_o          (peer_trip),
-    .event_valid_o   (peer_event_valid),
-    .event_o         (peer_event),
-    .state_change_o  (peer_state_change)
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .s_tvalid_i               (peer_rx_tvalid_i),
+    .s_tready_o               (peer_rx_tready_o),
+    .s_tdata_i                (peer_rx_tdata_i),
+    .s_tlast_i                (peer_rx_tlast_i),
+    .m_tvalid_o               (peer_tx_tvalid_o),
+    .m_tready_i               (peer_tx_tready_i),
+    .m_tdata_o                (peer_tx_tdata_o),
+    .m_tlast_o                (peer_tx_tlast_o),
+    .cfg_i                    (peer_config),
+    .cfg_boundary_i           (cfg_boundary),
+    .us_tick_i                (us_tick),
+    .vote_start_i             (vote_start),
+    .vote_group_i             (vote_group),
+    .vote_peer_trip_o         (vote_peer_trip),
+    .local_valid_i            (vote_a_valid && !voter_busy),
+    .local_i                  (vote_a),
+    .tripped_i                (tripped),
+    .mode_i                   (health_a.mode),
+    .win_req_i                (win_req[WIN_PEER]),
+    .win_rsp_o                (win_rsp[WIN_PEER]),
+    .trip_o                   (peer_trip),
+    .event_valid_o            (peer_event_valid),
+    .event_o                  (peer_event),
+    .state_change_o           (peer_state_change),
+    .role_i                   (ROLE_ALONE),
+    .epoch_i                  ('0),
+    .mirror_load_i            (1'b0),
+    .mirror_i                 ('0),
+    .mirror_o                 (peer_mirror),
+    .applied_override_valid_i (1'b0),
+    .applied_override_i       ('1),
+    .applied_o                (peer_applied)
   );
 
   // pair side
@@ -1094,6 +1115,13 @@ module ery_top
     .mismatch_o            (dup_mismatch)
   );
 
+  // pairing results of the output frames, for the pairing control
+  logic [31:0] out_payload_crc;
+  logic out_readback_good;
+  logic [31:0] out_readback_cycle;
+  logic out_readback_checked;
+  logic out_readback_fault;
+
   ery_out_ctrl u_out_ctrl (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
@@ -1105,6 +1133,11 @@ module ery_top
     .vote_b_i             (vote_b),
     .tripped_i            (tripped),
     .trip_new_i           (trip_new),
+    .out_role_i           (ROLE_ALONE),
+    .side_i               (1'b0),
+    .epoch_i              ('0),
+    .primary_valid_i      (1'b0),
+    .primary_pulse_i      ('0),
     .pulse_cmd_i          (pulse_cmd),
     .pulse_cmd_taken_o    (pulse_cmd_taken),
     .job_pulse_arm_i      (job_pulse_arm),
@@ -1129,6 +1162,11 @@ module ery_top
     .readback_faults_o    (readback_faults),
     .pulse_result_o       (pulse_result),
     .output_frames_o      (output_frames),
+    .payload_crc_o        (out_payload_crc),
+    .readback_good_o      (out_readback_good),
+    .readback_cycle_o     (out_readback_cycle),
+    .readback_checked_o   (out_readback_checked),
+    .readback_fault_o     (out_readback_fault),
     .event_valid_o        (out_event_valid),
     .event_o              (out_event)
   );
@@ -1246,10 +1284,22 @@ module ery_top
     .win_req_o        (win_req),
     .win_rsp_i        (win_rsp),
     .unit_irq_i       (unit_irq),
+    .pair_irq_i       (1'b0),
+    .standby_i        (1'b0),
     .status_i         (status),
     .cfg_boundary_i   (cfg_boundary),
     .idle_i           (idle),
     .core_cfg_o       (core_cfg),
+    // pairing outputs stay open until the pairing control is instanced
+    /* verilator lint_off PINCONNECTEMPTY */
+    .pair_cfg_o       (),
+    .period_o         (),
+    .crc_active_o     (),
+    .crc_pending_o    (),
+    .matched_o        (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .swap_allow_i     ('0),
+    .swap_reject_i    ('0),
     .atab_re_i        (atab_re),
     .atab_addr_i      (atab_addr),
     .atab_rdata_o     (atab_rdata),
@@ -1301,6 +1351,8 @@ module ery_top
     .cycle_i       (cycle),
     .eval_cycle_i  (eval_cycle),
     .timeout_i     (core_cfg.resync_timeout),
+    .standby_i     (1'b0),
+    .leave_primary_i(1'b0),
     .decide_i      (decide),
     .decide_done_i (decide_done),
     .health_i      (health_a),
@@ -1339,6 +1391,10 @@ module ery_top
     .mt_gnt_o      (resync_mt_gnt)
   );
 
+  // no consumer before the pairing control
+  logic unused_skip_pulse;
+  logic unused_skip_loopback;
+
   ery_diag_sched u_diag_sched (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -1346,6 +1402,10 @@ module ery_top
     .idle_i             (idle),
     .idle_left_i        (idle_left),
     .jobs_commit_i      (jobs_commit),
+    .standby_i          (1'b0),
+    .out_role_i         (ROLE_ALONE),
+    .skip_pulse_o       (unused_skip_pulse),
+    .skip_loopback_o    (unused_skip_loopback),
     .jtab_re_o          (jtab_re),
     .jtab_addr_o        (jtab_addr),
     .jtab_rvalid_i      (jtab_rvalid),
@@ -1529,6 +1589,8 @@ module ery_top
     soe_event[ES_PORT]   = port_event;
     soe_valid[ES_PEER]   = peer_event_valid;
     soe_event[ES_PEER]   = peer_event;
+    soe_valid[ES_PAIR]   = 1'b0;
+    soe_event[ES_PAIR]   = '0;
   end
 
   ery_soe u_soe (
@@ -1581,7 +1643,8 @@ module ery_top
   // outputs with no consumer
   assign unused_outputs = ^{
     resync_ecc_corr, proof_ecc_corr, job_pulse_taken, cmd_sent, eval_busy, win_close, sweep_done,
-    sec_tick, unused_pair
+    sec_tick, unused_pair, peer_mirror, peer_applied, out_payload_crc, out_readback_good,
+    out_readback_cycle, out_readback_checked, out_readback_fault
   };
 
   // every RAM is clear before the first tick
