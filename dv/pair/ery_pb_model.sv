@@ -119,9 +119,11 @@ module ery_pb_model
     end
     if (seen.epoch > highest_epoch[side]) highest_epoch[side] = seen.epoch;
 
-    // two claims of one epoch never, two PRIMARY claims only during a split
+    // Two claims of one epoch never, two PRIMARY claims of one cycle only during a split. The
+    // ticks of the two hubs differ by a few clocks, so a claim is compared with the other
+    // hub's SYNC of the same cycle or a later one.
     if (seen.role == ROLE_PRIMARY && current[other].role == ROLE_PRIMARY &&
-        ref_clock < sync_clock[other] + 2 * core_words[0]) begin
+        sync_cycle[other] >= cycle && ref_clock < sync_clock[other] + 2 * core_words[CorePeriod]) begin
       if (seen.epoch == current[other].epoch) begin
         pb_fail($sformatf("both sides claim PRIMARY with epoch %0d", seen.epoch));
       end else if (!split_allowed) begin

@@ -102,10 +102,17 @@ package ery_pb_pkg;
   bit split_allowed = 1'b0;
   bit hold_allowed = 1'b0;
 
+  // Demand stops moving from this cycle on, 0 for never. Outputs that a lost primary's frames
+  // leave held must not be energized by the demand meanwhile, or the readback check of the
+  // standby trips it, so the tests hold the demand before a takeover.
+  int unsigned demand_frozen = 0;
+
   // demand of every channel at a cycle; most outputs energized, a few bits move every cycle
   function automatic logic [31:0] demand_word(int unsigned cycle, int unsigned word);
     logic [31:0] mix;
-    mix = 32'((cycle + 7) * 32'h9E37_79B1 ^ (word + 3) * 32'h85EB_CA77);
+    int unsigned step;
+    step = (demand_frozen != 0 && cycle >= demand_frozen) ? demand_frozen : cycle;
+    mix = 32'((step + 7) * 32'h9E37_79B1 ^ (word + 3) * 32'h85EB_CA77);
     mix = mix ^ (mix >> 13);
     return ~(mix & 32'h0101_0303);
   endfunction

@@ -138,6 +138,13 @@
     reg_write(side, ery_tb_pkg::RegSwTrip, 32'h1);
   endtask
 
+  // the demand holds from two cycles ahead, and the plant shows it before the next step
+  task automatic freeze_demand();
+    demand_frozen = u_model.sync_cycle[SideA] + 2;
+    $display("%0d: demand held from cycle %0d", ref_clock, demand_frozen);
+    wait_cycles(4);
+  endtask
+
   task automatic stop_clock(int unsigned side);
     $display("%0d: clock of side %s stopped", ref_clock, side_name(side));
     hub_clock_run[side] = 1'b0;
@@ -281,8 +288,8 @@
   // the primary's clock stops; the standby takes over ready, then the old primary returns
   task automatic test_primary_stop();
     pair_start();
+    freeze_demand();
     wait_clocks($urandom_range(core_words[CorePeriod] - 1, 0));
-    hold_allowed = 1'b0;
     u_model.expect_next(SideB, ROLE_PRIMARY, 2);
     stop_clock(SideA);
     wait_role(SideB, 10, "PRIMARY/2 after the loss of A");
@@ -307,6 +314,7 @@
   // a trip of the primary reaches the standby, and the standby keeps it through a takeover
   task automatic test_trip_primary();
     pair_start();
+    freeze_demand();
     trip_allowed = 1'b1;
     software_trip(SideA);
     wait_clocks(2 * OutWords + 256);
@@ -363,6 +371,7 @@
   // the pair link fails both ways, B claims beside A, and A steps down when the link returns
   task automatic test_link_split();
     pair_start();
+    freeze_demand();
     split_allowed = 1'b1;
     u_model.expect_next(SideB, ROLE_PRIMARY, 2);
     link_cut[SideA] = 1'b1;
@@ -394,6 +403,7 @@
     int unsigned chan;
     int unsigned from;
     pair_start();
+    freeze_demand();
     chan = seed % NumChan;
     from = u_model.sync_cycle[SideA] + 2;
     drop_from[SideB][chan] = from;
