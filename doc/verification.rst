@@ -3284,3 +3284,121 @@ measured, the checks not yet run and the weaknesses found so far.
      - the ``xcheck`` unit test injects errors through the flop array of
        the RAM wrapper and will need another route if that array moves
        to a macro
+
+Paired top-level bench
+----------------------
+
+The bench in ``dv/pair`` runs two instances of ``ery_top`` as side A
+and side B of a hot-standby pair. Side A runs at 64 MHz and side B 100
+ppm slower. Each hub clock can be stopped, which holds its level and
+freezes the hub and every port it drives. The edges of side B are kept
+on an exact schedule and rounded to the picosecond, so its mean period
+is right at the default time unit of the simulator. A free-running
+reference clock at the period of side A counts the clocks that the
+bench reports.
+
+.. list-table:: Models
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Model
+     - Behaviour
+   * - pair link
+     - one model per direction, from ``pair_tx`` of one hub to
+       ``pair_rx`` of the other, with a fixed latency and per-direction
+       knobs for jitter, loss, corruption of one bit, repetition of a
+       whole telegram and a cut that drops every telegram that starts
+       while it is set
+   * - channel processors
+     - four, each sending every cycle frame to both hubs with the same
+       payload and a sequence number per link. A channel takes the SYNC
+       frames that arrive within 1,600 clocks of the first one of a
+       tick, follows the PRIMARY claim with the highest epoch, or
+       otherwise the highest epoch of any role, and sends its frame
+       3,000 clocks plus 250 clocks per channel after that first SYNC.
+       Frames of chosen cycles can be withheld from one hub alone
+   * - output module
+     - takes the output frames and the enable pair of both hubs, acts on
+       the frames of the hub whose latest frame claims PRIMARY with the
+       highest epoch, holds its outputs after the loss of that hub and
+       de-energizes when no PRIMARY frame follows within the hold time.
+       It answers every frame it accepts whole, from either hub, with
+       the outputs as it drives them 16 clocks after the frame
+   * - reference model
+     - carries the role and epoch of each hub, as the tests expect them
+       to change, and checks the followed outputs
+
+Every channel demands the same image, which depends on the cycle, so a
+hub that votes correctly sends that image, and a few outputs of every
+group change from cycle to cycle. Before a takeover the tests hold the
+demand at the image of a chosen cycle. Outputs that the module holds
+after the loss of the primary would otherwise read back de-energized
+where the demand has since risen, and the readback check of the
+standby would trip it. With the demand held, every change of a followed
+output across a takeover is an error. The hold time is the takeover time of the
+interface specification (section Channel processors and output
+modules) for the configuration in force, plus 64 clocks. The tests
+commit ``PAIR_CTRL`` 0x1004_0301 (readiness after 4 matched cycles) and
+``PAIR_LATENCY`` equal to the link latency of 64 clocks on both hubs and
+leave every other field at its reset value, which gives a takeover time
+of 446,054 clocks.
+
+The reference model reads the role, side and epoch of every SYNC frame
+on channel link 0 of each hub and compares them with the sequence the
+test expects. It checks on every SYNC frame that an ALONE hub shows
+epoch 0 and side 0, that a PRIMARY holds a nonzero epoch of its own
+side, that the epoch of a hub never falls, that two hubs never claim
+PRIMARY at one epoch and that both claim PRIMARY only while the test
+allows a split. An output frame may claim PRIMARY only at the role and
+epoch of the SYNC frames of its hub. Every pair telegram must carry the
+side of its sender, decision and trip telegrams the PRIMARY role and
+status telegrams the STANDBY role.
+
+On every reference clock the model checks the outputs that the module
+drives. The image of every frame the module acts on must equal the
+demand of its cycle, cycles must rise, and a trip frame, a falling
+enable pair or an expired hold fails the test unless the test expects
+it. Once a trip has de-energized the plant, outputs energized before
+the test has acknowledged the trip fail it as a lost trip. The module
+measures the takeover time from the end of the last frame it acted on
+to the end of the first frame of the hub it follows next, and every
+test prints the longest one and fails when it exceeds the bound.
+
+.. list-table:: Tests (``dv/pair/tests.list``)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``pair_cold_start``
+     - both hubs leave reset together and commit pairing; A claims
+       epoch 1 and latches ``TC_PAIR``, B follows at epoch 1, locks and
+       becomes ready after both are acknowledged, A sends decision
+       telegrams and B status telegrams only
+   * - ``pair_handover``
+     - a handover from A to B, then back from B to A; epochs 2 and 3,
+       no trip on either hub, the release and claim counters
+   * - ``pair_primary_stop``
+     - the clock of A stops at a random point of a cycle; B takes over
+       ready at epoch 2 without a trip, then the clock of A runs again
+       and A steps down to STANDBY at epoch 2
+   * - ``pair_trip_primary``
+     - a software trip of A reaches B as ``TC_PAIR_PRIMARY``; the clock
+       of A stops and B takes over tripped, the plant stays
+       de-energized until B is acknowledged
+   * - ``pair_trip_standby``
+     - a software trip of B leaves the plant energized, A sees the other
+       hub tripped and refuses a handover; after the acknowledge of B
+       the handover goes ahead
+   * - ``pair_link_split``
+     - the pair link is cut both ways; B claims epoch 2 beside A at
+       epoch 1 and the module follows B; when the link returns A steps
+       down and becomes ready
+   * - ``pair_unready_takeover``
+     - the frames of one channel (seed modulo 4) are withheld from B for
+       two cycles, so B is not ready; the clock of A stops, B takes over
+       at epoch 2 and latches ``TC_PAIR``, and the plant de-energizes
+
+The tests run only in ``make regress`` (``run/pair/<test>:<seed>``), and
+``make test-one T=<test>`` runs one of them. A run takes about 5 s of
+processor time per safety cycle, 40 to 80 cycles per test.
