@@ -76,15 +76,15 @@ module ery_pb_om
     rx_tvalid_o = '0;
     rx_tdata_o = '0;
     rx_tlast_o = '0;
-    plant_o = '0;
-    plant_enable_o = 1'b0;
-    following_o = 1'b0;
-    followed_side_o = 1'b0;
-    acted_o = 1'b0;
-    acted_trip_o = 1'b0;
-    acted_cycle_o = '0;
-    acted_image_o = '0;
-    hold_expired_o = 1'b0;
+    plant_o <= '0;
+    plant_enable_o <= 1'b0;
+    following_o <= 1'b0;
+    followed_side_o <= 1'b0;
+    acted_o <= 1'b0;
+    acted_trip_o <= 1'b0;
+    acted_cycle_o <= '0;
+    acted_image_o <= '0;
+    hold_expired_o <= 1'b0;
   end
 
   for (genvar s = 0; s < NumSides; s++) begin : g_side
@@ -158,43 +158,48 @@ module ery_pb_om
     end
   end
 
+  // state of the module; the ports show it from the next reference clock
+  bit following = 1'b0;
+  int unsigned followed = SideA;
+  bit acted = 1'b0;
+  bit hold_expired = 1'b0;
+
   function automatic void act(int unsigned side);
-    if (acted_before && (!following_o || followed_side_o != side)) begin
+    if (acted_before && (!following || followed != side)) begin
       takeovers++;
       takeover_clocks = ref_clock - last_acted;
       if (takeover_clocks > takeover_max) takeover_max = takeover_clocks;
       $display("%0d: output module follows side %s (%s epoch %0d) after %0d clocks", ref_clock,
                side_name(side), role_name(latest[side].role), latest[side].epoch, takeover_clocks);
     end
-    following_o = 1'b1;
-    followed_side_o = side;
+    following = 1'b1;
+    followed = side;
     holding = 1'b0;
     applied = latest[side].trip ? '0 : latest[side].image;
     last_acted = ref_clock;
     acted_before = 1'b1;
     frames_acted[side]++;
-    acted_o = 1'b1;
-    acted_trip_o = latest[side].trip;
-    acted_cycle_o = latest[side].cycle;
-    acted_image_o = latest[side].image;
+    acted = 1'b1;
+    acted_trip_o <= latest[side].trip;
+    acted_cycle_o <= latest[side].cycle;
+    acted_image_o <= latest[side].image;
   endfunction
 
   // which hub to follow, and the hold after a loss
   always @(posedge clk_ref_i) begin
     bit fresh[NumSides];
-    int side;
-    acted_o = 1'b0;
-    hold_expired_o = 1'b0;
+    acted = 1'b0;
+    hold_expired = 1'b0;
     for (int s = 0; s < NumSides; s++) begin
       fresh[s] = latest[s].count != taken_count[s];
       taken_count[s] = latest[s].count;
     end
 
     // the followed hub stops claiming PRIMARY or shows a broken enable pair
-    if (following_o) begin
-      side = followed_side_o;
-      if ((fresh[side] && latest[side].role != ROLE_PRIMARY) || enable_i[side] == enable_n_i[side]) begin
-        following_o = 1'b0;
+    if (following) begin
+      if ((fresh[followed] && latest[followed].role != ROLE_PRIMARY) ||
+          enable_i[followed] == enable_n_i[followed]) begin
+        following = 1'b0;
         holding = 1'b1;
       end
     end
@@ -202,26 +207,29 @@ module ery_pb_om
     // PRIMARY claims, the highest epoch wins
     for (int s = 0; s < NumSides; s++) begin
       if (fresh[s] && latest[s].role == ROLE_PRIMARY) begin
-        if (!following_o || s == followed_side_o ||
-            latest[s].epoch > latest[followed_side_o].epoch ||
-            latest[followed_side_o].role != ROLE_PRIMARY) begin
+        if (!following || s == followed || latest[s].epoch > latest[followed].epoch ||
+            latest[followed].role != ROLE_PRIMARY) begin
           act(s);
         end
       end
     end
 
-    if ((following_o || holding) && ref_clock > last_acted + hold_clocks) begin
+    if ((following || holding) && ref_clock > last_acted + hold_clocks) begin
       $display("%0d: output module hold time expired, de-energized", ref_clock);
-      following_o = 1'b0;
+      following = 1'b0;
       holding = 1'b0;
       applied = '0;
       energized = 1'b0;
-      hold_expired_o = 1'b1;
+      hold_expired = 1'b1;
     end
 
-    if (following_o) energized = enable_i[followed_side_o] && !enable_n_i[followed_side_o];
-    plant_enable_o = energized;
-    plant_o = energized ? applied : '0;
+    if (following) energized = enable_i[followed] && !enable_n_i[followed];
+    following_o <= following;
+    followed_side_o <= 1'(followed);
+    acted_o <= acted;
+    hold_expired_o <= hold_expired;
+    plant_enable_o <= energized;
+    plant_o <= energized ? applied : '0;
   end
 
 endmodule
