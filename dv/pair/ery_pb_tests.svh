@@ -182,6 +182,10 @@
 
     wait_role(SideA, 12, "PRIMARY/1 after the cold start");
     wait_role(SideB, 4, "STANDBY/1 after the cold start");
+    if (!u_model.reached(SideA) || !u_model.reached(SideB)) begin
+      $display("no pair formed, the test stops here");
+      end_test();
+    end
 
     // start-up probation, then the acknowledge of the primary first
     voting = 0;
@@ -433,6 +437,19 @@
     report_takeover(1);
   endtask
 
+  task automatic end_test();
+    int unsigned errors;
+    $display("pair link A to B: %0d sent, %0d lost, %0d corrupted, %0d repeated", u_link_ab.sent,
+             u_link_ab.lost, u_link_ab.corrupted, u_link_ab.repeated);
+    $display("pair link B to A: %0d sent, %0d lost, %0d corrupted, %0d repeated", u_link_ba.sent,
+             u_link_ba.lost, u_link_ba.corrupted, u_link_ba.repeated);
+    $display("output frames acted on: A %0d, B %0d", u_om.frames_acted[SideA], u_om.frames_acted[SideB]);
+    errors = error_count + ery_tb_pkg::error_count;
+    if (errors == 0) $display("TEST PASSED: %s", test_name);
+    else $display("TEST FAILED: %s, %0d errors", test_name, errors);
+    $finish;
+  endtask
+
   // run limit
   always @(posedge clk_ref) begin
     if (clock_limit != 0 && ref_clock > clock_limit) begin
@@ -443,7 +460,6 @@
   end
 
   initial begin
-    int unsigned errors;
     rst_n = '1;
     #1 rst_n = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "pair_cold_start";
@@ -462,13 +478,5 @@
       "pair_unready_takeover": test_unready_takeover();
       default: pb_fail($sformatf("no test named %s", test_name));
     endcase
-    $display("pair link A to B: %0d sent, %0d lost, %0d corrupted, %0d repeated", u_link_ab.sent,
-             u_link_ab.lost, u_link_ab.corrupted, u_link_ab.repeated);
-    $display("pair link B to A: %0d sent, %0d lost, %0d corrupted, %0d repeated", u_link_ba.sent,
-             u_link_ba.lost, u_link_ba.corrupted, u_link_ba.repeated);
-    $display("output frames acted on: A %0d, B %0d", u_om.frames_acted[SideA], u_om.frames_acted[SideB]);
-    errors = error_count + ery_tb_pkg::error_count;
-    if (errors == 0) $display("TEST PASSED: %s", test_name);
-    else $display("TEST FAILED: %s, %0d errors", test_name, errors);
-    $finish;
+    end_test();
   end
