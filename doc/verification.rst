@@ -3401,4 +3401,37 @@ test prints the longest one and fails when it exceeds the bound.
 
 The tests run only in ``make regress`` (``run/pair/<test>:<seed>``), and
 ``make test-one T=<test>`` runs one of them. A run takes about 5 s of
-processor time per safety cycle, 40 to 80 cycles per test.
+processor time per safety cycle and 170 s to 210 s in all.
+
+.. list-table:: Takeover times measured by the output module
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Clocks
+     - Tests
+   * - handover
+     - 128,006 to 128,009
+     - ``pair_handover``, ``pair_trip_standby``
+   * - stopped clock of the primary
+     - 320,031 to 320,033
+     - ``pair_primary_stop``, ``pair_trip_primary``,
+       ``pair_unready_takeover``
+   * - split, the old primary still sending
+     - 0
+     - ``pair_link_split``
+
+A handover leaves the module without a PRIMARY frame for two cycles,
+the cycle of the release and the settling cycle of the claimant. After
+a stopped clock the standby claims at its first tick after the pair
+watchdog expires and settles one cycle later. Every measured time stays
+below the bound of 446,054 clocks. In a split the module changes to the
+higher epoch on the first frame of the claimant, while the old primary
+still sends, so no gap is measured.
+
+On the tree that first carried the pairing units, every run of
+``dv/pair/tests.list`` passes but ``pair_primary_stop`` at seed 2. There
+the new primary, side B, trips three cycles after the returning side A
+has stepped down, and the plant de-energizes. The case is listed in the
+known issues. The loss, corruption, repetition and jitter knobs of the
+pair link model are used by no listed test yet.
