@@ -312,6 +312,7 @@
     wait_cycles(3);
     expect_pair_status(SideA, ROLE_STANDBY, 2);
     expect_pair_status(SideB, ROLE_PRIMARY, 2);
+    show_hub(SideB);
     report_takeover(1);
   endtask
 
