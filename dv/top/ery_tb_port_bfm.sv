@@ -57,12 +57,22 @@ module ery_tb_port_bfm
     tck_o = 1'b0;
     tms_o = 1'b1;
     tdi_o = 1'b0;
-    trst_no = tap_untouched_at_start();
+    trst_no = 1'b1;
     trng_data_o = trng_seed_word;
     trng_valid_o = 1'b1;
     trng_health_ok_o = 1'b1;
     otp_key_o = 80'h0123_4567_89AB_CDEF_F00D;
     otp_key_valid_o = 1'b1;
+    // The TAP flops reset on a falling edge of their synchronized reset, which follows TRST
+    // only once two TCK edges have released it. Two TCK pulses with TRST high come first, so
+    // that the TRST assertion reaches every TCK flop whatever its random start value.
+    if (!tap_untouched_at_start()) begin
+      repeat (2) begin
+        #100ps tck_o = 1'b1;
+        #100ps tck_o = 1'b0;
+      end
+      #100ps trst_no = 1'b0;
+    end
   end
 
   task automatic set_tck_ratio(int unsigned ratio);
