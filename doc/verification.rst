@@ -619,7 +619,7 @@ one automatic task is described below.
 The peer map fields of ``ery_pkg`` were first taken apart with a
 variable index into a struct member, so after the peer link was merged
 no bench built under Icarus. They are now built in plain vectors, and
-every one of the 31 unit benches passes under Icarus on this tree
+every one of the 31 unit benches passed under Icarus on the tree before the pairing units were wired in
 (``make run/unit/<bench> SIM=icarus``, seed 1). The four top-level tests
 of ``make test-icarus-top`` last passed on the tree before the health
 manager's exchange and the safety layer units and were not run again.

@@ -138,7 +138,7 @@ lists.
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
 | safety peer link faults at the top level | each transport fault detected, DR-23 to DR-27 shown | all 26 runs of the 18 peer tests pass on this tree within `make regress` (corruption, misrouting both ways, repetition, deletion, insertion, reordering, a delaying queue, short and long telegrams, babbling across a trip, mutual mapping with trip and acknowledge on each side, a one-peer-cycle demand, a silent peer, a cut, sequence wrap, commits, reset, a waiting telegram replaced); under the delaying queue the oldest applied telegram was at most 85,910, 188,656 and 1,350,481 clocks old (seeds 1, 2, 3) against bounds of 281,600, 419,968 and 2,815,744 | `make test`, `make run/top/<test>:<seed>` for the list `dv/top/tests_peer.list` |
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 90.77% (copy A, 20,989 of 23,124), 90.48% (copy B, 20,489 of 22,644) with an exchange pair of exchange, held clock and exchange and with the load of the primary's state in 87 of the 256 health rows, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
-| line and branch coverage of `rtl/` | 90% each | 98.9% of lines (6,418 of 6,492) and 98.7% of branches (1,569 of 1,590) over the 184 passing runs of `make regress` on this tree, the safety layer units at 100% | `make regress`, `make coverage` |
+| line and branch coverage of `rtl/` | 90% each | 98.9% of lines (6,418 of 6,492) and 98.7% of branches (1,569 of 1,590) over the 184 passing runs of `make regress` on the tree before the pairing units were wired in, the safety layer units at 100% | `make regress`, `make coverage` |
 | test-plan cover points | every point hit | 97 of 97 over the same runs, the 28 peer link points included | `make coverage` |
 | synthesis estimate | 15.625 ns | 237,923 cells, 0.35 ns slack, on the tree before the pairing units; `ery_pair_ctrl` alone 27,793 cells, 0.23 ns slack (`make synth TOP=ery_pair_ctrl`); the top with the pairing wired in has not been synthesized | `make synth` |
 | layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | every unit passes, each proved equal to its RTL; `cycle_seq`, `peer_link` and the safety layer units changed since and were not laid out again, and the pairing units have not been laid out; every unit whose RTL changed since release 1.0 was laid out again on the tree before the pairing units (`cfg_crc`, `march`, `proof_track`, `diag_sched`, `resync`, `regfile`, `out_ctrl`, `health`, `selftest`, `dup_cmp`, `peer_link` with the safety layer units, `safe_state`, `soe`), the others on the release 1.0 tree or, for `voter`, with the peer AND; worst setup slack 0.533 ns (`ery_soe`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
