@@ -130,7 +130,7 @@ formal-sim/%:
 # flow from syn/config.mk, and its routed netlist is proved equal to its RTL.
 PNR_UNITS ?= dup_cmp sweep safe_state cfg_crc voter image_store chan_rx cycle_seq chan_tx \
   selftest agreed_store health march loopback compare diag_port analog_sel resync out_ctrl \
-  proof_track diag_sched regfile soe xcheck peer_link
+  proof_track diag_sched regfile soe xcheck peer_link pair_ctrl
 PNR_DIR = $(BUILD)/pnr
 PNR_THREADS ?= 4
 EQ_BUDGET_S ?= 1800
