@@ -630,11 +630,15 @@
     takeover_clock = 0;
     fork
       begin
+`ifdef ERY_GLS
+        tb_fail("the role probe needs the RTL hierarchy");
+`else
         @(posedge clk iff u_dut.u_pair_ctrl.role_o == ROLE_STANDBY);
         standby_clock = clk_count;
         @(posedge clk iff u_dut.u_pair_ctrl.trip_pair_o);
         takeover_clock = clk_count;
         u_model.latch_cause(TC_PAIR, clk_count, 1'b1);
+`endif
       end
     join_none
 
