@@ -2601,11 +2601,14 @@ mutants-prove``).
 Layout and gate level
 ---------------------
 
-The block synthesizes to 237,923 cells (39,812 registers) and meets
-the 64 MHz clock with 0.35 ns to spare by the estimate of synthesis
-(``make synth``, on this tree), the latest path running from
-``om_tx_tready_i`` into the output frame CRC. With the peer link, before
-the health manager's exchange and the safety layer units, it gave
+The block synthesizes to 278,606 cells (46,374 registers) and meets
+the 64 MHz clock with 0.42 ns to spare by the estimate of synthesis
+(``make synth``, on this tree with the pairing units wired in), the
+latest path running from the read data of the proof-test tracker's entry
+RAM into its work register. On the tree before the pairing units it gave
+237,923 cells (39,812 registers) and 0.35 ns, the latest path running
+from ``om_tx_tready_i`` into the output frame CRC. With the peer link,
+before the health manager's exchange and the safety layer units, it gave
 238,543 cells (40,294 registers) and 0.38 ns, the latest path running
 from the read data of the proof-test tracker's entry RAM into its work
 register. Before the peer link it gave 228,849 cells
@@ -2659,78 +2662,32 @@ with their default parameters.
 the reports. It fails on a missing report, an unparsed line or a unit
 that does not pass.
 
-The 24 units of release 1.0 all pass (``make pnr``, one unit at a time on 3 or 4 threads).
-The nine units whose RTL changed for release 1.0 (``safe_state``,
-``voter``, ``selftest``, ``out_ctrl``, ``health``, ``diag_port``,
-``proof_track``, ``resync``, ``soe``) were laid out again on the released
-tree. The other fifteen rows of that run are from the tree before it,
-whose RTL of those units differs only in an assertion of the reset
-synchronizer and in functions added to the package.
+Every unit of ``PNR_UNITS`` was laid out on this tree, with the pairing
+units wired in, in one build folder, and ``make pnr-table`` prints the
+table below from those reports and passes. The 26 units were run as
+``make pnr/<unit> PNR_THREADS=3``, up to three at a time on a shared
+machine, and each took 78 s (``cfg_crc``) to 332 s (``regfile``) from
+synthesis to the end of its proof. All 26 pass at both corners and are
+proved equal to their RTL. The twelve units whose RTL did not change for
+the pairing give the same rows as their previous layout. ``out_ctrl``,
+``regfile`` and ``resync`` are being changed on other branches, so their
+rows hold only for this tree.
 
-Seven units were laid out again on this tree, after the pipelined job
-table sweep, the bounded array reads, the resync donor fix, the held
-start of the output control after reset and its split into three files:
-``cfg_crc``, ``march``,
-``proof_track``, ``diag_sched``, ``resync``, ``regfile`` and
-``out_ctrl``, the last with its readback and event units. Each was run
-alone on three threads (``make pnr/<unit> PNR_THREADS=3``), which took
-52 s (``cfg_crc``) to 244 s (``regfile``) from synthesis to the end of
-the proof. All seven pass at both corners and are proved
-equal to their RTL. Their rows were printed by ``make pnr-table
-PNR_UNITS="cfg_crc march proof_track diag_sched resync regfile
-out_ctrl"``. The register file grew from 27,554 to 31,614 cells, and its
-setup slack of 0.760 ns at the slow corner is the least of the seven.
-The least hold slack of the seven is 0.135 ns (``resync``, fast corner).
-The ``proof_track`` row is the same as before its overdue words were
-indexed by a two-bit word number.
+``pair_ctrl`` is laid out for the first time, with ``ery_pair_role``,
+``ery_pair_track`` and ``ery_pair_regs`` inside it. It synthesizes alone
+to 28,555 cells (5,661 registers) with 0.17 ns to spare by the estimate
+(``make pnr/pair_ctrl``), and its layout holds 40,798 cells, most of the
+difference being buffers of the flow: 6,608 for hold after clock tree
+synthesis and 2,086 at the ports. It is laid out at its full size. Of
+the units changed for the pairing, ``soe`` grew most, from 34,946 to
+39,997 cells at its reduced size, with the pairing event source and its
+16-bank intake FIFO, and ``regfile`` grew from 31,614 to 36,098 cells.
 
-``voter`` was laid out again with the peer AND and its
-``local_energize`` word (``make pnr/voter``), and ``peer_link`` was laid
-out for the first time (``make pnr/peer_link``). Both pass at both
-corners and are proved equal to their RTL, laid out on two threads.
-Their rows were printed by ``make pnr-table PNR_UNITS="voter
-peer_link"``. ``selftest`` was laid out again with the regenerated
-pattern table, which it holds as a constant ROM (``make pnr/selftest``).
-
-Six more units changed after their rows and were laid out again on
-this tree, one at a time on two or three threads (``make pnr/<unit>``),
-and all six pass at both corners and are proved equal to their RTL.
-Their rows were printed by ``make pnr-table PNR_UNITS="health selftest
-dup_cmp peer_link"`` and ``make pnr-table PNR_UNITS="safe_state soe"``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Unit
-     - Change after its previous row
-   * - ``health``
-     - exchange of the live registers with the saved bank
-   * - ``selftest``
-     - health job with opening, paired and closing exchanges, pattern
-       table regenerated with 20 exchange rows
-   * - ``peer_link``
-     - safety layer taken out into ``ery_safety_rx``, ``ery_safety_tx``
-       and ``ery_safety_state``, which are laid out with it, and telegram
-       words taken from ``local_energize``
-   * - ``dup_cmp``
-     - ``local_energize`` in ``vote_out_t`` and the exchange and commit
-       controls in ``health_next_t``, which it compares. Its fixed die
-       grew from 160 um to 200 um a side for the 795 pins
-   * - ``safe_state``
-     - tenth trip cause (``TC_PEER``)
-   * - ``soe``
-     - seventh event source (``ES_PEER``) and tenth trip cause
-
-With these, every unit whose RTL changed since release 1.0 has been laid
-out again on this tree.
-
-The worst setup slack of the table is 0.533 ns (``soe``, slow corner,
-laid out on this tree) and the worst hold slack 0.134 ns
-(``agreed_store``, fast corner, a row of the release 1.0 layout). ``make pnr`` over all 25 units
-was not run in one place on this tree, so ``make pnr-table`` over all of
-them in one build folder fails at the missing reports of the units laid
-out elsewhere, whose rows are from the runs and trees named above.
+The worst setup slack of the table is 0.680 ns and the worst hold slack
+0.134 ns, both in ``agreed_store`` (slow and fast corner), whose RTL did
+not change. Of the units changed for the pairing, ``soe`` has the least
+setup slack (0.704 ns, slow corner) and ``analog_sel`` the least hold
+slack (0.154 ns, fast corner).
 
 Cells count every instance but fill cells, including taps and the
 buffers added by the flow, and the area is that of these cells and the
@@ -2776,25 +2733,25 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``safe_state``
-     - 1,287
+     - 1,290
      - 0
-     - 17,981
+     - 18,580
      - 0.60
-     - 5.609
-     - 0.316
-     - 5.834
-     - 0.195
+     - 5.601
+     - 0.475
+     - 5.832
+     - 0.209
      - 0
      - 0
      - yes
    * - ``cfg_crc``
-     - 902
+     - 895
      - 0
-     - 12,231
+     - 12,209
      - 0.57
-     - 2.553
-     - 0.631
-     - 5.081
+     - 2.386
+     - 0.556
+     - 5.166
      - 0.213
      - 0
      - 0
@@ -2836,38 +2793,38 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``cycle_seq``
-     - 2,836
+     - 3,676
      - 0
-     - 43,869
-     - 0.60
-     - 3.009
-     - 0.352
-     - 7.841
-     - 0.197
+     - 52,424
+     - 0.59
+     - 2.287
+     - 0.411
+     - 7.355
+     - 0.190
      - 0
      - 0
      - yes
    * - ``chan_tx``
-     - 2,978
+     - 3,154
      - 0
-     - 44,876
-     - 0.60
-     - 3.590
-     - 0.373
-     - 5.620
-     - 0.189
+     - 47,242
+     - 0.59
+     - 3.259
+     - 0.359
+     - 5.440
+     - 0.179
      - 0
      - 0
      - yes
    * - ``selftest``
-     - 13,935
+     - 14,688
      - 0
-     - 120,333
+     - 127,238
      - 0.48
-     - 1.633
-     - 0.699
-     - 5.714
-     - 0.205
+     - 1.335
+     - 0.799
+     - 5.686
+     - 0.194
      - 0
      - 0
      - yes
@@ -2884,14 +2841,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``health``
-     - 4,870
+     - 5,515
      - 0
-     - 69,352
-     - 0.62
-     - 1.762
-     - 0.397
-     - 4.253
-     - 0.191
+     - 74,915
+     - 0.61
+     - 1.095
+     - 0.427
+     - 3.957
+     - 0.184
      - 0
      - 0
      - yes
@@ -2944,38 +2901,38 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``analog_sel``
-     - 11,462
+     - 12,156
      - 2
-     - 373,209
-     - 0.33
-     - 3.003
-     - 0.262
-     - 5.414
-     - 0.181
+     - 379,895
+     - 0.34
+     - 2.992
+     - 0.298
+     - 5.336
+     - 0.154
      - 0
      - 0
      - yes
    * - ``resync``
-     - 13,327
+     - 13,236
      - 2
-     - 398,730
+     - 399,376
      - 0.34
-     - 1.101
-     - 0.274
-     - 4.876
-     - 0.135
+     - 1.164
+     - 0.228
+     - 5.037
+     - 0.177
      - 0
      - 0
      - yes
    * - ``out_ctrl``
-     - 13,808
+     - 15,403
      - 0
-     - 210,978
+     - 235,349
      - 0.55
-     - 2.415
-     - 0.286
-     - 5.406
-     - 0.181
+     - 2.710
+     - 0.282
+     - 5.183
+     - 0.180
      - 0
      - 0
      - yes
@@ -2992,38 +2949,38 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``diag_sched``
-     - 16,788
+     - 18,305
      - 0
-     - 291,315
+     - 292,198
      - 0.57
-     - 3.544
-     - 0.282
-     - 5.053
-     - 0.184
+     - 3.908
+     - 0.317
+     - 5.161
+     - 0.178
      - 0
      - 0
      - yes
    * - ``regfile``
-     - 31,614
+     - 36,098
      - 12
-     - 1,077,400
+     - 1,136,530
      - 0.25
-     - 0.760
-     - 0.404
-     - 4.485
-     - 0.184
+     - 0.805
+     - 0.297
+     - 4.285
+     - 0.196
      - 0
      - 0
      - yes
    * - ``soe``
-     - 34,946
+     - 39,997
      - 3
-     - 1,658,520
+     - 1,704,280
      - 0.32
-     - 0.533
-     - 0.310
-     - 4.417
-     - 0.191
+     - 0.704
+     - 0.190
+     - 4.481
+     - 0.200
      - 0
      - 0
      - yes
@@ -3040,14 +2997,26 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``peer_link``
-     - 8,314
+     - 9,500
      - 0
-     - 131,479
-     - 0.57
-     - 2.769
-     - 0.282
-     - 4.826
-     - 0.178
+     - 144,686
+     - 0.58
+     - 2.204
+     - 0.286
+     - 4.452
+     - 0.187
+     - 0
+     - 0
+     - yes
+   * - ``pair_ctrl``
+     - 40,798
+     - 0
+     - 633,422
+     - 0.58
+     - 1.983
+     - 0.232
+     - 4.383
+     - 0.191
      - 0
      - 0
      - yes
@@ -3078,12 +3047,13 @@ if an enable, ``tready``, ``tvalid``, ``pready``, ``tdo_oe_o``,
 reported and does not fail the target.
 
 The runs are from one ``make synth`` and one whole ``make gls`` on this
-tree (237,923 cells, 0.35 ns slack). The first run of ``make gls`` on it
-failed to build at two points that the RTL simulator had let pass: the
-self-test tests instance the pattern table, which the netlist flattens,
-so its RTL is now read beside the netlist, and the peer tests named the
-interrupt bit ``IrqPeer``, which both the design package and the peer
-testbench package give, so they now name it by the testbench package.
+tree with the pairing units wired in (278,606 cells, 0.42 ns slack), one
+run at a time on a shared machine. The first ``make gls`` on this tree
+failed to build at ``pair_alone``, which waits on the role output of
+``ery_pair_ctrl`` through the RTL hierarchy. That test now fails at once
+at gate level, as the configuration force of ``trip_cfg_crc`` does, and
+``make gls`` does not run it. Pairing stays off in the four tests, as it
+is after reset, so no run covers a paired hub at gate level.
 
 .. list-table::
    :header-rows: 1
@@ -3099,25 +3069,25 @@ testbench package give, so they now name it by the testbench package.
      - ``smoke``
      - 1, 2, 3
      - random
-     - pass (34, 32, 31 s)
+     - pass (95, 382, 59 s)
      - known
    * - ``gls_power_up``
      - ``port_power_up``
      - 1, 2, 3
      - random
-     - pass (3, 14, 6 s)
+     - pass (21, 20, 20 s)
      - known
    * - ``gls_x_smoke``
      - ``smoke``
      - 1
      - all unknown
-     - test passed (33 s)
+     - test passed (107 s)
      - ``trng_ready_o`` unknown
    * - ``gls_x_trip_software``
      - ``trip_software``
      - 0
      - all unknown
-     - test passed (27 s)
+     - test passed (41 s)
      - ``trng_ready_o`` unknown
 
 From the random start every control output is known in every run,

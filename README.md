@@ -24,8 +24,9 @@ channel frame headers, resync engine, scheduler, safe state, register
 file and event recorder) carry their pairing changes, each tested in its
 unit bench. `ery_pair_ctrl` passes its own bench under Verilator and
 Icarus Verilog, a formal proof of its role rules and a bench of its seam
-with the cycle sequencer. Pairing is off after reset (`PAIR_CTRL` bit 0
-clear), and every frame and register read is then as before. With
+with the cycle sequencer, and it is laid out with the other units.
+Pairing is off after reset (`PAIR_CTRL` bit 0 clear), and every frame
+and register read is then as before. With
 pairing on, the hub has so far run only alone at the top level
 (`pair_alone`, whose own checks pass while the top-level model still
 flags the frames of a hub that votes alone) and in the first runs of the
@@ -123,7 +124,9 @@ The block is laid out unit by unit, each unit from `syn/config.mk` and
 `syn/ery.sdc`. Two units pass 40,000 cells alone and are laid out at a
 reduced size: `ery_xcheck` with `NumInputs` = 1,024 (of 2,048) and
 `ery_soe` with `SoeFifoDepth` = 64 (of 128), as `syn/reduced_units.txt`
-lists.
+lists. `ery_pair_ctrl` synthesizes alone to 28,555 cells, and the hold
+and port buffers of the flow take its layout to 40,798
+(`make pnr/pair_ctrl`). It is laid out at its full size.
 
 ## Measured results
 
@@ -140,10 +143,10 @@ lists.
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 90.77% (copy A, 20,989 of 23,124), 90.48% (copy B, 20,489 of 22,644) with an exchange pair of exchange, held clock and exchange and with the load of the primary's state in 87 of the 256 health rows, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
 | line and branch coverage of `rtl/` | 90% each | 98.9% of lines (6,418 of 6,492) and 98.7% of branches (1,569 of 1,590) over the 184 passing runs of `make regress` on the tree before the pairing units were wired in, the safety layer units at 100% | `make regress`, `make coverage` |
 | test-plan cover points | every point hit | 97 of 97 over the same runs, the 28 peer link points included | `make coverage` |
-| synthesis estimate | 15.625 ns | 237,923 cells, 0.35 ns slack, on the tree before the pairing units; `ery_pair_ctrl` alone 27,793 cells, 0.23 ns slack (`make synth TOP=ery_pair_ctrl`); the top with the pairing wired in has not been synthesized | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | every unit passes, each proved equal to its RTL; `cycle_seq`, `peer_link` and the safety layer units changed since and were not laid out again, and the pairing units have not been laid out; every unit whose RTL changed since release 1.0 was laid out again on the tree before the pairing units (`cfg_crc`, `march`, `proof_track`, `diag_sched`, `resync`, `regfile`, `out_ctrl`, `health`, `selftest`, `dup_cmp`, `peer_link` with the safety layer units, `safe_state`, `soe`), the others on the release 1.0 tree or, for `voter`, with the peer AND; worst setup slack 0.533 ns (`ery_soe`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
-| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of the tree before the pairing units | `make gls` |
-| gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
+| synthesis estimate | 15.625 ns | 278,606 cells (46,374 registers), 0.42 ns slack, on this tree with the pairing units wired in, the latest path running from the proof-test tracker's entry RAM into its work register; 237,923 cells and 0.35 ns on the tree before the pairing units | `make synth` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass on this tree, `pair_ctrl` (laid out for the first time, with its role, tracking and register units) and `peer_link` (with the safety layer units) included, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; worst setup slack 0.680 ns and worst hold slack 0.134 ns (`ery_agreed_store`, slow and fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above; `out_ctrl`, `regfile` and `resync` were laid out on this tree while they are being changed elsewhere | `make pnr/<unit>`, `make pnr-table` |
+| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree with the pairing units wired in (pairing off, as after reset) | `make gls` |
+| gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | 13 of 14 in the eight-core CI run of the tree at `8bacdf9` (three of them cover runs), with the peer link properties restated for the pairing inputs; the resync proof **fails** (`formal_resync`, known issue: a chunk of a transfer ended by leaving PRIMARY is still offered after the next decision); the eight unit benches with the properties bound pass in the simulator | `make formal` |
 | planted faults | every row killed, at most two waived | 61 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 66 rows, in the eight-core CI run of the tree at `8bacdf9`; the new pairing units have no rows yet | `make mutants-ci` |
 | Icarus Verilog | every bench and four top tests | `pair_ctrl` (seeds 1 to 3) and `pair_smoke` pass on this tree, and `safety`, `peer_link` and `cycle_seq` on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
