@@ -2046,6 +2046,9 @@ model alone.
    * - ``commit``
      - swaps as PRIMARY before and at the vote pass start, as STANDBY on
        the primary's CRC, a reject, and a commit after the primary's
+   * - ``commit_wait``
+     - ``PAIR_COMMIT`` read on the clock after each boundary while a
+       STANDBY bank waits, swaps on the primary's CRC and is rejected
    * - ``readback_trip``, ``primary_trip``, ``takeover_readback``
      - the readback check, a tripped primary, and a takeover whose
        settling frame reads back de-energized
@@ -2068,7 +2071,7 @@ telegram after reset and checks the tick error taken from it.
 The Verilator front end grew past 9 GB while it unrolled the bench's
 64 x 64 event-matching loops. Those loops are marked not to be unrolled,
 and the bench now builds in about a minute and runs in the CI set
-(``make run/unit/pair_ctrl``, 23 tests, seed 1). It also passes under
+(``make run/unit/pair_ctrl``, 24 tests, seed 1). It also passes under
 Icarus Verilog and with ``+model_only``.
 
 The seam between the unit and the cycle sequencer has a bench of its

@@ -579,6 +579,43 @@ task automatic test_commit();
   settle_check("commit after the primary's");
 endtask
 
+// PAIR_COMMIT read on the clock after each boundary, where a bank that just swapped or was
+// rejected no longer waits
+task automatic check_after_boundary(int unsigned index);
+  while (cfg_boundary !== 1'b1) next_clock();
+  check_register(index);
+endtask
+
+task automatic test_commit_wait();
+  int unsigned boundaries;
+
+  // standby swap on the primary's CRC
+  standby_tracking(1'b1, 20);
+  wait_since(EvalOffset + 50);
+  p_bank_crc[1] = 32'h5A5A_0000;
+  bank_pending[1] = 32'h5A5A_0000;
+  bank_matched[1] = 1'b1;
+  boundaries = 0;
+  while (bank_swaps[1] == 0 && boundaries < 4) begin
+    check_after_boundary(RegCommit);
+    boundaries++;
+  end
+  expect_true("standby swaps on the primary's CRC", bank_swaps[1] == 1);
+  expect_true("no wait shown after the swap", win_rdata[15:8] == 8'd0 && win_rdata[2:0] == 3'b000);
+
+  // standby reject after the commit wait
+  bank_pending[0] = 32'h6B6B_0000;
+  bank_matched[0] = 1'b1;
+  boundaries = 0;
+  while (bank_rejects[0] == 0 && boundaries < 32'(cfg.commit_wait) + 2) begin
+    check_after_boundary(RegCommit);
+    boundaries++;
+  end
+  expect_true("standby rejects after the commit wait", bank_rejects[0] == 1 && bank_swaps[0] == 0);
+  expect_true("no wait shown after the reject", win_rdata[15:8] == 8'd0 && win_rdata[4]);
+  settle_check("commit wait");
+endtask
+
 task automatic test_readback_trip();
   standby_tracking(1'b1, 20);
   s_readback_fault_next = 1'b1;
@@ -738,6 +775,7 @@ initial begin
   if (selected("takeover_readback")) begin run("takeover_readback"); test_takeover_readback(); end
   if (selected("return_of_primary")) begin run("return_of_primary"); test_return_of_primary(); end
   if (selected("random_faults")) begin run("random_faults"); test_random_faults(random_cycles); end
+  if (selected("commit_wait")) begin run("commit_wait"); test_commit_wait(); end
 
   match_events(1'b1);
   $display("%0d checks, %0d errors, %0d clocks, tests:%s", checks, errors, clocks, tests_done);
