@@ -2071,8 +2071,12 @@ telegram after reset and checks the tick error taken from it.
 The Verilator front end grew past 9 GB while it unrolled the bench's
 64 x 64 event-matching loops. Those loops are marked not to be unrolled,
 and the bench now builds in about a minute and runs in the CI set
-(``make run/unit/pair_ctrl``, 24 tests, seed 1). It also passes under
-Icarus Verilog and with ``+model_only``.
+(``make run/unit/pair_ctrl``, 24 tests, seed 1). The 24 tests also
+pass with ``+model_only``. The bench passed under Icarus Verilog on an
+earlier tree. On this tree the Icarus Verilog build stops at
+``rtl/ery_pkg.sv`` line 603, whose packed array parameter
+``CorePairReset`` Icarus Verilog 13.0 does not support (``make
+run/unit/pair_ctrl SIM=icarus``).
 
 The seam between the unit and the cycle sequencer has a bench of its
 own, ``dv/unit/pair_seq``: two hubs, each an ``ery_pair_ctrl`` with an
@@ -2360,6 +2364,15 @@ bench of ``make formal-sim`` passes, in 4 min 29 s. ``peer_seq`` took
 105 s, ``resync`` 71 s and ``async_fifo`` 29 s, and the other proofs
 22 s or less. The rows below are from the last whole run before it.
 
+After the planted-fault rows of the pairing control unit were added,
+``dv/formal/run.sh pair_ctrl`` passed again on the tree, proving its six
+assertions on ``ery_pair_role`` by k-induction at depth 3 in 1 s. The
+same properties pass in the simulator on the ``pair_smoke`` bench
+(``make formal-sim/pair_smoke``, seed 1, 1 s) and, bound on the whole
+``pair_ctrl`` bench with its 24 tests, in 13 s (``make
+formal-sim/pair_ctrl FORMAL_SIM_BENCHES=pair_ctrl:ery_pair_ctrl``).
+That second bench is not part of ``make formal``.
+
 .. list-table:: Proof results (``make formal``, one run on the shared machine)
    :header-rows: 1
    :widths: 26 34 14 26
@@ -2481,7 +2494,7 @@ waived with its reason in ``dv/mutants/waived.txt`` (at most two) or
 proved equivalent by ``make mutants-prove``, which runs eqy on the proof
 in ``dv/mutants/prove`` and is listed in ``dv/mutants/equivalent.txt``.
 
-The table holds 66 rows. Rows M006, M020, M021, M044, M052 and M070 left
+The table holds 72 rows. Rows M006, M020, M021, M044, M052 and M070 left
 it because the lines they were drawn on are gone, and M004 was moved to the
 same statement after a change of spacing. M054 plants the fault of M044
 again on the line that now forms the tracker's read data, and M053
@@ -2600,6 +2613,69 @@ machine, ``make mutants-prove``). The proof starts the read-ahead count,
 the unread count and the fetch flag from reset and proves them in one
 partition. M005 is proved equivalent (48 minutes, ``make
 mutants-prove``).
+
+The pairing control unit has six rows, M077 to M082, drawn once with
+seed 77 over ``ery_pair_ctrl.sv``, ``ery_pair_role.sv``,
+``ery_pair_track.sv`` and ``ery_pair_regs.sv``, three in control logic
+(``-k control``) and three in data (``-k data``). Their test is the
+``pair_ctrl`` unit bench. ``ery_sync_bit_free.sv`` has no row, because
+none of its lines holds an operator of the draw's list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 10 50
+
+   * - Row
+     - Line
+     - Kind
+     - Verdict
+   * - M077
+     - ``ery_pair_role.sv`` 426
+     - control
+     - killed, the role differs from the bench model's
+   * - M078
+     - ``ery_pair_role.sv`` 596
+     - control
+     - killed, a takeover while not ready does not latch ``TC_PAIR``
+   * - M079
+     - ``ery_pair_track.sv`` 352
+     - control
+     - killed, window index 7 (``PAIR_TICK_CORR``) reads all ones
+   * - M080
+     - ``ery_pair_track.sv`` 514
+     - data
+     - killed, window index 0 (``PAIR_STATUS``) shows a matched count
+       of 255
+   * - M081
+     - ``ery_pair_track.sv`` 644
+     - data
+     - killed by the test ``commit_wait``, where ``PAIR_COMMIT`` bits
+       15:8 read 255 on the clock after the boundary that swaps the
+       bank
+   * - M082
+     - ``ery_pair_regs.sv`` 399
+     - data
+     - proved equivalent, the parity that ties off the unused window
+       inputs has no load
+
+M081 survived the bench as first run. It sets the wait of a STANDBY
+bank to 255 at the boundary that swaps or rejects it, where the bank no
+longer waits. The bank's match falls with the swap or reject, which
+clears the wait on the next clock, so the value is seen only on the
+clock after the boundary. The test ``commit_wait`` therefore
+reads ``PAIR_COMMIT`` on the clock after every boundary while a bank
+waits for the primary's CRC and swaps, and while another waits until it
+is rejected, and compares it with the bench model. M082 is proved by
+eqy on ``ery_pair_regs`` alone, whose reads drop the net in both
+designs (``dv/mutants/prove.sh M082``, 4 min 48 s beside other jobs).
+``dv/mutants/run.sh pair_ctrl`` gives 5 killed and 1 proved equivalent,
+in 122 s pinned to two cores (1 min 21 s user and 11 s system), and the
+unit is listed in ``dv/mutants/ci_units.txt``. M081 and M082 take
+longest, 73 s and 64 s each to build and run, because they run the
+bench to its last test.
+The whole table was not run again. Adding the 122 s to the 527 s of the
+step at ``81feb54`` gives an estimate of about 11 minutes for ``make
+mutants-ci`` on two cores.
 
 Layout and gate level
 ---------------------
@@ -3223,8 +3299,10 @@ measured, the checks not yet run and the weaknesses found so far.
    * - Icarus Verilog
      - every unit bench passed there (seed 1) on the tree before the
        pairing units, and ``pair_ctrl`` (seeds 1 to 3), ``pair_smoke``,
-       ``safety``, ``peer_link`` and ``cycle_seq`` pass on their current
-       RTL. The four
+       ``safety``, ``peer_link`` and ``cycle_seq`` passed on an earlier
+       tree. On this tree the builds of ``pair_ctrl`` and
+       ``pair_smoke`` stop at the packed array parameter
+       ``CorePairReset`` of ``rtl/ery_pkg.sv``. The four
        top-level tests of ``make test-icarus`` last ran to their end and
        passed on the tree before the health manager's exchange and the
        safety layer units (``make test-icarus-top``) and were not run

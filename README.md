@@ -22,8 +22,8 @@ into `ery_top` with the pair link ports, and the units it drives (cycle
 sequencer, both health copies, analog selection, peer link, output and
 channel frame headers, resync engine, scheduler, safe state, register
 file and event recorder) carry their pairing changes, each tested in its
-unit bench. `ery_pair_ctrl` passes its own bench under Verilator and
-Icarus Verilog, a formal proof of its role rules and a bench of its seam
+unit bench. `ery_pair_ctrl` passes its own bench under Verilator (and
+passed it under Icarus Verilog on an earlier tree), a formal proof of its role rules and a bench of its seam
 with the cycle sequencer. Pairing is off after reset (`PAIR_CTRL` bit 0
 clear), and every frame and register read is then as before. With
 pairing on, the hub has so far run only alone at the top level
@@ -145,9 +145,9 @@ lists.
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of the tree before the pairing units | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | 13 of 14 in the eight-core CI run of the tree at `8bacdf9` (three of them cover runs), with the peer link properties restated for the pairing inputs; the resync proof **fails** (`formal_resync`, known issue: a chunk of a transfer ended by leaving PRIMARY is still offered after the next decision); the eight unit benches with the properties bound pass in the simulator | `make formal` |
-| planted faults | every row killed, at most two waived | 61 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 66 rows, in the eight-core CI run of the tree at `8bacdf9`; the new pairing units have no rows yet | `make mutants-ci` |
-| Icarus Verilog | every bench and four top tests | `pair_ctrl` (seeds 1 to 3) and `pair_smoke` pass on this tree, and `safety`, `peer_link` and `cycle_seq` on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
-| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 96 min 31 s for the tree at `a361c0c` on two cores of an idle machine; 92 min 3 s for the tree at `81feb54` on two cores while the other six were busy; the tree at `8bacdf9`, with the pairing units and their unit benches, took 32 min 14 s on eight cores (a niced regression shared the machine for its first 20 minutes) with 154 minutes of processor time, and was **not measured** on two cores; 80 minutes on two **not shown**; the eight-core aim is **missed** | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
+| planted faults | every row killed, at most two waived | 61 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 66 rows, in the eight-core CI run of the tree at `8bacdf9`; the six rows of the pairing control unit drawn since (M077 to M082) give 5 killed and 1 proved equivalent on this tree, in 122 s pinned to two cores, so the table holds 72 rows; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci`, `dv/mutants/run.sh pair_ctrl`, `make mutants-prove` |
+| Icarus Verilog | every bench and four top tests | `pair_ctrl` (seeds 1 to 3) and `pair_smoke` passed, and `safety`, `peer_link` and `cycle_seq` on their changed RTL, on an earlier tree; on this tree the `pair_ctrl` and `pair_smoke` builds stop at the packed array parameter `CorePairReset` of `rtl/ery_pkg.sv` (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
+| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 96 min 31 s for the tree at `a361c0c` on two cores of an idle machine; 92 min 3 s for the tree at `81feb54` on two cores while the other six were busy; the tree at `8bacdf9`, with the pairing units and their unit benches, took 32 min 14 s on eight cores (a niced regression shared the machine for its first 20 minutes) with 154 minutes of processor time, and was **not measured** on two cores; the planted-fault rows of the pairing control unit, which joined CI after that, take 122 s alone on two cores; 80 minutes on two **not shown**; the eight-core aim is **missed** | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
 | tests | all pass | the CI set passes on the tree at `8bacdf9`: 120 runs passed, 0 failed, and `pair_alone` ran as a known failure (`make test`); `make regress` was not run to its end on this tree (76 runs passed, none failed, before it was stopped to give CI the machine); the paired bench passed 8 of its 9 runs on the tree of its last change (`pair_primary_stop` seed 2 fails, known issue) | `make test`, `make regress` |
 
 The known issues, with the targets missed and the checks not yet run,
