@@ -600,7 +600,8 @@ package ery_pkg;
   // pairing words after the core words in the core bank, last word first
   localparam int unsigned CorePairWords = 7;
   localparam int unsigned CoreBankWords = CoreCfgWords + CorePairWords;
-  localparam logic [CorePairWords-1:0][31:0] CorePairReset = {
+  // a flat vector, because Icarus Verilog takes no packed array parameter
+  localparam logic [CorePairWords*32-1:0] CorePairReset = {
     32'd1_024,  // decide limit
     32'd256,  // lock
     32'd64,  // slew

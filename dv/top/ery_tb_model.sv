@@ -880,7 +880,7 @@ module ery_tb_model
 
   function automatic logic [31:0] core_reset_word(int unsigned index);
     if (index < CoreCfgWords) return CoreCfgReset[32*index+:32];
-    return CorePairReset[index-CoreCfgWords];
+    return CorePairReset[(index-CoreCfgWords)*32+:32];
   endfunction
 
   // swap at the configuration boundary of an evaluation
