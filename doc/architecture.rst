@@ -791,9 +791,10 @@ at the match point.
        latched.
    * - ``ery_regfile``
      - holds core bank words 0x48 to 0x60 and covers them by the core
-       bank CRC and rules, gives ``pair_cfg_o`` (``pair_cfg_t``) and
-       ``period_o`` from the active bank, and ``crc_active_o``,
-       ``crc_pending_o`` and ``matched_o`` per bank. While the active
+       bank CRC and rules, gives ``pair_cfg_o`` (``pair_cfg_t``) from
+       the active bank, and ``crc_pending_o`` and ``matched_o`` per
+       bank. The pairing control takes the period from ``core_cfg_o``
+       and the active CRCs from ``cfg_crc_ref_o``. While the active
        ``PAIR_CTRL`` bit 0 is set, a matched bank is swapped at the
        boundary only with ``swap_allow_i`` and otherwise rejected with
        ``swap_reject_i``. While ``standby_i`` is high, writes of

@@ -36,8 +36,6 @@ module ery_regfile
     input  logic                          idle_i,
     output core_cfg_t                     core_cfg_o,
     output pair_cfg_t                     pair_cfg_o,
-    output logic          [         31:0] period_o,
-    output logic          [NumBanks-1:0][WordWidth-1:0] crc_active_o,
     output logic          [NumBanks-1:0][WordWidth-1:0] crc_pending_o,
     output logic          [ NumBanks-1:0] matched_o,
     input  logic          [ NumBanks-1:0] swap_allow_i,
@@ -479,9 +477,7 @@ module ery_regfile
   );
 
   assign core_cfg_o    = core_cfg;
-  assign period_o      = core_cfg.period;
   assign cfg_crc_ref_o = crc_active;
-  assign crc_active_o  = crc_active;
 
   // Data in use is the active job bank, read by the scheduler and the CRC job.
   assign ecc_uncorr_o = jtab_uncorr_o || cfg_uncorr_o;

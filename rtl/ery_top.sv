@@ -432,8 +432,6 @@ module ery_top
 
   // pairing fields of the active core bank
   pair_cfg_t pair_cfg;
-  logic [31:0] pair_period;
-  logic [NumCfgBanks-1:0][WordWidth-1:0] pair_crc_active;
   logic [NumCfgBanks-1:0][WordWidth-1:0] pair_crc_pending;
   logic [NumCfgBanks-1:0] pair_matched;
   logic pair_skip_pulse;
@@ -1065,7 +1063,7 @@ module ery_top
     .m_tlast_o           (pair_tx_tlast_o),
     .side_i              (pair_side),
     .cfg_i               (pair_cfg),
-    .period_i            (pair_period),
+    .period_i            (core_cfg.period),
     .cfg_boundary_i      (cfg_boundary),
     .us_tick_i           (us_tick),
     .tick_i              (tick),
@@ -1105,7 +1103,7 @@ module ery_top
     .tripped_i           (tripped),
     .trip_new_i          (trip_new),
     .trip_latched_i      (trip_latched),
-    .crc_active_i        (pair_crc_active),
+    .crc_active_i        (cfg_crc_ref),
     .crc_pending_i       (pair_crc_pending),
     .matched_i           (pair_matched),
     .swap_allow_o        (pair_swap_allow),
@@ -1325,8 +1323,6 @@ module ery_top
     .idle_i           (idle),
     .core_cfg_o       (core_cfg),
     .pair_cfg_o       (pair_cfg),
-    .period_o         (pair_period),
-    .crc_active_o     (pair_crc_active),
     .crc_pending_o    (pair_crc_pending),
     .matched_o        (pair_matched),
     .swap_allow_i     (pair_swap_allow),

@@ -74,8 +74,6 @@ module tb_regfile;
   logic pair_irq = 1'b0;
   logic standby = 1'b0;
   pair_cfg_t pair_cfg;
-  logic [31:0] period;
-  logic [2:0][31:0] crc_active;
   logic [2:0][31:0] crc_pending;
   logic [2:0] matched;
   logic [2:0] swap_allow = '0;
@@ -159,8 +157,6 @@ module tb_regfile;
       .idle_i           (idle),
       .core_cfg_o       (core_cfg),
       .pair_cfg_o       (pair_cfg),
-      .period_o         (period),
-      .crc_active_o     (crc_active),
       .crc_pending_o    (crc_pending),
       .matched_o        (matched),
       .swap_allow_i     (swap_allow),
@@ -819,8 +815,8 @@ module tb_regfile;
           pair_cfg.commit_wait != core_active[18][31:24] || pair_cfg.wdog != core_active[19][19:0] ||
           pair_cfg.id != core_active[20] || pair_cfg.latency != core_active[21][15:0] ||
           pair_cfg.slew != core_active[22][15:0] || pair_cfg.lock != core_active[23][15:0] ||
-          pair_cfg.decide_limit != core_active[24][13:0] || period != core_active[0]) begin
-        fail($sformatf("pairing fields %p or period %0d of the active bank", pair_cfg, period));
+          pair_cfg.decide_limit != core_active[24][13:0]) begin
+        fail($sformatf("pairing fields %p of the active bank", pair_cfg));
       end
       for (int b = 0; b < 3; b++) begin
         if (commit_state[b] != 1 && matched[b] != (commit_state[b] == 2)) begin
@@ -830,9 +826,6 @@ module tb_regfile;
           fail($sformatf("pending CRC of bank %0d %08x, expected %08x", b, crc_pending[b],
                          commit_crc[b]));
         end
-      end
-      if (crc_active != cfg_crc_ref) begin
-        fail("active CRCs differ from the references of the CRC job");
       end
       if (ecc_uncorr || atab_uncorr) begin
         fail("uncorrectable error flagged");
