@@ -91,11 +91,12 @@ Units
        copies of health manager and voter every clock
    * - ``ery_out_ctrl``
      - 1
-     - output image, output and trip frames, pulse test command and
-       result, ``ery_out_readback``, which holds the last frame sent
-       whole and compares the readback frames with it, and
-       ``ery_out_events``, which queues the output-change and readback
-       records
+     - output image, output and trip frames, ``ery_out_pulse``, which
+       chooses the pulse test of each per-cycle frame and runs the pulse
+       command of a diagnostics job, ``ery_out_readback``, which holds
+       the last frame sent whole and compares the readback frames with
+       it, and ``ery_out_events``, which queues the output-change and
+       readback records
    * - ``ery_safe_state``
      - 1
      - trip latch, watchdog, acknowledge, maintenance, enable pair
@@ -546,7 +547,8 @@ Widths are given in bits or as the package type.
      - in
      - 32, ``pulse_cmd_t``
      - payload CRC of the latest per-cycle output frame, the pulse test
-       of this cycle's frame
+       of this cycle's frame (``cycle_pulse_o`` of ``ery_out_ctrl``),
+       both taken on the vote pass start
    * - ``readback_good_i``, ``readback_cycle_i``
      - in
      - 1, 32
@@ -742,10 +744,15 @@ at the match point.
    * - ``ery_out_ctrl``
      - takes ``out_role_i`` (``out_role_o``), ``side_i`` and ``epoch_i``
        on the clock on which a frame's header is built and puts them into
-       header word 2 and payload word 0. While ``primary_valid_i`` is
-       high at the start of a per-cycle frame, ``primary_pulse_i``
-       (``primary_pulse_o``) is its pulse test, the software command
-       stays armed and an armed job is reported as not run.
+       header word 2 and payload word 0. The pulse test of a per-cycle
+       frame is chosen on the clock on which its vote pass starts and
+       held until the next start, so a frame that the output link holds
+       back carries it. ``cycle_pulse_o`` gives the new choice on that
+       clock and the held one after it, and drives ``pulse_i`` of
+       ``ery_pair_ctrl``. While ``primary_valid_i`` is high at the vote
+       pass start, ``primary_pulse_i`` (``primary_pulse_o``) is the
+       choice, the software command stays armed and an armed job is
+       reported as not run.
        ``payload_crc_o`` is taken when the end beat of a per-cycle frame
        is generated, so a cut frame leaves it unchanged.
        ``ery_out_readback`` keeps with the last frame sent whole whether

@@ -1023,7 +1023,11 @@ Output frames
 
 One per-cycle output frame is sent for every evaluation, starting at
 the vote pass, with the trip flag set and an all-zero image while
-tripped. A pending pulse test command rides in it.
+tripped. A pending pulse test command rides in it. The command is
+taken on the clock on which the vote pass starts, unless the system is
+tripped then. A frame that starts later, because the output link is
+still busy with the frame before, carries the command taken at its
+pass start and not one armed in the meantime.
 
 When a cause is newly latched, any output frame in flight is cut: its
 next beat carries zero data with ``tlast`` high, so that the module
@@ -2694,9 +2698,12 @@ Pulse. The job places a pulse command for the next per-cycle output
 frame, and its budget covers only that step. The result is that of the
 readback of the frame that carried it (pass or fail), and a fail when
 another frame is sent whole or a vote pass starts before that readback
-arrives. A command whose frame is cut, or that is not taken before the
-next vote pass ends, is reported as not run. A software command in ``PULSE_CMD`` that is armed
-goes first, and the job is then reported as not run.
+arrives. The command is taken at the next vote pass start, as a
+software command is (see `Output frames`_). A software command in
+``PULSE_CMD`` that is armed then goes first, and the job is reported as
+not run. A job command is also reported as not run when the system is
+tripped at that start, when its frame carries the trip flag or is cut,
+and at the end of a vote pass during which it was armed.
 
 Self-test. Each step applies one row of the pattern table to both
 voter copies, both health manager copies or both pairs, through their
@@ -3364,8 +3371,8 @@ mode; A APB only, never writable from the diagnostic port.
      - RW
      - S
      - [4:0] group, [31] armed; the armed bit clears when the command is
-       taken into an output frame; refused with an error on a paired
-       STANDBY
+       taken at a vote pass start for its output frame; refused with an
+       error on a paired STANDBY
    * - 0x04C
      - ``PULSE_MASK``
      - RW

@@ -26,6 +26,7 @@ module ery_out_ctrl
     output logic                               job_pulse_taken_o,
     output logic                               job_pulse_done_o,
     output job_result_e                        job_pulse_result_o,
+    output pulse_cmd_t                         cycle_pulse_o,
     output logic                               m_tvalid_o,
     input  logic                               m_tready_i,
     output logic          [     WordWidth-1:0] m_tdata_o,
@@ -79,13 +80,6 @@ module ery_out_ctrl
     GEN_TRIP,
     GEN_CUT
   } gen_state_e;
-
-  typedef enum logic [1:0] {
-    JP_IDLE,
-    JP_ARMED,
-    JP_FRAME,
-    JP_READBACK
-  } job_pulse_state_e;
 
   typedef logic [WordWidth-1:0] word_t;
 
@@ -217,13 +211,10 @@ module ery_out_ctrl
   logic frame_tripflag_d;
   pulse_cmd_t frame_pulse_q;
   pulse_cmd_t frame_pulse_d;
-  logic frame_job_q;
-  logic frame_job_d;
-  pulse_cmd_t job_cmd_q;
+  pulse_cmd_t cycle_pulse;
   pair_role_e frame_role_q;
   logic frame_side_q;
   logic [PairEpochWidth-1:0] frame_epoch_q;
-  logic job_armed;
   logic frame_stale_q;
   logic frame_stale_d;
   logic can_load;
@@ -255,7 +246,6 @@ module ery_out_ctrl
   logic out_transfer;
   logic frame_whole;
   logic frame_start_q;
-  logic pulse_taken_q;
 
   // The safe state latches the causes present at reset on the first clock after it and reports
   // them as a new trip. No frame starts before that clock, so that they cannot cut the trip frame
@@ -324,7 +314,6 @@ module ery_out_ctrl
     frame_cycle_d     = frame_cycle_q;
     frame_tripflag_d  = frame_tripflag_q;
     frame_pulse_d     = frame_pulse_q;
-    frame_job_d       = frame_job_q;
     load              = 1'b0;
     load_data         = '0;
     load_last         = 1'b0;
@@ -365,25 +354,13 @@ module ery_out_ctrl
           frame_cycle_d    = eval_cycle_i;
           frame_tripflag_d = 1'b1;
           frame_pulse_d    = '0;
-          frame_job_d      = 1'b0;
         end else if (can_start && (cycle_pending_q || vote_start_i)) begin
           start_cycle      = 1'b1;
           cycle_pending_d  = 1'b0;
           gen_state_d      = GEN_CYCLE;
           frame_cycle_d    = vote_start_i ? eval_cycle_i : pending_cycle_q;
           frame_tripflag_d = tripped_i || (pass_tripped_q && !vote_start_i);
-          frame_pulse_d    = '0;
-          frame_job_d      = 1'b0;
-          if (primary_valid_i) begin
-            if (!frame_tripflag_d && primary_pulse_i.valid) begin
-              frame_pulse_d = primary_pulse_i;
-            end
-          end else if (!frame_tripflag_d && pulse_cmd_i.valid) begin
-            frame_pulse_d = pulse_cmd_i;
-          end else if (!frame_tripflag_d && job_armed) begin
-            frame_pulse_d = job_cmd_q;
-            frame_job_d   = 1'b1;
-          end
+          frame_pulse_d    = frame_tripflag_d ? '0 : cycle_pulse;
         end
         if (start_trip || start_cycle) begin
           load              = 1'b1;
@@ -449,13 +426,11 @@ module ery_out_ctrl
       frame_cycle_q    <= '0;
       frame_tripflag_q <= 1'b1;
       frame_pulse_q    <= '0;
-      frame_job_q      <= 1'b0;
       frame_role_q     <= ROLE_ALONE;
       frame_side_q     <= 1'b0;
       frame_epoch_q    <= '0;
       frame_stale_q    <= 1'b1;
       frame_start_q    <= 1'b0;
-      pulse_taken_q    <= 1'b0;
       reset_hold_q     <= 1'b1;
     end else begin
       gen_state_q      <= gen_state_d;
@@ -466,10 +441,8 @@ module ery_out_ctrl
       frame_cycle_q    <= frame_cycle_d;
       frame_tripflag_q <= frame_tripflag_d;
       frame_pulse_q    <= frame_pulse_d;
-      frame_job_q      <= frame_job_d;
       frame_stale_q    <= frame_stale_d;
       frame_start_q    <= start_cycle;
-      pulse_taken_q    <= start_cycle && frame_pulse_d.valid && !frame_job_d && !primary_valid_i;
       reset_hold_q     <= 1'b0;
       if (vote_start_i) begin
         pending_cycle_q <= eval_cycle_i;
@@ -505,7 +478,6 @@ module ery_out_ctrl
   assign m_tdata_o = out_data_q;
   assign m_tlast_o = out_last_q;
   assign frame_start_o = frame_start_q;
-  assign pulse_cmd_taken_o = pulse_taken_q;
 
   // The frame registers hold until the next header is loaded, which cannot happen before the
   // end beat has transferred.
@@ -577,97 +549,36 @@ module ery_out_ctrl
       .pair_fault_o     (readback_fault_o)
   );
 
-  // pulse command of a diagnostics job
-  job_pulse_state_e job_state_q;
-  job_pulse_state_e job_state_d;
-  logic job_done_d;
-  job_result_e job_result_d;
-  logic job_taken_q;
-  logic job_done_q;
-  job_result_e job_result_q;
+  // pulse test of the per-cycle frame and the job pulse command
   logic frame_cut;
 
-  assign job_armed = job_state_q == JP_ARMED;
   assign frame_cut = gen_state == GEN_CUT && gen_state_q == GEN_CYCLE;
 
-  // The software command goes first, and a job command that misses the frame of the next vote
-  // pass is not run. Once its frame is sent whole, only the readback of that frame can answer,
-  // so any later frame or pass ends the wait with a failure.
-  always_comb begin
-    job_state_d  = job_state_q;
-    job_done_d   = 1'b0;
-    job_result_d = JR_NOT_RUN;
-    unique case (job_state_q)
-      JP_IDLE: begin
-        if (job_pulse_arm_i) begin
-          job_state_d = JP_ARMED;
-        end
-      end
+  ery_out_pulse u_pulse (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .vote_start_i      (vote_start_i),
+      .vote_done_i       (vote_done_q),
+      .tripped_i         (tripped_i),
+      .primary_valid_i   (primary_valid_i),
+      .primary_pulse_i   (primary_pulse_i),
+      .pulse_cmd_i       (pulse_cmd_i),
+      .pulse_cmd_taken_o (pulse_cmd_taken_o),
+      .job_pulse_arm_i   (job_pulse_arm_i),
+      .job_pulse_i       (job_pulse_i),
+      .job_pulse_taken_o (job_pulse_taken_o),
+      .job_pulse_done_o  (job_pulse_done_o),
+      .job_pulse_result_o(job_pulse_result_o),
+      .frame_start_i     (start_cycle),
+      .frame_tripflag_i  (frame_tripflag_d),
+      .frame_whole_i     (frame_whole),
+      .frame_cut_i       (frame_cut),
+      .readback_good_i   (rx_good),
+      .readback_passed_i (rx_pulse_passed),
+      .cycle_pulse_o     (cycle_pulse)
+  );
 
-      JP_ARMED: begin
-        if (start_cycle && frame_job_d) begin
-          job_state_d = JP_FRAME;
-        end else if ((start_cycle && frame_pulse_d.valid) || vote_done_q) begin
-          job_state_d = JP_IDLE;
-          job_done_d  = 1'b1;
-        end
-      end
-
-      // A pass that starts as the frame ends leaves it no readback basis.
-      JP_FRAME: begin
-        if (frame_whole && vote_start_i) begin
-          job_state_d  = JP_IDLE;
-          job_done_d   = 1'b1;
-          job_result_d = JR_FAIL;
-        end else if (frame_whole) begin
-          job_state_d = JP_READBACK;
-        end else if (frame_cut) begin
-          job_state_d = JP_IDLE;
-          job_done_d  = 1'b1;
-        end
-      end
-
-      JP_READBACK: begin
-        if (rx_good) begin
-          job_state_d  = JP_IDLE;
-          job_done_d   = 1'b1;
-          job_result_d = JR_FAIL;
-          if (rx_pulse_passed) begin
-            job_result_d = JR_PASS;
-          end
-        end else if (frame_whole || vote_start_i) begin
-          job_state_d  = JP_IDLE;
-          job_done_d   = 1'b1;
-          job_result_d = JR_FAIL;
-        end
-      end
-
-      default: job_state_d = JP_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_state_q  <= JP_IDLE;
-      job_cmd_q    <= '0;
-      job_taken_q  <= 1'b0;
-      job_done_q   <= 1'b0;
-      job_result_q <= JR_NOT_RUN;
-    end else begin
-      job_state_q  <= job_state_d;
-      job_taken_q  <= job_armed && start_cycle && frame_job_d;
-      job_done_q   <= job_done_d;
-      job_result_q <= job_result_d;
-      if (job_pulse_arm_i && job_state_q == JP_IDLE) begin
-        job_cmd_q       <= job_pulse_i;
-        job_cmd_q.valid <= 1'b1;
-      end
-    end
-  end
-
-  assign job_pulse_taken_o  = job_taken_q;
-  assign job_pulse_done_o   = job_done_q;
-  assign job_pulse_result_o = job_result_q;
+  assign cycle_pulse_o = cycle_pulse;
 
   // output-change and readback events
   ery_out_events u_events (
@@ -715,16 +626,7 @@ module ery_out_ctrl
   // readback and flags
   `ERY_ASSERT(TripAcceptClears_A, trip_new_i |=> !trip_frame_accepted_o, clk_i, rst_ni)
 
-  // job pulse command
-  `ERY_ASSERT(JobArmWhenFree_A, job_pulse_arm_i |-> job_state_q == JP_IDLE, clk_i, rst_ni)
-  `ERY_ASSERT(JobFrameNotTrip_A, frame_job_q |-> !frame_tripflag_q, clk_i, rst_ni)
-  `ERY_ASSERT(JobSoftwareFirst_A, start_cycle && frame_job_d |-> !pulse_cmd_i.valid, clk_i, rst_ni)
-
   // pairing
-  `ERY_ASSERT(PrimaryPulseOnly_A, start_cycle && primary_valid_i |-> !frame_job_d, clk_i, rst_ni)
-  `ERY_ASSERT(PrimaryKeepsCommand_A, start_cycle && primary_valid_i |=> !pulse_cmd_taken_o, clk_i,
-              rst_ni)
   `ERY_ASSERT_KNOWN(RoleKnown_A, {out_role_i, side_i, primary_valid_i}, clk_i, rst_ni)
-  `ERY_ASSERT_KNOWN(JobKnown_A, {job_pulse_arm_i, job_pulse_done_o}, clk_i, rst_ni)
 
 endmodule

@@ -30,6 +30,7 @@ rtl/ery_health_chan.sv
 rtl/ery_image_store.sv
 rtl/ery_out_readback.sv
 rtl/ery_out_events.sv
+rtl/ery_out_pulse.sv
 rtl/ery_out_ctrl.sv
 rtl/ery_regfile.sv
 rtl/ery_regfile_cfg.sv

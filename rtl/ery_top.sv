@@ -413,6 +413,7 @@ module ery_top
   logic [NumGroups-1:0] pair_primary_group_trip;
   logic [PeerCrossWords-1:0][31:0] pair_primary_applied;
   pulse_cmd_t pair_primary_pulse;
+  pulse_cmd_t out_cycle_pulse;
   logic pair_mirror_load;
   peer_mirror_t pair_mirror;
   logic [NumCfgBanks-1:0] pair_swap_allow;
@@ -1095,7 +1096,7 @@ module ery_top
     .peer_mirror_load_o  (pair_mirror_load),
     .peer_mirror_o       (pair_mirror),
     .payload_crc_i       (out_payload_crc),
-    .pulse_i             ('0),
+    .pulse_i             (out_cycle_pulse),
     .readback_good_i     (out_readback_good),
     .readback_cycle_i    (out_readback_cycle),
     .readback_checked_i  (out_readback_checked),
@@ -1177,6 +1178,7 @@ module ery_top
     .job_pulse_taken_o    (job_pulse_taken),
     .job_pulse_done_o     (job_pulse_done),
     .job_pulse_result_o   (job_pulse_result),
+    .cycle_pulse_o        (out_cycle_pulse),
     .m_tvalid_o           (om_tx_tvalid_o),
     .m_tready_i           (om_tx_tready_i),
     .m_tdata_o            (om_tx_tdata_o),

@@ -36,6 +36,7 @@ module tb_out_ctrl;
 
   // results
   logic pulse_cmd_taken;
+  pulse_cmd_t cycle_pulse;
   logic m_tvalid;
   logic [31:0] m_tdata;
   logic m_tlast;
@@ -83,6 +84,7 @@ module tb_out_ctrl;
       .job_pulse_taken_o    (job_pulse_taken),
       .job_pulse_done_o     (job_pulse_done),
       .job_pulse_result_o   (job_pulse_result),
+      .cycle_pulse_o        (cycle_pulse),
       .m_tvalid_o           (m_tvalid),
       .m_tready_i           (m_tready),
       .m_tdata_o            (m_tdata),
@@ -206,12 +208,18 @@ module tb_out_ctrl;
   bit rb_good_now;
   logic [31:0] rb_flags_now;
   int job_results[4];
-  pulse_cmd_t pulse_prev;
   pair_role_e role_prev;
   logic side_prev;
   logic [PairEpochWidth-1:0] epoch_prev;
-  bit primary_prev;
-  pulse_cmd_t primary_pulse_prev;
+
+  // pulse test chosen at the vote pass start and held for the frame of that pass
+  pulse_cmd_t choice_m;
+  bit choice_job_m;
+  bit choice_primary_m;
+  bit taken_next;
+  pulse_cmd_t start_port_m;
+  longint unsigned start_port_time;
+  pulse_cmd_t last_frame_pulse;
   logic [31:0] eval_prev;
   longint unsigned last_trip_time;
   longint unsigned last_vote_start;
@@ -311,7 +319,6 @@ module tb_out_ctrl;
     cycle_pending   = 1'b0;
     pending_cycle   = '0;
     load_flag_prev  = 1'b0;
-    pulse_prev      = '0;
     eval_prev       = '0;
     last_trip_time  = cycles;
     last_vote_start = 0;
@@ -338,8 +345,13 @@ module tb_out_ctrl;
     role_prev          = ROLE_ALONE;
     side_prev          = 1'b0;
     epoch_prev         = '0;
-    primary_prev       = 1'b0;
-    primary_pulse_prev = '0;
+    choice_m           = '0;
+    choice_job_m       = 1'b0;
+    choice_primary_m   = 1'b0;
+    taken_next         = 1'b0;
+    start_port_m       = '0;
+    start_port_time    = 0;
+    last_frame_pulse   = '0;
     rx_words.delete();
     alarm_m      = '0;
     faults_m     = '0;
@@ -424,6 +436,7 @@ module tb_out_ctrl;
       last_flag      = frame_flag;
       last_pulse     = frame_pulse.valid;
       last_group     = frame_pulse.group;
+      last_frame_pulse = frame_pulse;
       last_per_cycle = !is_trip;
       last_standby   = frame_role == ROLE_STANDBY;
       if (!is_trip) begin
@@ -610,7 +623,8 @@ module tb_out_ctrl;
       new_beat = m_tvalid && !held;
       transfer = m_tvalid && m_tready;
       whole_end = 1'b0;
-      exp_taken = 1'b0;
+      exp_taken = taken_next;
+      taken_next = 1'b0;
       exp_job_taken = 1'b0;
       job_done_now = job_done_next;
       job_result_now = job_result_next;
@@ -643,35 +657,26 @@ module tb_out_ctrl;
           cycle_pending = 1'b0;
           frame_cycle = pending_cycle;
           frame_flag = load_flag_prev;
-          frame_pulse = (!frame_flag && pulse_prev.valid) ? pulse_prev : '0;
-          exp_taken = frame_pulse.valid;
+          frame_pulse = frame_flag ? '0 : choice_m;
           frame_job = 1'b0;
+          if (frame_pulse.valid && choice_primary_m) begin
+            primary_pulse_frames++;
+          end
 
-          // the primary's pulse test replaces both commands, and an armed job is not run
-          if (primary_prev) begin
-            frame_pulse = (!frame_flag && primary_pulse_prev.valid) ? primary_pulse_prev : '0;
-            exp_taken   = 1'b0;
-            if (frame_pulse.valid) begin
-              primary_pulse_frames++;
-            end
-            if (job_state == JOB_ARMED && cycles - 1 >= job_armed_from && frame_pulse.valid) begin
-              job_state      = JOB_IDLE;
-              job_done_now   = 1'b1;
-              job_result_now = JR_NOT_RUN;
-            end
-          end else if (job_state == JOB_ARMED && cycles - 1 >= job_armed_from && !frame_flag) begin
-            // the job command goes when no software command does
-            if (pulse_prev.valid) begin
+          // a job chosen at the pass start goes unless the frame carries the trip flag
+          if (job_state == JOB_ARMED && choice_job_m) begin
+            if (frame_flag) begin
               job_state      = JOB_IDLE;
               job_done_now   = 1'b1;
               job_result_now = JR_NOT_RUN;
             end else begin
-              frame_pulse = job_cmd_m;
-              frame_job = 1'b1;
+              frame_pulse   = job_cmd_m;
+              frame_job     = 1'b1;
               exp_job_taken = 1'b1;
-              job_state = JOB_FRAME;
+              job_state     = JOB_FRAME;
             end
           end
+          choice_job_m = 1'b0;
         end else begin
           fail("frame with no request");
           is_trip = 1'b0;
@@ -687,7 +692,7 @@ module tb_out_ctrl;
         fail($sformatf("frame_start %0b", frame_start));
       end
       if (job_state == JOB_ARMED && cycles - 1 >= job_armed_from && vote_done_prev &&
-          !exp_job_taken && !job_done_now) begin
+          !choice_job_m && !job_done_now) begin
         job_state      = JOB_IDLE;
         job_done_now   = 1'b1;
         job_result_now = JR_NOT_RUN;
@@ -800,6 +805,40 @@ module tb_out_ctrl;
         last_trip_time = cycles;
       end
       load_flag_prev = tripped || (pass_tripped && !vote_start);
+
+      // The choice comes first: the primary's test, the software command, the armed job. The
+      // port gives it on the pass start clock, and a job that is not chosen is not run.
+      if (vote_start) begin
+        bit job_armed_now;
+        job_armed_now    = job_state == JOB_ARMED && cycles >= job_armed_from;
+        choice_m         = '0;
+        choice_job_m     = 1'b0;
+        choice_primary_m = 1'b0;
+        if (!tripped) begin
+          if (primary_valid) begin
+            choice_m         = primary_pulse.valid ? primary_pulse : '0;
+            choice_primary_m = 1'b1;
+          end else if (pulse_cmd.valid) begin
+            choice_m   = pulse_cmd;
+            taken_next = 1'b1;
+          end else if (job_armed_now) begin
+            choice_m     = job_cmd_m;
+            choice_job_m = 1'b1;
+          end
+        end
+        if (job_armed_now && !choice_job_m) begin
+          job_state       = JOB_IDLE;
+          job_done_next   = 1'b1;
+          job_result_next = JR_NOT_RUN;
+        end
+      end
+      if (vote_start) begin
+        start_port_m    = cycle_pulse;
+        start_port_time = cycles;
+      end
+      if (cycle_pulse != choice_m) begin
+        fail($sformatf("pulse test port %p, expected %p", cycle_pulse, choice_m));
+      end
       if (vote_start) begin
         cycle_pending   = 1'b1;
         pending_cycle   = eval_cycle;
@@ -822,13 +861,10 @@ module tb_out_ctrl;
         job_cmd_m.valid = 1'b1;
       end
       vote_done_prev = vote_done;
-      pulse_prev = pulse_cmd;
       eval_prev = eval_cycle;
       role_prev = out_role;
       side_prev = side;
       epoch_prev = epoch;
-      primary_prev = primary_valid;
-      primary_pulse_prev = primary_pulse;
 
       // vote words
       store_now = !vote_start && store_index < NumGroups && (vote_a_valid || !vote_b_valid);
@@ -1437,6 +1473,48 @@ module tb_out_ctrl;
     clock(200);
     if (pulse_cmd.valid) begin
       fail("pulse command never taken");
+    end
+
+    // A pass that starts while the output link holds the frame before it starts its own frame
+    // late. That frame carries the test that the port gave at the pass start, not a command
+    // armed while it waited.
+    arm_pulse(12, 32'h0000_0FF0);
+    fork
+      vote_pass();
+    join_none
+    while (beats.size() < 10) clock();
+    ready_hold = 1'b1;
+    wait fork;
+    arm_pulse(21, 32'h00F0_0000);
+    fork
+      vote_pass();
+    join_none
+    while (!vote_start) clock();
+    clock(4);
+    if (start_port_m.valid !== 1'b1 || start_port_m.group != 5'd21 ||
+        start_port_m.mask != 32'h00F0_0000) begin
+      fail($sformatf("pulse test port at the held pass start %p", start_port_m));
+    end
+    arm_pulse(3, 32'h0000_0003);
+    clock(20);
+    ready_hold = 1'b0;
+    wait fork;
+    wait_idle();
+    if (last_load_time < start_port_time + 20) begin
+      fail("frame of the held pass was not delayed");
+    end
+    if (last_frame_pulse != start_port_m) begin
+      fail($sformatf(
+           "held frame carries pulse test %p, the port gave %p", last_frame_pulse, start_port_m));
+    end
+    if (!pulse_cmd.valid || pulse_cmd.group != 5'd3) begin
+      fail("pulse command armed after the held pass start was taken by its frame");
+    end
+    vote_pass();
+    wait_idle();
+    clock(200);
+    if (pulse_cmd.valid) begin
+      fail("pulse command armed during the held frame never taken");
     end
 
     // job pulse commands: taken and answered, behind a software command, in a tripped frame,
