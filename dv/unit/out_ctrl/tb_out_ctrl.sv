@@ -436,7 +436,9 @@ module tb_out_ctrl;
       last_flag      = frame_flag;
       last_pulse     = frame_pulse.valid;
       last_group     = frame_pulse.group;
-      last_frame_pulse = frame_pulse;
+      last_frame_pulse.valid = beats[3][1];
+      last_frame_pulse.group = beats[3][12:8];
+      last_frame_pulse.mask  = beats[4];
       last_per_cycle = !is_trip;
       last_standby   = frame_role == ROLE_STANDBY;
       if (!is_trip) begin
