@@ -413,6 +413,7 @@ module ery_top
   logic [NumGroups-1:0] pair_primary_group_trip;
   logic [PeerCrossWords-1:0][31:0] pair_primary_applied;
   pulse_cmd_t pair_primary_pulse;
+  pulse_cmd_t out_cycle_pulse;
   logic pair_mirror_load;
   peer_mirror_t pair_mirror;
   logic [NumCfgBanks-1:0] pair_swap_allow;
@@ -432,8 +433,6 @@ module ery_top
 
   // pairing fields of the active core bank
   pair_cfg_t pair_cfg;
-  logic [31:0] pair_period;
-  logic [NumCfgBanks-1:0][WordWidth-1:0] pair_crc_active;
   logic [NumCfgBanks-1:0][WordWidth-1:0] pair_crc_pending;
   logic [NumCfgBanks-1:0] pair_matched;
   logic pair_skip_pulse;
@@ -1065,7 +1064,7 @@ module ery_top
     .m_tlast_o           (pair_tx_tlast_o),
     .side_i              (pair_side),
     .cfg_i               (pair_cfg),
-    .period_i            (pair_period),
+    .period_i            (core_cfg.period),
     .cfg_boundary_i      (cfg_boundary),
     .us_tick_i           (us_tick),
     .tick_i              (tick),
@@ -1097,7 +1096,7 @@ module ery_top
     .peer_mirror_load_o  (pair_mirror_load),
     .peer_mirror_o       (pair_mirror),
     .payload_crc_i       (out_payload_crc),
-    .pulse_i             ('0),
+    .pulse_i             (out_cycle_pulse),
     .readback_good_i     (out_readback_good),
     .readback_cycle_i    (out_readback_cycle),
     .readback_checked_i  (out_readback_checked),
@@ -1105,7 +1104,7 @@ module ery_top
     .tripped_i           (tripped),
     .trip_new_i          (trip_new),
     .trip_latched_i      (trip_latched),
-    .crc_active_i        (pair_crc_active),
+    .crc_active_i        (cfg_crc_ref),
     .crc_pending_i       (pair_crc_pending),
     .matched_i           (pair_matched),
     .swap_allow_o        (pair_swap_allow),
@@ -1179,6 +1178,7 @@ module ery_top
     .job_pulse_taken_o    (job_pulse_taken),
     .job_pulse_done_o     (job_pulse_done),
     .job_pulse_result_o   (job_pulse_result),
+    .cycle_pulse_o        (out_cycle_pulse),
     .m_tvalid_o           (om_tx_tvalid_o),
     .m_tready_i           (om_tx_tready_i),
     .m_tdata_o            (om_tx_tdata_o),
@@ -1325,8 +1325,6 @@ module ery_top
     .idle_i           (idle),
     .core_cfg_o       (core_cfg),
     .pair_cfg_o       (pair_cfg),
-    .period_o         (pair_period),
-    .crc_active_o     (pair_crc_active),
     .crc_pending_o    (pair_crc_pending),
     .matched_o        (pair_matched),
     .swap_allow_i     (pair_swap_allow),
