@@ -114,6 +114,8 @@ module ery_resync
   logic                                              start;
   logic                                              engine_idle;
   logic                                              leave;
+  logic                                              start_unseen;
+  logic                                              run;
   logic                                              hold;
   logic                                              hold_commit;
   resync_code_e                                      hold_code;
@@ -272,9 +274,12 @@ module ery_resync
       .decision_end_o(decision_end)
   );
 
-  // A hub that leaves PRIMARY drops a running transfer at once. A marker already owed in CLOSE
-  // still goes, because its result was taken at a decision.
+  // A hub that leaves PRIMARY ends a running transfer at once and offers no further frame of it
+  // but FT_ABORT, which is left out when FT_START was never offered. A marker already owed in
+  // CLOSE still goes, because its result was taken at a decision.
   assign leave = leave_primary_i && open_q;
+  assign start_unseen = start_owed_q && rejoin_idle;
+  assign run = phase_q == PH_RUN && !leave;
 
   // what each decision saw of the engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -389,12 +394,14 @@ module ery_resync
 
         // a decision that ends the resync takes what it sampled
         if (leave) begin
-          phase_q        <= PH_IDLE;
+          phase_q        <= start_unseen ? PH_IDLE : PH_CLOSE;
           commit_q       <= 1'b0;
           code_q         <= RS_ROLE;
           open_q         <= 1'b0;
-          start_owed_q   <= 1'b0;
           request_owed_q <= 1'b0;
+          if (start_unseen) begin
+            start_owed_q <= 1'b0;
+          end
         end else if (decision_end && ended) begin
           phase_q  <= PH_CLOSE;
           commit_q <= taken_commit;
@@ -474,7 +481,7 @@ module ery_resync
       out  = out_q;
       fill = fill_q;
 
-      if (donor_idle && phase_q == PH_RUN && !request_owed_q && owed_q != '0 &&
+      if (donor_idle && run && !request_owed_q && owed_q != '0 &&
           credit_index_q != IndexLimit) begin
         owed = owed - 1'b1;
         flight_q       <= 1'b1;
@@ -558,7 +565,8 @@ module ery_resync
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (start),
-      .run_i         (phase_q == PH_RUN),
+      .run_i         (run),
+      .stop_i        (leave_primary_i),
       .close_i       (phase_q == PH_CLOSE),
       .commit_i      (commit_q),
       .chan_i        (chan_q),
@@ -664,11 +672,15 @@ module ery_resync
 
   // pairing role
   `ERY_ASSERT(NoStartOnStandby_A, standby_i |-> !start, clk_i, rst_ni)
-  `ERY_ASSERT(LeaveEndsAtOnce_A, leave |=> phase_q == PH_IDLE && !open_q && !start_owed_q, clk_i,
+  `ERY_ASSERT(LeaveEndsAtOnce_A, leave |=> !open_q && !commit_q && phase_q != PH_RUN, clk_i, rst_ni)
+  `ERY_ASSERT(LeaveBeforeStartSilent_A,
+              leave && start_unseen |=> phase_q == PH_IDLE && !start_owed_q, clk_i, rst_ni)
+  `ERY_ASSERT(LeaveAfterStartAborts_A, leave && !start_unseen |=> phase_q == PH_CLOSE, clk_i,
               rst_ni)
   `ERY_ASSERT(LeaveClearsQueue_A, leave_primary_i |=> queued == '0, clk_i, rst_ni)
   `ERY_COVER(LeaveDuringTransfer_C, leave && phase_q == PH_RUN, clk_i, rst_ni)
   `ERY_COVER(LeaveWithResultHeld_C, leave && phase_q == PH_HOLD, clk_i, rst_ni)
+  `ERY_COVER(LeaveBeforeStartOffered_C, leave && start_unseen, clk_i, rst_ni)
 
   `ERY_COVER(CommitTaken_C, decision_end && ended && taken_commit, clk_i, rst_ni)
   `ERY_COVER(CommitVetoed_C, decision_end && ended && sample_commit_q && !taken_commit, clk_i,

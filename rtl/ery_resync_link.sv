@@ -12,6 +12,7 @@ module ery_resync_link
     // engine state
     input logic                   start_i,
     input logic                   run_i,
+    input logic                   stop_i,
     input logic                   close_i,
     input logic                   commit_i,
     input logic [ChanIdWidth-1:0] chan_i,
@@ -67,7 +68,8 @@ module ery_resync_link
     RJ_START,
     RJ_CHUNK,
     RJ_MARKER,
-    RJ_WAIT
+    RJ_WAIT,
+    RJ_DROP
   } rejoin_link_e;
 
   typedef enum logic [1:0] {
@@ -88,6 +90,8 @@ module ery_resync_link
   rejoin_link_e                    rj_q;
   rejoin_frame_e                   rj_frame_q;
   logic                            rj_second_q;
+  logic                            rj_offered_q;
+  logic                            rj_drop;
   logic          [ ChunkWidth-1:0] rj_beats_q;
   logic                            rj_valid;
   logic          [  WordWidth-1:0] rj_data;
@@ -194,18 +198,24 @@ module ery_resync_link
 
   assign rj_take = rj_valid && cmd_ready_i[chan_i];
 
+  // A chunk whose first beat was never offered cannot have started at the transmitter, so a
+  // stop drops it. Its words are still read out of the buffer, to leave the read stream empty.
+  assign rj_drop = stop_i && rj_q == RJ_CHUNK && !rj_offered_q && !rj_valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rj_q        <= RJ_IDLE;
-      rj_frame_q  <= FR_START;
-      rj_second_q <= 1'b0;
-      rj_beats_q  <= '0;
+      rj_q         <= RJ_IDLE;
+      rj_frame_q   <= FR_START;
+      rj_second_q  <= 1'b0;
+      rj_offered_q <= 1'b0;
+      rj_beats_q   <= '0;
     end else begin
       unique case (rj_q)
         RJ_IDLE: begin
-          rj_second_q <= 1'b0;
-          rj_beats_q  <= '0;
-          if (start_owed_i) begin
+          rj_second_q  <= 1'b0;
+          rj_offered_q <= 1'b0;
+          rj_beats_q   <= '0;
+          if (start_owed_i && !stop_i) begin
             rj_q       <= RJ_START;
             rj_frame_q <= FR_START;
           end else if (chunk_start_o) begin
@@ -217,7 +227,12 @@ module ery_resync_link
           end
         end
         RJ_START, RJ_CHUNK, RJ_MARKER: begin
-          if (rj_take) begin
+          if (rj_valid) begin
+            rj_offered_q <= 1'b1;
+          end
+          if (rj_drop) begin
+            rj_q <= RJ_DROP;
+          end else if (rj_take) begin
             rj_second_q <= 1'b1;
             rj_beats_q  <= rj_beats_q + 1'b1;
             if (rj_last) begin
@@ -227,6 +242,11 @@ module ery_resync_link
         end
         RJ_WAIT: begin
           if (rj_sent) begin
+            rj_q <= RJ_IDLE;
+          end
+        end
+        RJ_DROP: begin
+          if (rd_valid_i && rd_last_i) begin
             rj_q <= RJ_IDLE;
           end
         end
@@ -273,7 +293,7 @@ module ery_resync_link
   assign rejoin_idle_o  = rj_q == RJ_IDLE;
   assign credit_sent_o  = dn_sent && dn_credit_q;
   assign start_sent_o   = rj_q == RJ_START && rj_take && rj_last;
-  assign rd_ready_o     = rj_q == RJ_CHUNK && cmd_ready_i[chan_i];
+  assign rd_ready_o     = (rj_q == RJ_CHUNK && cmd_ready_i[chan_i]) || rj_q == RJ_DROP;
   assign forward_beat_o = rj_q == RJ_CHUNK && rj_take;
   assign relearn_o      = relearn_q;
 
@@ -282,8 +302,12 @@ module ery_resync_link
               clk_i, rst_ni)
   `ERY_ASSERT(MarkerAfterStart_A, rj_q == RJ_MARKER |-> !start_owed_i, clk_i, rst_ni)
   `ERY_ASSERT(BadOnlyInChunk_A, cmd_bad_o != '0 |-> rj_q == RJ_CHUNK, clk_i, rst_ni)
-  `ERY_ASSERT_KNOWN(ControlKnown_A, {start_i, run_i, close_i, cmd_ready_i, cmd_sent_i}, clk_i,
-                    rst_ni)
+  `ERY_ASSERT(StopEndsRun_A, stop_i |-> !run_i && !close_i, clk_i, rst_ni)
+  `ERY_ASSERT(OfferedChunkGoesWhole_A,
+              stop_i && rj_q == RJ_CHUNK && (rj_offered_q || rj_valid) |=> rj_q != RJ_DROP, clk_i,
+              rst_ni)
+  `ERY_ASSERT_KNOWN(ControlKnown_A, {start_i, run_i, stop_i, close_i, cmd_ready_i, cmd_sent_i},
+                    clk_i, rst_ni)
   `ERY_ASSERT(
       CommandHeld_A,
       cmd_valid_o[chan_i] && !cmd_ready_i[chan_i] && rj_q != RJ_IDLE && rj_q != RJ_WAIT |=> cmd_valid_o[$past
@@ -292,5 +316,6 @@ module ery_resync_link
               dn_q == DN_FRAME && rj_q != RJ_IDLE && rj_q != RJ_WAIT |-> dn_chan_q != chan_i,
               clk_i, rst_ni)
   `ERY_COVER(BadWordForwarded_C, cmd_bad_o != '0 && rj_take, clk_i, rst_ni)
+  `ERY_COVER(UnofferedChunkDropped_C, rj_drop, clk_i, rst_ni)
 
 endmodule

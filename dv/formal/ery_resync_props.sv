@@ -6,7 +6,6 @@ module ery_resync_props
     input logic                      decide_i,
     input logic                      decide_done_i,
     input logic                      leave_primary_i,
-    input resync_result_t            result_o,
     input health_out_t               health_i,
     input logic        [NumChan-1:0] cmd_valid_o,
     input logic        [NumChan-1:0] cmd_ready_i,
@@ -24,35 +23,42 @@ module ery_resync_props
   logic [NumChan-1:0][15:0] beats_q;
   logic [NumChan-1:0]       unsent_q;
   logic [NumChan-1:0]       whole;
+  logic [NumChan-1:0]       busy_q;
+  logic [NumChan-1:0]       first;
+  logic [NumChan-1:0]       stale_q;
+  logic [NumChan-1:0]       stale;
   logic                     request;
   logic                     credit;
   logic                     forward;
   logic                     opening;
   logic                     closing;
+  logic                     fresh_start;
+  logic                     asking;
   logic [        7:0]       credits_q;
   logic [        7:0]       forwarded_q;
   logic                     open_q;
-  logic                     decided_q;
-  logic                     window;
-  logic [NumChan-1:0]       ghost;
-  logic [NumChan-1:0]       flight_q;
-  logic                     left_q;
-  logic                     live_q;
-  logic [ChanIdWidth-1:0]   chan_q;
-  logic                     taken;
+  logic                     feed_q;
+  logic                     asked_q;
+  logic                     refilled_q;
+  logic                     left_open_q;
   logic                     credits_ok;
   logic                     order_ok;
+  logic                     stop_ok;
 
   // frames leaving on the command ports
   for (genvar c = 0; c < NumChan; c++) begin : g_port
     assign beat[c] = cmd_valid_o[c] && cmd_ready_i[c];
     assign frame_end[c] = beat[c] && cmd_last_o[c];
     assign whole[c] = !frame_end[c] || (beats_q[c] + 16'd1 == cmd_hdr_o[c].word2.length);
+    assign first[c] = cmd_valid_o[c] && !busy_q[c];
+    assign stale[c] = stale_q[c] || (leave_primary_i && (busy_q[c] || cmd_valid_o[c]));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         beats_q[c]  <= '0;
         unsent_q[c] <= 1'b0;
+        busy_q[c]   <= 1'b0;
+        stale_q[c]  <= 1'b0;
       end else begin
         if (frame_end[c]) begin
           beats_q[c] <= '0;
@@ -64,57 +70,61 @@ module ery_resync_props
         end else if (cmd_sent_i[c]) begin
           unsent_q[c] <= 1'b0;
         end
+        busy_q[c]  <= (busy_q[c] || cmd_valid_o[c]) && !frame_end[c];
+        stale_q[c] <= stale[c] && !frame_end[c];
       end
     end
   end
 
-  // Leaving PRIMARY ends a transfer at once, unless a decision took its result, after which it
-  // runs on to its marker. The queue is cleared and refills only at the next decision, so an
-  // FT_START or chunk that the command ports still offer before then belongs to the ended
-  // transfer. It goes out whole but neither opens nor continues a transfer.
-  assign window = (leave_primary_i && !decided_q) || left_q;
-
-  for (genvar c = 0; c < NumChan; c++) begin : g_ghost
-    assign ghost[c] = flight_q[c] || (window && cmd_valid_o[c] &&
-        cmd_hdr_o[c].ftype inside {FT_START, FT_STATE_FWD});
-  end
-
   always_comb begin
-    request = 1'b0;
-    credit  = 1'b0;
-    forward = 1'b0;
-    opening = 1'b0;
-    closing = 1'b0;
+    request     = 1'b0;
+    credit      = 1'b0;
+    forward     = 1'b0;
+    opening     = 1'b0;
+    closing     = 1'b0;
+    fresh_start = 1'b0;
     for (int c = 0; c < NumChan; c++) begin
-      if (frame_end[c] && !ghost[c]) begin
+      if (frame_end[c]) begin
         request = request || cmd_hdr_o[c].ftype == FT_SNAP_REQ;
         credit  = credit || cmd_hdr_o[c].ftype == FT_CREDIT;
         forward = forward || cmd_hdr_o[c].ftype == FT_STATE_FWD;
         opening = opening || cmd_hdr_o[c].ftype == FT_START;
         closing = closing || cmd_hdr_o[c].ftype inside {FT_COMMIT, FT_ABORT};
+        fresh_start = fresh_start || (cmd_hdr_o[c].ftype == FT_START && !stale[c]);
       end
     end
   end
 
-  // credits granted and chunks forwarded since the snapshot request
-  assign taken = decide_done_i && live_q && health_i.state[chan_q] != CH_RESYNC &&
-      !leave_primary_i;
+  // A leave of PRIMARY stops the transfer it ends. A frame offered up to the clock of the leave
+  // goes out whole, but no further chunk, credit, FT_START or snapshot request of that transfer
+  // is offered. The queue is cleared at the leave, so a new transfer needs a decision after it.
+  always_comb begin
+    stop_ok = 1'b1;
+    asking  = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      asking = asking || (first[c] && cmd_hdr_o[c].ftype == FT_SNAP_REQ);
+      if (first[c]) begin
+        unique case (cmd_hdr_o[c].ftype)
+          FT_STATE_FWD: stop_ok = stop_ok && feed_q;
+          FT_CREDIT: stop_ok = stop_ok && asked_q;
+          FT_START, FT_SNAP_REQ: stop_ok = stop_ok && refilled_q;
+          default: ;
+        endcase
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q   <= '0;
       forwarded_q <= '0;
       open_q      <= 1'b0;
-      decided_q   <= 1'b0;
-      live_q      <= 1'b0;
-      chan_q      <= '0;
-      flight_q    <= '0;
-      left_q      <= 1'b0;
+      feed_q      <= 1'b0;
+      asked_q     <= 1'b0;
+      refilled_q  <= 1'b1;
+      left_open_q <= 1'b0;
     end else begin
-      if (leave_primary_i && !decided_q) left_q <= 1'b1;
-      else if (decide_done_i) left_q <= 1'b0;
-      flight_q <= ghost & ~frame_end;
-
+      // credits granted and chunks forwarded since the snapshot request
       if (request) begin
         credits_q   <= '0;
         forwarded_q <= '0;
@@ -123,32 +133,41 @@ module ery_resync_props
         forwarded_q <= forwarded_q + 8'(forward);
       end
 
-      if (leave_primary_i && !decided_q) begin
-        open_q <= 1'b0;
-      end else if (opening) begin
+      if (opening) begin
         open_q <= 1'b1;
       end else if (closing) begin
         open_q <= 1'b0;
       end
 
-      // the result that each decision takes
-      if (leave_primary_i && !decided_q) begin
-        live_q <= 1'b0;
-      end else if (decide_i) begin
-        live_q <= result_o.running;
-        chan_q <= result_o.chan;
+      if (leave_primary_i || closing) begin
+        feed_q <= 1'b0;
+      end else if (fresh_start) begin
+        feed_q <= 1'b1;
       end
-      if (closing || (leave_primary_i && !decided_q)) begin
-        decided_q <= 1'b0;
-      end else if (taken) begin
-        decided_q <= 1'b1;
+
+      if (leave_primary_i) begin
+        asked_q <= 1'b0;
+      end else if (asking) begin
+        asked_q <= 1'b1;
+      end
+
+      if (leave_primary_i) begin
+        refilled_q <= 1'b0;
+      end else if (decide_done_i) begin
+        refilled_q <= 1'b1;
+      end
+
+      if (leave_primary_i && (open_q || opening)) begin
+        left_open_q <= 1'b1;
+      end else if (closing) begin
+        left_open_q <= 1'b0;
       end
     end
   end
 
   assign credits_ok = forwarded_q <= credits_q && credits_q - forwarded_q <= 8'(NumSlots);
 
-  // on the rejoining link FT_START opens, chunks follow, and one marker or a leave closes
+  // on the rejoining link FT_START opens, chunks follow, and one marker closes
   assign order_ok   = !(opening && open_q) && !((closing || forward) && !open_q);
 
 `ifdef FORMAL
@@ -190,8 +209,10 @@ module ery_resync_props
       ForwardWhole : assert (whole == '1);
       CreditsFitBuffer : assert (credits_ok);
       EndsOnce : assert (order_ok);
+      StopsAtLeave : assert (stop_ok);
       ChunkForwarded : cover (forward);
       ResyncClosed : cover (closing && forwarded_q != '0);
+      LeaveClosed : cover (closing && left_open_q);
     end
   end
 `else
@@ -206,23 +227,26 @@ module ery_resync_props
   EndsOnce_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok)
   else $error("%m: EndsOnce_A failed");
+
+  StopsAtLeave_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_ok)
+  else $error("%m: StopsAtLeave_A failed");
 `endif
 
 endmodule
 
 bind ery_resync ery_resync_props u_resync_props (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .decide_i     (decide_i),
-    .decide_done_i(decide_done_i),
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .decide_i       (decide_i),
+    .decide_done_i  (decide_done_i),
     .leave_primary_i(leave_primary_i),
-    .result_o     (result_o),
-    .health_i     (health_i),
-    .cmd_valid_o  (cmd_valid_o),
-    .cmd_ready_i  (cmd_ready_i),
-    .cmd_hdr_o    (cmd_hdr_o),
-    .cmd_last_o   (cmd_last_o),
-    .cmd_sent_i   (cmd_sent_i),
-    .sweep_valid_i(sweep_valid_i),
-    .win_req_i    (win_req_i)
+    .health_i       (health_i),
+    .cmd_valid_o    (cmd_valid_o),
+    .cmd_ready_i    (cmd_ready_i),
+    .cmd_hdr_o      (cmd_hdr_o),
+    .cmd_last_o     (cmd_last_o),
+    .cmd_sent_i     (cmd_sent_i),
+    .sweep_valid_i  (sweep_valid_i),
+    .win_req_i      (win_req_i)
 );

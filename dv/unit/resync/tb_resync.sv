@@ -1558,38 +1558,13 @@ module tb_resync;
     check_counters();
   endtask
 
-  // leaving PRIMARY mid-transfer ends the resync at once, without a marker, as code 11
-  task automatic test_leave_primary();
-    logic [31:0] k;
-    logic [31:0] value;
-    logic err;
+  // the EV_RESYNC record of a role change, and its marker
+  task automatic expect_role_result(input int rejoiner, input logic [31:0] snap_cycle);
     event_req_t record;
     bit found;
-    int markers_before;
-    reset_bench();
-    $display("pairing: role change during a transfer");
-    period = 8_000;
-    decide_delay = 500;
-    uniform_chunks(6, 200);
-    ready_percent[3] = 10;
-    send_to_resync(4'b1000);
-    wait_start(3, k);
-    wait (forwarded[3] >= 1 && dut.u_link.rj_q == 3'd2);
-    markers_before = marker_tail[3];
-    @(negedge clk);
-    standby = 1'b1;
-    leave_primary = 1'b1;
-    check(dut.phase_q == 2'd1, "transfer not running at the role change");
-    @(negedge clk);
-    leave_primary = 1'b0;
-    check(dut.phase_q == 2'd0 && !result.running, "engine not idle on the clock after leaving");
-    check(dut.queued == '0, "queue not cleared");
-
-    // the record and counters
-    repeat (4) @(negedge clk);
     found = 0;
     for (int i = 0; i < record_count; i++) begin
-      if (records[i].etype == EV_RESYNC && int'(records[i].aux) == 3) begin
+      if (records[i].etype == EV_RESYNC && int'(records[i].aux) == rejoiner) begin
         record = records[i];
         for (int j = i; j + 1 < record_count; j++) records[j] = records[j+1];
         record_count--;
@@ -1599,14 +1574,53 @@ module tb_resync;
     end
     check(found, "no EV_RESYNC record for the role change");
     if (found) begin
-      check(record.data[3:0] == 4'd11, $sformatf("result code %0d, expected 11", record.data[3:0]));
-      check(record.data[31:16] == k[15:0], "record cycle");
+      check(record.data[3:0] == 4'(RS_ROLE), $sformatf(
+            "result code %0d, expected 11", record.data[3:0]));
+      check(record.data[31:16] == snap_cycle[15:0], "record cycle");
     end
     expect_aborts[int'(RS_ROLE)-1]++;
+    check(marker_tail[rejoiner] - marker_head[rejoiner] == 1, $sformatf(
+          "%0d markers after the role change, expected FT_ABORT alone",
+          marker_tail[rejoiner] - marker_head[rejoiner]
+          ));
+    if (marker_tail[rejoiner] != marker_head[rejoiner]) begin
+      check(markers[rejoiner][marker_head[rejoiner]%MarkerDepth] == MK_ABORT,
+            "FT_COMMIT after a role change");
+      marker_head[rejoiner] = marker_tail[rejoiner];
+    end
+  endtask
 
-    // no marker, no new frame, no start while STANDBY
+  // one clock of leave_primary_i, into STANDBY or ALONE
+  task automatic leave_role(input bit to_standby);
+    standby = to_standby;
+    leave_primary = 1'b1;
+    @(negedge clk);
+    leave_primary = 1'b0;
+  endtask
+
+  // leaving PRIMARY mid-transfer ends the resync at once as code 11, and FT_ABORT closes it
+  task automatic test_leave_primary();
+    logic [31:0] k;
+    logic [31:0] value;
+    logic err;
+    reset_bench();
+    $display("pairing: role change during a transfer");
+    period = 8_000;
+    decide_delay = 500;
+    uniform_chunks(6, 200);
+    ready_percent[3] = 10;
+    send_to_resync(4'b1000);
+    wait_start(3, k);
+    wait (forwarded[3] >= 1 && dut.u_link.rj_q == 3'd2);
+    @(negedge clk);
+    check(dut.phase_q == 2'd1, "transfer not running at the role change");
+    leave_role(1'b1);
+    check(dut.phase_q != 2'd1 && !result.running, "transfer still running after the leave");
+    check(dut.queued == '0, "queue not cleared");
+
+    // FT_ABORT, no new frame and no start while STANDBY
     repeat (3 * period) @(negedge clk);
-    check(marker_tail[3] == markers_before, "marker sent after a role change");
+    expect_role_result(3, k);
     check(starts[3] == 1 && snap_requests[0] == 1, "new transfer while STANDBY");
     check(dut.phase_q == 2'd0, "engine left idle while STANDBY");
     read_reg(0, value, err);
@@ -1615,6 +1629,74 @@ module tb_resync;
     ticks_on = 0;
     @(negedge clk);
     while (sequencer_busy) @(negedge clk);
+    check_counters();
+  endtask
+
+  // A chunk that the engine has begun but not yet offered when the hub leaves PRIMARY is never
+  // offered. The hub claims again later, and the channel, still in RESYNC, rejoins.
+  task automatic test_leave_before_chunk_offered();
+    logic [31:0] k;
+    int forwarded_before;
+    int discarded_before;
+    reset_bench();
+    $display("pairing: role change between a chunk's start and its first beat");
+    period = 8_000;
+    decide_delay = 500;
+    uniform_chunks(6, 200);
+    send_to_resync(4'b1000);
+    wait_start(3, k);
+    wait_forwarded(3, 1);
+    do @(negedge clk); while (!dut.u_link.chunk_start_o);
+    @(negedge clk);
+    check(dut.u_link.rj_q == 3'd2 && !dut.cmd_valid_o[3], "chunk offered on its first clock");
+    forwarded_before = forwarded[3];
+    discarded_before = discarded[3];
+    leave_role(1'b1);
+    repeat (period) @(negedge clk);
+    check(forwarded[3] == forwarded_before && discarded[3] == discarded_before, $sformatf(
+          "%0d chunks reached the rejoining channel after the role change",
+          forwarded[3] + discarded[3] - forwarded_before - discarded_before
+          ));
+    expect_role_result(3, k);
+    check(dut.u_buffer.rd_busy_o == 1'b0, "chunk buffer still reading");
+
+    // claim again: the next decision queues channel 3, which rejoins from the start
+    leave_primary = 1'b0;
+    standby = 1'b0;
+    wait_start(3, k);
+    finish_resync(3, 0, RS_COMMIT, k, 60_000);
+    check(starts[3] == 2 && commits_loaded[3] == 1, "second transfer did not commit");
+    ticks_on = 0;
+    wait_idle(20_000);
+    check_counters();
+  endtask
+
+  // A move to ALONE in mid-chunk: the offered chunk goes out whole, FT_ABORT follows, and the
+  // channel, which keeps following this hub, takes the next FT_START of the same hub.
+  task automatic test_leave_to_alone();
+    logic [31:0] k;
+    int forwarded_before;
+    reset_bench();
+    $display("pairing: move to ALONE inside a forwarded chunk");
+    period = 8_000;
+    decide_delay = 500;
+    uniform_chunks(6, 200);
+    ready_percent[3] = 30;
+    send_to_resync(4'b1000);
+    wait_start(3, k);
+    wait (forwarded[3] >= 1 && dut.u_link.rj_q == 3'd2 && dut.u_link.rj_beats_q > 9'd20);
+    forwarded_before = forwarded[3];
+    @(negedge clk);
+    leave_role(1'b0);
+    for (int i = 0; i < period && marker_tail[3] == marker_head[3]; i++) @(negedge clk);
+    check(forwarded[3] == forwarded_before + 1, "chunk in flight not completed before FT_ABORT");
+    repeat (50) @(negedge clk);
+    expect_role_result(3, k);
+    wait_start(3, k);
+    finish_resync(3, 0, RS_COMMIT, k, 60_000);
+    check(starts[3] == 2 && commits_loaded[3] == 1, "second transfer did not commit");
+    ticks_on = 0;
+    wait_idle(20_000);
     check_counters();
   endtask
 
@@ -1661,6 +1743,8 @@ module tb_resync;
     test_buffer_ecc(1'b1);
     test_standby_holds_start();
     test_leave_primary();
+    test_leave_before_chunk_offered();
+    test_leave_to_alone();
 
     $display("clocks %0d, decisions %0d, checks %0d, errors %0d", clocks, decisions, checks,
              errors);
