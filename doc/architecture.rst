@@ -766,10 +766,16 @@ at the match point.
    * - ``ery_resync``
      - takes ``standby_o`` on ``standby_i`` and starts nothing while it
        is high. On ``leave_primary_o``, taken on ``leave_primary_i``, a
-       transfer or a result waiting for its decision ends at once
-       without a marker, as result code 11, and the queue is cleared. A
-       marker owed for a result already taken at a decision is still
-       sent. Channels still in RESYNC enter the queue again at the next
+       transfer or a result waiting for its decision ends at once as
+       result code 11, and the queue is cleared. ``ery_resync_link``
+       starts no frame on the clock of the leave or after it. A chunk
+       that it has begun but whose first beat it has not offered is read
+       out of the buffer and dropped, because the transmitter cannot
+       have taken its header, while an offered frame goes out whole. The
+       engine then waits in CLOSE and sends ``FT_ABORT``, or returns to
+       IDLE at once when ``FT_START`` has not yet been offered. A marker
+       owed for a result already taken at a decision is still sent.
+       Channels still in RESYNC enter the queue again at the next
        decision, by channel number.
    * - ``ery_diag_sched``
      - takes ``standby_o`` and ``out_role_o`` on ``standby_i`` and

@@ -1151,9 +1151,8 @@ from where ``AUTO_RESYNC`` or a new command queues it again.
      - an uncorrectable word in the chunk buffer
    * - 11
      - role change
-     - the hub stops being PRIMARY during the transfer; the engine
-       returns to idle at once without a marker, and the queue is
-       cleared
+     - the hub stops being PRIMARY while the transfer runs or its result
+       waits for a decision (see Role change below)
 
 Where several reasons meet at one decision, the lowest code other
 than 0 is counted, so a software isolate of the donor counts as a donor
@@ -1163,6 +1162,23 @@ forwarded frame still carries its declared length, and its CRC word is
 inverted, so the rejoining channel discards it and never loads a
 corrupt word. A reset in mid-transfer abandons the frames on every
 link (see `Resets`_) and every channel restarts in PROBATION.
+
+Role change. When the hub stops being PRIMARY (to STANDBY or ALONE)
+while a transfer runs or its result waits for a decision, the resync
+ends at once with code 11 and the queue is cleared. Channels still in
+RESYNC enter the queue again at the next decision. From the clock of
+the role change no further ``FT_START``, chunk, ``FT_SNAP_REQ`` or
+``FT_CREDIT`` of the transfer is offered. A frame whose first beat was
+already offered goes out whole, because an offered beat must stay on
+the stream until it is taken. ``FT_ABORT`` then closes the transfer on
+the rejoining link, unless ``FT_START`` had not yet been offered, in
+which case the rejoining channel receives nothing of it. The hub sends
+the abort itself, rather than leaving the channel to notice the role
+change, because a released hub that claims again at its own epoch may
+send no frame marked STANDBY in between, and a channel that kept
+following it would still hold the transfer open at the next
+``FT_START``. A marker owed for a result that a decision had already
+taken is sent as usual.
 
 Rate. The rejoining link carries the forwarded chunks and its own SYNC
 frames. With a 1 ms cycle, a donor answering at once and the rejoining
@@ -2336,7 +2352,8 @@ Duties of a standby
 While STANDBY the hub differs from a PRIMARY in these points:
 
 * the resync engine starts no transfer, and one running when the hub
-  leaves PRIMARY ends without a marker, counted as result code 11,
+  leaves PRIMARY ends with ``FT_ABORT`` as result code 11 (see
+  `Resync`_),
 * the scheduler reports output pulse and loopback jobs as not run and
   counts them in ``PAIR_SKIPPED``, because the channels and modules
   answer the followed hub alone,

@@ -288,7 +288,17 @@ rejoiner's link, the donor's own cycle frames, two channels asking for
 a resync at once, beats within a donor frame (a frame cut on the
 donor's link reaches the engine as a bad CRC or not at all), the CRC-64
 arithmetic (a snapshot matches when every chunk carries the donor's
-data in order), probation after the commit, and resets.
+data in order), probation after the commit, resets, and the role
+changes of a paired hub.
+
+A role change that ends a transfer (result code 11 in the interface
+specification, section Resync) keeps the rejoiner's rules. The hub
+starts no further chunk, completes one already offered and sends
+``FT_ABORT``, so the rejoiner holds no open transfer when the hub's next
+``FT_START`` comes. This differs from rule 1 only in that an
+``FT_START`` not yet offered is dropped with its ``FT_ABORT``, and the
+rejoiner then sees nothing of the transfer. The resync proof checks this on the RTL with
+``EndsOnce`` and ``StopsAtLeave`` (see the verification plan).
 
 Counterexamples and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~

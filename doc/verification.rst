@@ -2146,7 +2146,14 @@ the behaviour the property is about.
      - ``EndsOnce``
      - on the rejoining link ``FT_START`` opens a resync, chunks come
        only while it is open, and one ``FT_COMMIT`` or ``FT_ABORT``
-       closes it
+       closes it, also after a role change
+   * -
+     - ``StopsAtLeave``
+     - after ``leave_primary_i`` no chunk, credit, ``FT_START`` or
+       ``FT_SNAP_REQ`` has its first beat offered for the transfer that
+       the leave ended. A frame offered up to the clock of the leave may
+       finish, and a new ``FT_START`` or ``FT_SNAP_REQ`` needs a decision
+       after the leave
    * - ``ery_health``
      - ``RiseInOrder``
      - at every decision a channel's state rises only from ISOLATED to
@@ -2268,7 +2275,8 @@ Assumptions and cuts
   them. A transmitter reports a frame sent only after its last beat.
   The hash words of the compare pass and the register window are idle.
   ``EndsOnce`` is a safety property. That every started resync ends is
-  not proved.
+  not proved. ``leave_primary_i`` and ``standby_i`` are free, so a role
+  change can fall on any clock of a transfer.
 * ``ery_health`` is proved for copy A with live decisions at least 16
   clocks apart and self-test jobs between them. A job starts at least
   16 clocks after a live decision and three clocks after the previous
@@ -2427,6 +2435,25 @@ the FIFO after both a written and a dropped event at step 5.
 ``peer_link_reach`` applies a zero of a telegram taken in STARTUP to a
 pass that starts with the link OK at step 11, and a de-energize action
 at step 3.
+
+The ``resync`` proof failed once a role change could end a transfer
+without a marker, because a chunk of the ended transfer could still be
+offered after the next decision. With the engine change that
+stops the transfer at the leave and closes it with ``FT_ABORT``, and
+with ``EndsOnce`` back in its strict form beside ``StopsAtLeave``,
+``dv/formal/run.sh resync resync_reach`` passes: ``resync`` in 215 s at
+depth 24 on the shared machine, and ``resync_reach`` reaches its three
+cover points, an ``FT_ABORT`` that closes a transfer after a leave among
+them, in 13 s. Against planted faults in a copy of the tree the proof
+fails each time. The engine before the change fails ``StopsAtLeave`` at
+step 7 (its ``FT_START`` offered after the leave), a link that never
+drops a chunk it has not offered fails it at step 19, and a leave that
+returns to IDLE without ``FT_ABORT`` fails ``EndsOnce`` at step 13. The
+properties pass as concurrent assertions on the ``resync`` unit bench
+(``make formal-sim/resync``, seed 1), and on the engine before the
+change that bench fails both ``StopsAtLeave_A`` and ``EndsOnce_A``.
+Both planted-fault rows of the resync unit, one of them moved to its
+new line, are still killed (``dv/mutants/run.sh resync``).
 
 The ``peer_link`` proof without the helper assertions ran out of its
 600 s without an answer. Against planted faults in a copy of the unit

@@ -144,7 +144,7 @@ lists.
 | layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | every unit passes, each proved equal to its RTL; `cycle_seq`, `peer_link` and the safety layer units changed since and were not laid out again, and the pairing units have not been laid out; every unit whose RTL changed since release 1.0 was laid out again on the tree before the pairing units (`cfg_crc`, `march`, `proof_track`, `diag_sched`, `resync`, `regfile`, `out_ctrl`, `health`, `selftest`, `dup_cmp`, `peer_link` with the safety layer units, `safe_state`, `soe`), the others on the release 1.0 tree or, for `voter`, with the peer AND; worst setup slack 0.533 ns (`ery_soe`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of the tree before the pairing units | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
-| formal proofs | every proof passes | 13 of 14 in the eight-core CI run of the tree at `8bacdf9` (three of them cover runs), with the peer link properties restated for the pairing inputs; the resync proof **fails** (`formal_resync`, known issue: a chunk of a transfer ended by leaving PRIMARY is still offered after the next decision); the eight unit benches with the properties bound pass in the simulator | `make formal` |
+| formal proofs | every proof passes | 13 of 14 in the eight-core CI run of the tree at `8bacdf9` (three of them cover runs), with the peer link properties restated for the pairing inputs; the resync proof failed there (a chunk of a transfer ended by leaving PRIMARY was still offered after the next decision), and on this tree, with the transfer stopped at the leave and closed by `FT_ABORT`, `resync` and `resync_reach` pass (`dv/formal/run.sh resync resync_reach`, run alone) and the resync bench with its properties bound passes in the simulator; the eight unit benches with the properties bound passed in the simulator at `8bacdf9` | `make formal` |
 | planted faults | every row killed, at most two waived | 61 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 66 rows, in the eight-core CI run of the tree at `8bacdf9`; the new pairing units have no rows yet | `make mutants-ci` |
 | Icarus Verilog | every bench and four top tests | `pair_ctrl` (seeds 1 to 3) and `pair_smoke` pass on this tree, and `safety`, `peer_link` and `cycle_seq` on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
 | CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 96 min 31 s for the tree at `a361c0c` on two cores of an idle machine; 92 min 3 s for the tree at `81feb54` on two cores while the other six were busy; the tree at `8bacdf9`, with the pairing units and their unit benches, took 32 min 14 s on eight cores (a niced regression shared the machine for its first 20 minutes) with 154 minutes of processor time, and was **not measured** on two cores; 80 minutes on two **not shown**; the eight-core aim is **missed** | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
