@@ -1177,8 +1177,8 @@ the abort itself, rather than leaving the channel to notice the role
 change, because a released hub that claims again at its own epoch may
 send no frame marked STANDBY in between, and a channel that kept
 following it would still hold the transfer open at the next
-``FT_START``. A marker owed for a result that a decision had already
-taken is sent as usual.
+``FT_START``. When a decision had already taken the result, its marker
+is sent as usual, and a chunk not yet offered is dropped here too.
 
 Rate. The rejoining link carries the forwarded chunks and its own SYNC
 frames. With a 1 ms cycle, a donor answering at once and the rejoining

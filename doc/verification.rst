@@ -2453,7 +2453,9 @@ properties pass as concurrent assertions on the ``resync`` unit bench
 (``make formal-sim/resync``, seed 1), and on the engine before the
 change that bench fails both ``StopsAtLeave_A`` and ``EndsOnce_A``.
 Both planted-fault rows of the resync unit, one of them moved to its
-new line, are still killed (``dv/mutants/run.sh resync``).
+new line, are still killed (``dv/mutants/run.sh resync``), and
+``resync_full`` (seed 1), ``resync_codes`` (seeds 0 to 6) and
+``resync_cex`` (seeds 0 to 7) pass on this tree.
 
 The ``peer_link`` proof without the helper assertions ran out of its
 600 s without an answer. Against planted faults in a copy of the unit
