@@ -20,8 +20,14 @@ module ery_tb_model
   input logic                              om_tx_tready_i,
   input logic [WordWidth-1:0]              om_tx_tdata_i,
   input logic                              om_tx_tlast_i,
+  input logic                              om_rx_tvalid_i,
+  input logic                              om_rx_tready_i,
+  input logic [WordWidth-1:0]              om_rx_tdata_i,
+  input logic                              om_rx_tlast_i,
   input logic                              out_enable_i,
-  input logic                              out_enable_n_i
+  input logic                              out_enable_n_i,
+
+  input logic                              pair_side_i
 );
 
   localparam int unsigned FilterMax = 15;
@@ -33,6 +39,15 @@ module ery_tb_model
   localparam int unsigned OmQueueDepth = 16;
   localparam int unsigned ResyncResultsMax = 1024;
   localparam int unsigned ChunkIndexMax = 256;
+  localparam int unsigned RoleHistoryDepth = 32;
+  localparam int unsigned ReadbackWords = HeaderWords + OutPayloadWords + 1;
+
+  // A frame starts with its vote pass. A standby that votes alone starts the pass at
+  // PAIR_DECIDE_LIMIT, and its frame may follow by this many clocks of pipeline.
+  localparam int unsigned StandbyFrameSlack = 16;
+
+  // the boundary of a cycle lies after its vote pass, at most this far past the evaluation start
+  localparam int unsigned BoundaryLatest = OutputLatencyMax + 64;
 
   // configuration
   logic [31:0] core_active[CoreBankWords];
@@ -167,11 +182,14 @@ module ery_tb_model
   // sync expectations taken at each tick
   logic [31:0] sync_word0[CycleRing];
   logic [31:0] sync_word1[CycleRing];
+  logic [31:0] sync_open0[CycleRing];
+  logic [31:0] sync_word2[CycleRing];
   int unsigned sync_tag[CycleRing];
   bit sync_valid[CycleRing];
   int unsigned next_tick;
   logic [31:0] sync_frame[NumChan][RxMaxWords];
   int unsigned sync_size[NumChan];
+  longint unsigned sync_first[NumChan];
   int unsigned syncs_checked;
 
   // output link monitor; whole frames wait in a ring for their evaluation
@@ -212,6 +230,42 @@ module ery_tb_model
   int unsigned campaign_isolations;
   int unsigned check_errors;
   int unsigned seen_epoch;
+
+  // pairing of a hub without a partner
+  pair_role_e pair_role;
+  logic [15:0] pair_epoch;
+  bit pair_side;
+  bit wdog_armed;
+  longint unsigned wdog_earliest;
+  longint unsigned wdog_latest;
+  longint unsigned claim_clock;
+  longint unsigned settled_at;
+  int unsigned settle_cycle;
+  bit isolate_resync;
+  int unsigned takeovers_unready;
+  int unsigned handover_refusals;
+  bit handover_refused;
+  int unsigned standby_waits[3];
+  int unsigned standby_alone_cycles;
+
+  // Role and epoch from each change on, for frames other than the per-cycle ones. A change
+  // whose clock is known only to a range may show anywhere from its start to its end.
+  longint unsigned role_from[RoleHistoryDepth];
+  longint unsigned role_sure[RoleHistoryDepth];
+  pair_role_e role_value[RoleHistoryDepth];
+  logic [15:0] role_epoch[RoleHistoryDepth];
+  int unsigned role_changes;
+
+  // per-cycle role, epoch and vote pass start of a cycle voted alone
+  pair_role_e cycle_role[CycleRing];
+  logic [15:0] cycle_epoch[CycleRing];
+  bit cycle_alone[CycleRing];
+  longint unsigned cycle_vote_start[CycleRing];
+
+  // readback link monitor
+  logic [31:0] rb_words[ReadbackWords];
+  int unsigned rb_size;
+  int unsigned last_whole_cycle;
 
   // resync engine, driven by the link traffic and the decisions
   typedef enum int {
@@ -449,6 +503,10 @@ module ery_tb_model
     ftype = frame_type_e'(sync_frame[chan][0][31:24]);
     index = sync_frame[chan][2][23:16];
     size = sync_size[chan];
+    if (!role_fits(sync_first[chan], sync_frame[chan][2][26:24], 1'b0, '0, 1'b0)) begin
+      model_error($sformatf("%s to channel %0d started at %0d with role bits %0d", ftype.name(),
+                            chan, sync_first[chan], sync_frame[chan][2][26:24]));
+    end
     case (ftype)
       FT_SNAP_REQ: begin
         if (engine == ENG_IDLE || chan != resync_donor || sync_frame[chan][HeaderWords] != resync_cycle) begin
@@ -697,6 +755,7 @@ module ery_tb_model
     en_expect = 0;
     en_from = clk_count;
     reset_resync();
+    reset_pairing();
   endfunction
 
   initial reset_model();
@@ -744,6 +803,173 @@ module ery_tb_model
       en_low_seen = 1'b0;
     end
     trip_latched[cause] = 1'b1;
+  endfunction
+
+  // pairing
+
+  function automatic void reset_pairing();
+    pair_role = ROLE_ALONE;
+    pair_epoch = '0;
+    pair_side = pair_side_i;
+    wdog_armed = 1'b0;
+    claim_clock = 0;
+    settled_at = 0;
+    settle_cycle = 0;
+    isolate_resync = 1'b0;
+    takeovers_unready = 0;
+    handover_refusals = 0;
+    handover_refused = 1'b0;
+    foreach (standby_waits[b]) standby_waits[b] = 0;
+    standby_alone_cycles = 0;
+    role_changes = 0;
+    role_push(0, 0);
+    foreach (cycle_alone[i]) cycle_alone[i] = 1'b0;
+    rb_size = 0;
+    last_whole_cycle = 0;
+  endfunction
+
+  function automatic void role_push(longint unsigned from, longint unsigned sure);
+    int unsigned index;
+    index = role_changes % RoleHistoryDepth;
+    role_from[index] = from;
+    role_sure[index] = sure;
+    role_value[index] = pair_role;
+    role_epoch[index] = pair_epoch;
+    role_changes++;
+  endfunction
+
+  // output frames of a claim show STANDBY until it has settled
+  function automatic pair_role_e marked_role(pair_role_e role, longint unsigned when);
+    if (role == ROLE_PRIMARY && when >= claim_clock && (settled_at == 0 || when < settled_at)) begin
+      return ROLE_STANDBY;
+    end
+    return role;
+  endfunction
+
+  // header word 2 bits 26:24
+  function automatic logic [2:0] role_bits(pair_role_e role);
+    return {role != ROLE_ALONE && pair_side, role};
+  endfunction
+
+  function automatic logic [31:0] header_word2(pair_role_e role, int unsigned length);
+    return {5'b0, role_bits(role), 8'b0, 16'(length)};
+  endfunction
+
+  function automatic bit role_entry_fits(int unsigned index, longint unsigned when, logic [2:0] bits,
+                                         bit has_epoch, logic [15:0] epoch, bit marked);
+    pair_role_e role;
+    role = marked ? marked_role(role_value[index], when) : role_value[index];
+    return bits == role_bits(role) && (!has_epoch || epoch == role_epoch[index]);
+  endfunction
+
+  // role bits and epoch of a frame built on a clock, against the changes around that clock
+  function automatic bit role_fits(longint unsigned when, logic [2:0] bits, bit has_epoch,
+                                   logic [15:0] epoch, bit marked);
+    int unsigned held;
+    int unsigned index;
+    held = (role_changes < RoleHistoryDepth) ? role_changes : RoleHistoryDepth;
+    for (int unsigned age = 0; age < held; age++) begin
+      index = (role_changes - 1 - age) % RoleHistoryDepth;
+      if (role_from[index] > when) continue;
+      if (role_entry_fits(index, when, bits, has_epoch, epoch, marked)) return 1'b1;
+      if (when >= role_sure[index] || age + 1 == held) return 1'b0;
+      index = (role_changes - 2 - age) % RoleHistoryDepth;
+      return role_entry_fits(index, when, bits, has_epoch, epoch, marked);
+    end
+    return 1'b0;
+  endfunction
+
+  // lowest epoch of the hub's side above its own, held at the highest of that side
+  function automatic logic [15:0] claim_epoch(logic [15:0] epoch);
+    logic [16:0] next;
+    logic [16:0] highest;
+    highest = pair_side ? 17'd65_534 : 17'd65_535;
+    next = 17'(epoch) + ((epoch[0] == !pair_side) ? 17'd2 : 17'd1);
+    return 16'((next > highest) ? highest : next);
+  endfunction
+
+  function automatic void latency_restart();
+    latency_max = 0;
+    latency_count = 0;
+    latency_worst_cycle = 0;
+  endfunction
+
+  // PAIR_CTRL bit 0 committed at the boundary after this evaluation start
+  function automatic void pair_enable_change(longint unsigned start, bit enable);
+    longint unsigned wdog;
+    if (enable == (pair_role != ROLE_ALONE)) return;
+    pair_role = enable ? ROLE_STANDBY : ROLE_ALONE;
+    pair_epoch = '0;
+    role_push(start + 1, start + BoundaryLatest);
+    wdog_armed = enable;
+    wdog = longint'(cfg(CorePairWdog)) * ClkPerUs;
+    wdog_earliest = start + 1 + wdog - ClkPerUs;
+    wdog_latest = start + BoundaryLatest + wdog + ClkPerUs;
+  endfunction
+
+  // Takeover at a tick once the pair watchdog had expired on the clock before. With no partner
+  // the standby is never ready, so the claim also latches TC_PAIR, which the caller does after
+  // the SYNC snapshot of the tick.
+  function automatic bit pair_tick(int unsigned cycle);
+    if (pair_role != ROLE_STANDBY || !wdog_armed || clk_count <= wdog_earliest) return 1'b0;
+    if (clk_count <= wdog_latest) begin
+      model_error($sformatf("pair watchdog expires between %0d and %0d, tick %0d falls inside; choose another PAIR_WDOG",
+                            wdog_earliest, wdog_latest, cycle));
+      wdog_armed = 1'b0;
+      return 1'b0;
+    end
+    wdog_armed = 1'b0;
+    pair_role = ROLE_PRIMARY;
+    pair_epoch = claim_epoch(pair_epoch);
+    role_push(clk_count, clk_count + 2);
+    claim_clock = clk_count;
+    settled_at = 0;
+    settle_cycle = cycle;
+    isolate_resync = 1'b1;
+    takeovers_unready++;
+    latency_restart();
+    return 1'b1;
+  endfunction
+
+  // a good readback of a frame of the claim's first vote pass or later settles the claim
+  function automatic void readback_done();
+    logic [31:0] crc;
+    if (rb_size != ReadbackWords) return;
+    crc = '1;
+    for (int i = 0; i < ReadbackWords - 1; i++) crc = crc32c_next(crc, rb_words[i]);
+    if (~crc != rb_words[ReadbackWords-1] || rb_words[0][31:24] != FT_READBACK) return;
+    if (rb_words[2][15:0] != OutPayloadWords || rb_words[1] != last_whole_cycle) return;
+    if (pair_role == ROLE_PRIMARY && settled_at == 0 && rb_words[1] >= settle_cycle) begin
+      settled_at = clk_count + 1;
+    end
+  endfunction
+
+  function automatic bit claim_open();
+    return pair_role == ROLE_PRIMARY && settled_at == 0;
+  endfunction
+
+  // a handover request has no partner to go to, so it is always refused
+  function automatic int unsigned do_pair_cmd();
+    handover_refused = 1'b1;
+    if (handover_refusals < 255) handover_refusals++;
+    return (pair_role != ROLE_PRIMARY || claim_open()) ? 1 : 2;
+  endfunction
+
+  function automatic logic [31:0] pair_status_word();
+    logic [31:0] word = '0;
+    word[1:0] = pair_role;
+    word[2] = pair_side;
+    word[11] = handover_refused;
+    word[15] = claim_open();
+    return word;
+  endfunction
+
+  // link state, watchdog expiry and marked telegram left out; the settling bit while the
+  // readback that settles the claim may be on its way
+  function automatic logic [31:0] pair_status_mask();
+    logic [31:0] mask = 32'h02FF_DF3F;
+    if (claim_open() && last_checked_cycle >= settle_cycle) mask[15] = 1'b0;
+    return mask;
   endfunction
 
   // software actions, called with the clock of the access
@@ -843,6 +1069,7 @@ module ery_tb_model
       commit_waiting[bank] = 1'b1;
       commit_request[bank] = when;
       commit_state[bank] = 2;
+      standby_waits[bank] = 0;
     end
   endfunction
 
@@ -883,9 +1110,28 @@ module ery_tb_model
     return CorePairReset[index-CoreCfgWords];
   endfunction
 
+  // A paired standby swaps a matched bank only on a match with the primary's decision, which a
+  // hub without a partner never has, so the bank waits and is rejected after PAIR_CTRL bits 31:24
+  // boundaries with a CRC mismatch.
+  function automatic void standby_commits(longint unsigned start);
+    for (int b = 0; b < 3; b++) begin
+      if (!commit_waiting[b] || commit_request[b] >= start) continue;
+      standby_waits[b]++;
+      if (standby_waits[b] >= cfg(CorePairCtrl) >> 24) begin
+        commit_waiting[b] = 1'b0;
+        commit_state[b] = 0;
+        commit_result[b] = 2;
+      end
+    end
+  endfunction
+
   // swap at the configuration boundary of an evaluation
   function automatic void apply_commits(longint unsigned start);
     logic [31:0] old;
+    if (pair_role == ROLE_STANDBY && core_active[CorePairCtrl][0]) begin
+      standby_commits(start);
+      return;
+    end
     if (commit_waiting[0] && commit_request[0] < start) begin
       foreach (core_active[i]) core_active[i] = core_shadow[i];
       commit_waiting[0] = 1'b0;
@@ -894,6 +1140,7 @@ module ery_tb_model
       cfg_period = core_active[CorePeriod];
       cfg_win_open = core_active[CoreWinOpen];
       cfg_win_close = core_active[CoreWinClose];
+      pair_enable_change(start, core_active[CorePairCtrl][0]);
     end
     if (commit_waiting[1] && commit_request[1] < start) begin
       foreach (analog_active[i]) begin
@@ -1313,6 +1560,8 @@ module ery_tb_model
     int unsigned ones;
     logic [31:0] auto_resync;
     logic [31:0] group1oo2;
+    bit alone;
+    longint unsigned vote_start;
 
     for (int c = 0; c < NumChan; c++) begin
       expected[c] = is_voting(state[c]) || state[c] == CH_PROBATION;
@@ -1320,6 +1569,14 @@ module ery_tb_model
     end
     take_verdicts(cycle, expected, frame_ok);
     take_commands(eval_start);
+
+    // the first decision after a claim isolates every channel in RESYNC
+    if (isolate_resync) begin
+      for (int c = 0; c < NumChan; c++) if (state[c] == CH_RESYNC) cmd_isolate[c] = 1'b1;
+      isolate_resync = 1'b0;
+    end
+    alone = pair_role == ROLE_STANDBY;
+    vote_start = alone ? eval_start + cfg(CorePairDecideLimit) : eval_start;
     compare = expected & frame_ok;
     startup = (voting_before == 0);
     reference = startup ? compare : (voting_before & compare);
@@ -1457,9 +1714,9 @@ module ery_tb_model
       degraded_remaining = 0;
     end
     hash_split_present = split;
-    if (mode == MODE_NONE) latch_cause(TC_NO_VOTER, eval_start, 1'b0);
-    if (mode == MODE_1OO1 && degraded_remaining == 0) latch_cause(TC_DEGRADED, eval_start, 1'b0);
-    if (split) latch_cause(TC_HASH_SPLIT, eval_start, 1'b0);
+    if (mode == MODE_NONE) latch_cause(TC_NO_VOTER, vote_start, 1'b0);
+    if (mode == MODE_1OO1 && degraded_remaining == 0) latch_cause(TC_DEGRADED, vote_start, 1'b0);
+    if (split) latch_cause(TC_HASH_SPLIT, vote_start, 1'b0);
     exp_voting = voting_after;
 
     // agreed pass
@@ -1527,6 +1784,10 @@ module ery_tb_model
     cycle_exact[slot] = eval_start_exact;
     cycle_tag[slot] = cycle;
     cycle_known[slot] = 1'b1;
+    cycle_role[slot] = pair_role;
+    cycle_epoch[slot] = pair_epoch;
+    cycle_alone[slot] = alone;
+    cycle_vote_start[slot] = vote_start;
     tb_top.u_peer_ref.vote_pass(cycle, eval_start);
     apply_commits(eval_start);
 
@@ -1622,6 +1883,15 @@ module ery_tb_model
                      single_channel_exceptions, plant_trip_exceptions);
   endfunction
 
+  // role bits and epoch of an output frame other than the per-cycle one
+  function automatic void frame_role_check(longint unsigned first_valid);
+    if (!role_fits(first_valid, check_frame[2][26:24], 1'b1, check_frame[HeaderWords][31:16], 1'b1)) begin
+      model_error($sformatf("output frame of cycle %0d offered at %0d with role bits %0d and epoch %0d",
+                            check_frame[1], first_valid, check_frame[2][26:24],
+                            check_frame[HeaderWords][31:16]));
+    end
+  endfunction
+
   // checks of one whole output frame, held in check_frame
   task automatic check_output(input longint unsigned first_valid, input longint unsigned last_beat);
     int unsigned cycle;
@@ -1631,6 +1901,8 @@ module ery_tb_model
     logic [NumOutputs-1:0] expected_image;
     logic [NumOutputs-1:0] peer_loose;
     int unsigned latency;
+    longint unsigned standby_latest;
+    pair_role_e expected_role;
     cycle = check_frame[1];
     slot = cycle % CycleRing;
     flags = check_frame[HeaderWords];
@@ -1646,13 +1918,26 @@ module ery_tb_model
     end
     if (cycle == 0 || !cycle_evaluated(cycle)) begin
       if (!flags[0]) model_error($sformatf("output frame for unevaluated cycle %0d", cycle));
+      frame_role_check(first_valid);
       return;
     end
     if (frame_checked_valid[slot] && frame_checked_tag[slot] == cycle) begin
       if (!flags[0]) model_error($sformatf("second output frame for cycle %0d without trip", cycle));
+      frame_role_check(first_valid);
       return;
     end
-    if (flags[0] && !cycle_trip[slot] && last_cause_time > cycle_eval_start[slot]) return;
+    if (flags[0] && !cycle_trip[slot] && last_cause_time > cycle_eval_start[slot]) begin
+      frame_role_check(first_valid);
+      return;
+    end
+
+    // the per-cycle frame takes the role and epoch of its vote pass
+    expected_role = marked_role(cycle_role[slot], first_valid);
+    if (check_frame[2][26:24] != role_bits(expected_role) || flags[31:16] != cycle_epoch[slot]) begin
+      model_error($sformatf("cycle %0d output frame with role bits %0d and epoch %0d, expected %s (%0d) and %0d",
+                            cycle, check_frame[2][26:24], flags[31:16], expected_role.name(),
+                            role_bits(expected_role), cycle_epoch[slot]));
+    end
     frame_checked_valid[slot] = 1'b1;
     frame_checked_tag[slot] = cycle;
     last_checked_cycle = cycle;
@@ -1672,7 +1957,18 @@ module ery_tb_model
         end
       end
     end
-    if (cycle_exact[slot] && first_valid >= cycle_eval_start[slot]) begin
+    if (cycle_exact[slot] && cycle_alone[slot]) begin
+      standby_latest = cycle_vote_start[slot] + StandbyFrameSlack;
+      if (standby_latest < cycle_eval_start[slot] + OutputLatencyMax) begin
+        standby_latest = cycle_eval_start[slot] + OutputLatencyMax;
+      end
+      standby_alone_cycles++;
+      if (first_valid < cycle_vote_start[slot] || first_valid > standby_latest) begin
+        model_error($sformatf("cycle %0d voted alone: output frame at %0d, evaluation start %0d, expected from %0d to %0d",
+                              cycle, first_valid, cycle_eval_start[slot], cycle_vote_start[slot],
+                              standby_latest));
+      end
+    end else if (cycle_exact[slot] && first_valid >= cycle_eval_start[slot]) begin
       latency = int'(first_valid - cycle_eval_start[slot]);
       if (latency > OutputLatencyMax) begin
         model_error($sformatf("cycle %0d output frame %0d clocks after evaluation start", cycle,
@@ -1724,6 +2020,7 @@ module ery_tb_model
     end
     cycle = om_frame[1];
     slot = cycle % CycleRing;
+    last_whole_cycle = cycle;
     if (om_frame[HeaderWords][0]) last_trip_frame_end = last;
     if (om_frame[HeaderWords][0] && last > last_cause_time) trip_frame_accepted = 1'b1;
 
@@ -1772,7 +2069,11 @@ module ery_tb_model
       return;
     end
     syncs_checked++;
-    if (sync_frame[chan][HeaderWords] != sync_word0[tick_slot]) begin
+    if (sync_frame[chan][2] != sync_word2[tick_slot]) begin
+      model_error($sformatf("chan %0d sync %0d header word 2 %08h, expected %08h", chan, cycle,
+                            sync_frame[chan][2], sync_word2[tick_slot]));
+    end
+    if (((sync_frame[chan][HeaderWords] ^ sync_word0[tick_slot]) & ~sync_open0[tick_slot]) != 0) begin
       model_error($sformatf("chan %0d sync %0d word 0 %08h, expected %08h", chan, cycle,
                             sync_frame[chan][HeaderWords], sync_word0[tick_slot]));
     end
@@ -1795,6 +2096,8 @@ module ery_tb_model
     logic [31:0] word0;
     logic [31:0] word1;
     int unsigned slot;
+    bit claimed;
+    claimed = pair_tick(cycle);
     word0 = '0;
     word1 = '0;
     slot = (cycle - 2) % AgreedSlots;
@@ -1802,12 +2105,18 @@ module ery_tb_model
     word0[3] = tripped();
     word0[4] = (mode == MODE_NONE);
     word0[8] = cycle > 2 && agreed_valid[slot] && agreed_cycle[slot] == cycle - 2;
+    word0[31:16] = pair_epoch;
     for (int c = 0; c < NumChan; c++) word1[4*c+:3] = state[c];
     sync_word0[cycle%CycleRing] = word0;
     sync_word1[cycle%CycleRing] = word1;
+    sync_word2[cycle%CycleRing] = header_word2(pair_role, SyncPayloadWords);
+
+    // the cause of a claim is latched after its tick, so the tripped bit is open there
+    sync_open0[cycle%CycleRing] = claimed ? 32'h0000_0008 : '0;
     sync_tag[cycle%CycleRing] = cycle;
     sync_valid[cycle%CycleRing] = 1'b1;
-    resync_start(cycle);
+    if (pair_role != ROLE_STANDBY && !claimed) resync_start(cycle);
+    if (claimed) latch_cause(TC_PAIR, clk_count, 1'b1);
   endfunction
 
   function automatic void start_trip_measure();
@@ -1845,6 +2154,7 @@ module ery_tb_model
           end
         end
         if (ch_tx_tvalid_i[c] && ch_tx_tready_i[c]) begin
+          if (sync_size[c] == 0) sync_first[c] = clk_count;
           if (sync_size[c] < RxMaxWords) begin
             sync_frame[c][sync_size[c]] = ch_tx_tdata_i[c];
             sync_size[c]++;
@@ -1875,6 +2185,15 @@ module ery_tb_model
           om_frame_done(clk_count);
           om_size = 0;
           om_valid_seen = 1'b0;
+        end
+      end
+
+      if (om_rx_tvalid_i && om_rx_tready_i) begin
+        if (rb_size < ReadbackWords) rb_words[rb_size] = om_rx_tdata_i;
+        rb_size++;
+        if (om_rx_tlast_i) begin
+          readback_done();
+          rb_size = 0;
         end
       end
 

@@ -45,6 +45,11 @@ package ery_tb_pkg;
   localparam logic [15:0] RegCoreActive = 16'h300;
   localparam logic [15:0] RegAnalogShadow = 16'h1000;
   localparam logic [15:0] RegJobShadow = 16'h2000;
+  localparam logic [15:0] RegPairStatus = 16'hA00;
+  localparam logic [15:0] RegPairCmd = 16'hA04;
+  localparam logic [15:0] RegPairEpoch = 16'hA08;
+  localparam logic [15:0] RegPairHandovers = 16'hA10;
+  localparam logic [15:0] RegPairTakeovers = 16'hA14;
 
   localparam logic [31:0] IdValue = 32'h4552_5944;
   localparam logic [31:0] VersionValue = 32'h0000_0100;

@@ -109,6 +109,15 @@
     reg_check("DEGRADED", RegDegraded, u_model.degraded_remaining);
     reg_check("CMD_STATUS", RegCmdStatus, {22'b0, u_model.restart_refused, 9'b0}, 32'h0000_0200);
     reg_check("COMMIT_STATUS", RegCommitStatus, u_model.commit_status_word(), 32'h0000_0FFF);
+    if (u_model.pair_role != ROLE_ALONE) check_pair_status();
+  endtask
+
+  // pairing registers of a hub without a partner
+  task automatic check_pair_status();
+    reg_check("PAIR_STATUS", RegPairStatus, u_model.pair_status_word(), u_model.pair_status_mask());
+    reg_check("PAIR_EPOCH", RegPairEpoch, 32'(u_model.pair_epoch));
+    reg_check("PAIR_TAKEOVERS", RegPairTakeovers, {16'(u_model.takeovers_unready), 16'h0});
+    reg_check("PAIR_HANDOVERS", RegPairHandovers, {16'h0, 8'(u_model.handover_refusals), 8'h0});
   endtask
 
   // safety cycles

@@ -596,9 +596,6 @@
 
   // hot-standby pairing
 
-  localparam logic [15:0] RegPairStatus = 16'hA00;
-  localparam logic [15:0] RegPairEpoch = 16'hA08;
-  localparam logic [15:0] RegPairTakeovers = 16'hA14;
   localparam logic [31:0] PairEnable = 32'h1010_0301;
 
   // role change and pair trip records of EV_PAIR, the link state bits left out
@@ -607,41 +604,39 @@
     return {epoch, 4'b0, 4'(reason), 2'b0, 1'b0, 1'b0, 2'(role_before), 2'(role_after)};
   endfunction
 
-  // A hub paired with no partner stands by and keeps voting alone until its pair watchdog
-  // expires. It then claims the first odd epoch at the next tick, not ready, so TC_PAIR trips it.
-  task automatic test_pair_alone();
-    logic [31:0] data;
+  // EV_PAIR records of the given kinds in the order given, the pair link records left out
+  task automatic check_pair_records(int unsigned count, int unsigned kinds[6], logic [31:0] expected[6]);
     logic [63:0] record;
-    logic [31:0] expected[3];
-    int unsigned kinds[3];
     int unsigned seen;
+    soe_read_all();
+    seen = 0;
+    for (int i = 0; i < u_rec.record_count; i++) begin
+      record = u_rec.records[i];
+      if (record[63:58] != EV_PAIR || record[57:52] == 6) continue;
+      if (seen >= count) begin
+        tb_fail($sformatf("EV_PAIR record %0d not expected: %s", seen, u_rec.record_text(record)));
+      end else if (record[57:52] != kinds[seen] || (record[31:0] & 32'hFFFF_FF3F) != expected[seen]) begin
+        tb_fail($sformatf("EV_PAIR record %0d: %s, expected kind %0d data %08h", seen,
+                          u_rec.record_text(record), kinds[seen], expected[seen]));
+      end
+      seen++;
+    end
+    if (seen != count) tb_fail($sformatf("%0d EV_PAIR records, expected %0d", seen, count));
+  endtask
+
+  // A hub paired with no partner stands by and votes alone until its pair watchdog expires. It
+  // then claims the first odd epoch at the next tick, not ready, so TC_PAIR trips it.
+  task automatic pair_claim_alone();
+    logic [31:0] data;
     int unsigned cycle;
-    longint unsigned standby_clock;
-    longint unsigned takeover_clock;
-    longint unsigned wdog_clocks;
-    bit took_over;
 
     bring_up();
     reg_read(RegPairStatus, data);
     if (data[1:0] != ROLE_ALONE) tb_fail($sformatf("PAIR_STATUS %08h before the commit, expected ALONE", data));
 
-    // the model learns the pair trip from the clock the hub gives it
-    standby_clock = 0;
-    takeover_clock = 0;
-    fork
-      begin
-        @(posedge clk iff u_dut.u_pair_ctrl.role_o == ROLE_STANDBY);
-        standby_clock = clk_count;
-        @(posedge clk iff u_dut.u_pair_ctrl.trip_pair_o);
-        takeover_clock = clk_count;
-        u_model.latch_cause(TC_PAIR, clk_count, 1'b1);
-      end
-    join_none
-
     write_core(CorePairCtrl, PairEnable);
     commit_core();
     run_cycles(2);
-    if (standby_clock == 0) tb_fail("no STANDBY after the commit");
     reg_read(RegPairStatus, data);
     if (data[1:0] != ROLE_STANDBY || data[2] || data[3]) begin
       tb_fail($sformatf("PAIR_STATUS %08h after the commit, expected STANDBY of side A, not ready", data));
@@ -650,18 +645,18 @@
     if (data[15:0] != 0) tb_fail($sformatf("PAIR_EPOCH %08h while standing by, expected epoch 0", data));
 
     // outputs follow the vote while standing by
-    wdog_clocks = longint'(u_model.core_active[CorePairWdog]) * ClkPerUs;
-    took_over = 1'b0;
-    for (int i = 0; i < 6 && !took_over; i++) begin
+    for (int i = 0; i < 6 && u_model.pair_role == ROLE_STANDBY; i++) begin
       next_cycle(cycle);
-      took_over = takeover_clock != 0;
-      if (!took_over && (!out_enable || u_model.tripped())) tb_fail("outputs disabled while standing by");
+      if (u_model.pair_role == ROLE_STANDBY && (!out_enable || u_model.tripped())) begin
+        tb_fail("outputs disabled while standing by");
+      end
     end
-    if (!took_over) tb_fail("no takeover after the pair watchdog");
-    if (takeover_clock < standby_clock + wdog_clocks ||
-        takeover_clock > standby_clock + wdog_clocks + cfg_period + 4) begin
-      tb_fail($sformatf("takeover at clock %0d, STANDBY from %0d with a watchdog of %0d clocks",
-                        takeover_clock, standby_clock, wdog_clocks));
+    if (u_model.pair_role != ROLE_PRIMARY) tb_fail("no takeover after the pair watchdog");
+    $display("pairing: %0d output frames voted alone checked, claim at clock %0d in cycle %0d with epoch %0d",
+             u_model.standby_alone_cycles, u_model.claim_clock, u_model.settle_cycle, u_model.pair_epoch);
+    if (u_model.standby_alone_cycles < 2) begin
+      tb_fail($sformatf("%0d output frames of cycles voted alone checked, expected at least 2",
+                        u_model.standby_alone_cycles));
     end
 
     run_cycles(1);
@@ -674,26 +669,20 @@
     reg_read(RegTripCause, data);
     if (!data[TC_PAIR]) tb_fail($sformatf("TRIP_CAUSE %08h without TC_PAIR after the takeover", data));
     if (out_enable) tb_fail("outputs enabled after a takeover while not ready");
+  endtask
 
-    // enabled, takeover while not ready, pair trip of that takeover
-    kinds = '{1, 1, 5};
+  task automatic test_pair_alone();
+    int unsigned kinds[6];
+    logic [31:0] expected[6];
+    pair_claim_alone();
+
+    // enabled, takeover while not ready, pair trip of that takeover, claim settled
+    kinds = '{1, 1, 5, 7, 0, 0};
     expected = '{pair_record(ROLE_STANDBY, ROLE_ALONE, 1, 16'd0),
                  pair_record(ROLE_PRIMARY, ROLE_STANDBY, 4, 16'd1),
-                 pair_record(ROLE_PRIMARY, ROLE_STANDBY, 1, 16'd1)};
-    soe_read_all();
-    seen = 0;
-    for (int i = 0; i < u_rec.record_count; i++) begin
-      record = u_rec.records[i];
-      if (record[63:58] != EV_PAIR || record[57:52] == 6 || record[57:52] == 7) continue;
-      if (seen >= 3) begin
-        tb_fail($sformatf("EV_PAIR record %0d not expected: %s", seen, u_rec.record_text(record)));
-      end else if (record[57:52] != kinds[seen] || (record[31:0] & 32'hFFFF_FF3F) != expected[seen]) begin
-        tb_fail($sformatf("EV_PAIR record %0d: %s, expected kind %0d data %08h", seen,
-                          u_rec.record_text(record), kinds[seen], expected[seen]));
-      end
-      seen++;
-    end
-    if (seen != 3) tb_fail($sformatf("%0d EV_PAIR role and trip records, expected 3", seen));
+                 pair_record(ROLE_PRIMARY, ROLE_STANDBY, 1, 16'd1),
+                 pair_record(ROLE_PRIMARY, ROLE_PRIMARY, 0, 16'd1), '0, '0};
+    check_pair_records(4, kinds, expected);
   endtask
 
   `ERY_TB_TEST("peer_corrupt", begin cycle_limit = 400; test_peer_corrupt(); end)

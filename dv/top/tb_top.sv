@@ -248,8 +248,13 @@ module tb_top;
     .om_tx_tready_i(om_tx_tready),
     .om_tx_tdata_i (om_tx_tdata),
     .om_tx_tlast_i (om_tx_tlast),
+    .om_rx_tvalid_i(om_rx_tvalid),
+    .om_rx_tready_i(om_rx_tready),
+    .om_rx_tdata_i (om_rx_tdata),
+    .om_rx_tlast_i (om_rx_tlast),
     .out_enable_i  (out_enable),
-    .out_enable_n_i(out_enable_n)
+    .out_enable_n_i(out_enable_n),
+    .pair_side_i   (pair_side)
   );
 
   // tester keystream and the expected event records
