@@ -685,6 +685,69 @@
     check_pair_records(4, kinds, expected);
   endtask
 
+  // The lone claimant is acknowledged and energizes again. A handover has no standby to go to
+  // and is refused for it. Output frame start and trip time are measured as PRIMARY.
+  task automatic test_pair_alone_ack();
+    logic [31:0] data;
+    int unsigned kinds[6];
+    logic [31:0] expected[6];
+    int unsigned reason;
+
+    for (int c = 0; c < NumChan; c++) begin
+      tx_gap_pct[c] = 0;
+      sync_ready_pct[c] = 50;
+    end
+    om_ready_pct = 50;
+    pair_claim_alone();
+    run_cycles(2);
+    if (u_model.claim_open()) tb_fail("claim not settled two cycles after the takeover");
+    $display("pairing: claim settled at clock %0d", u_model.settled_at);
+    reg_read(RegPairStatus, data);
+    if (data[15]) tb_fail($sformatf("PAIR_STATUS %08h, claim not settled", data));
+
+    acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail("outputs not enabled after the acknowledge");
+
+    // The trip of the claim froze the ring after POSTTRIP_RECORDS records, the output changes
+    // of the acknowledge among them, so the ring is read and unfrozen before the request.
+    kinds = '{1, 1, 5, 7, 0, 0};
+    expected = '{pair_record(ROLE_STANDBY, ROLE_ALONE, 1, 16'd0),
+                 pair_record(ROLE_PRIMARY, ROLE_STANDBY, 4, 16'd1),
+                 pair_record(ROLE_PRIMARY, ROLE_STANDBY, 1, 16'd1),
+                 pair_record(ROLE_PRIMARY, ROLE_PRIMARY, 0, 16'd1), '0, '0};
+    check_pair_records(4, kinds, expected);
+    reg_read(RegSoeStatus, data);
+    $display("event ring status %08h before the handover request", data);
+    reg_write(RegSoeCtrl, 32'h1);
+
+    reg_write(RegPairCmd, 32'h1);
+    reason = u_model.do_pair_cmd();
+    reg_read(RegPairStatus, data);
+    if (data[1:0] != ROLE_PRIMARY || !data[11] || data[8] || data[9]) begin
+      tb_fail($sformatf("PAIR_STATUS %08h after the handover request, expected PRIMARY and refused", data));
+    end
+    reg_read(RegPairHandovers, data);
+    if (data != 32'h0000_0100) tb_fail($sformatf("PAIR_HANDOVERS %08h, expected one request refused", data));
+    run_cycles(4);
+    if (u_model.pair_role != ROLE_PRIMARY || !out_enable) tb_fail("PRIMARY lost after a refused handover");
+    u_model.report_latency("output_latency_pair_primary");
+
+    wait_clocks(3000);
+    software_trip();
+    wait_clocks(200);
+    $display("TARGET trip_to_deenergized_pair_primary %0d %0d %s", u_model.trip_to_disable, TripLatencyMax,
+             (u_model.trip_disable_seen && u_model.trip_to_disable <= TripLatencyMax) ? "PASS" :
+             "FAIL");
+    if (!u_model.trip_disable_seen || u_model.trip_to_disable > TripLatencyMax) begin
+      tb_fail("trip to de-energized over its limit");
+    end
+
+    kinds = '{3, 0, 0, 0, 0, 0};
+    expected = '{pair_record(ROLE_PRIMARY, ROLE_PRIMARY, reason, 16'd1), '0, '0, '0, '0, '0};
+    check_pair_records(1, kinds, expected);
+  endtask
+
   `ERY_TB_TEST("peer_corrupt", begin cycle_limit = 400; test_peer_corrupt(); end)
   `ERY_TB_TEST("peer_misroute", begin cycle_limit = 400; test_peer_misroute(); end)
   `ERY_TB_TEST("peer_repeat", begin cycle_limit = 400; test_peer_repeat(); end)
@@ -704,3 +767,4 @@
   `ERY_TB_TEST("peer_replace", begin cycle_limit = 400; test_peer_replace(); end)
   `ERY_TB_TEST("peer_perf", begin cycle_limit = 400; test_peer_perf(); end)
   `ERY_TB_TEST("pair_alone", begin cycle_limit = 60; test_pair_alone(); end)
+  `ERY_TB_TEST("pair_alone_ack", begin cycle_limit = 80; test_pair_alone_ack(); end)
