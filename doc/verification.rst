@@ -164,6 +164,9 @@ The scoreboard checks:
   every trip frame for a zero image;
 * every SYNC frame against the mode, channel states and trip flag at its
   tick and the agreed data of cycle k-2;
+* the role and side in header word 2 and the epoch in payload word 0
+  of every SYNC and output frame, and the role and side of every other
+  frame on a channel link;
 * the enable pair on every clock, which must be complementary, low
   within 64 clocks of a cause and high after the first output frame
   without the trip flag that follows a release;
@@ -176,6 +179,40 @@ The scoreboard checks:
 A receiver fault bit that the specification leaves open is masked in the
 ``RX_STATUS`` check: ``missing`` after a frame with a bad CRC, and any
 fault stamped on the clock that evaluation starts.
+
+The model follows the pairing of a hub that has no partner, which is
+what the single-hub bench can show: side A with the pair link idle.
+The commit that sets ``PAIR_CTRL`` bit 0 makes the hub STANDBY with
+epoch 0 at the boundary of its cycle. A standby votes alone, so its
+vote pass starts ``PAIR_DECIDE_LIMIT`` clocks after the evaluation
+start, and its decision causes are latched from that clock. Its output
+frame must start no earlier than that clock and no later than 16 clocks
+after it, or 1,024 clocks after the evaluation start where that is
+later. These cycles are left out of the latency figure. The pair
+watchdog then takes over at the first tick after it has expired: the
+hub becomes PRIMARY with epoch 1, the SYNC frame of that tick is marked
+PRIMARY and ``TC_PAIR`` is latched from the tick, since the hub is never
+ready. Its output frames are marked STANDBY until the model sees a good
+readback of the frame of the claim's cycle or a later one. While
+STANDBY the model swaps no committed bank and rejects it after
+``PAIR_CTRL`` bits 31:24 boundaries, and it starts no resync. The first
+decision after the claim isolates the channels in RESYNC. With pairing
+enabled, every status check also compares ``PAIR_STATUS`` (without the
+link state, the watchdog expiry and the marked bit), ``PAIR_EPOCH``,
+``PAIR_TAKEOVERS`` and ``PAIR_HANDOVERS``.
+
+Where the specification leaves a clock open, the model takes these
+readings:
+
+* the boundary of the enabling commit lies between the evaluation start
+  and 1,088 clocks after it, and the pair watchdog expires between 64 x
+  (``PAIR_WDOG`` - 1) clocks after the earliest entry and 64 x
+  (``PAIR_WDOG`` + 1) clocks after the latest. The model reports an
+  error when a tick falls inside that span, so a test must choose
+  ``PAIR_WDOG`` and ``PERIOD`` to avoid it;
+* a frame built inside the span of a role change may carry either role;
+* the tripped bit of the SYNC frame of the claim tick is not compared,
+  because ``TC_PAIR`` is latched after its cause.
 
 Targets
 -------
@@ -224,6 +261,13 @@ Every measured target is printed as a line
    * - ``output_latency_full_jobs``
      - ``perf_jobs``
      - as ``output_latency``, with a full 128-job table due every cycle
+   * - ``output_latency_pair_primary``
+     - ``pair_alone_ack``
+     - as ``output_latency``, with pairing enabled, over the cycles from
+       the claim of a hub without a partner
+   * - ``trip_to_deenergized_pair_primary``
+     - ``pair_alone_ack``
+     - as ``trip_to_deenergized``, on that hub once it is PRIMARY
    * - ``sweep_clocks``
      - unit test ``diag_sched``
      - largest number of clocks from the configuration boundary to the
@@ -1742,6 +1786,37 @@ readings:
    * - ``peer_perf``
      - output latency with the channel links at full rate and the peer
        sending telegrams back to back, both map entries enabled
+
+Two tests of ``tests_peer.list`` enable pairing on the single hub.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``pair_alone``
+     - pairing enabled with no partner: STANDBY with epoch 0, outputs
+       energized while the hub votes alone, takeover at the first tick
+       after the pair watchdog, PRIMARY with epoch 1, one takeover while
+       not ready, ``TC_PAIR`` latched and the ``EV_PAIR`` records of the
+       enable, the takeover, its pair trip and the settled claim
+   * - ``pair_alone_ack``
+     - the same claim, then the acknowledge, outputs energized again, a
+       ``PAIR_CMD`` handover refused for the missing standby
+       (``PAIR_STATUS`` bit 11, ``PAIR_HANDOVERS``, ``EV_PAIR`` kind 3),
+       the hub still PRIMARY. Output frame start and trip time are
+       measured as PRIMARY, with the channel links at full rate and 50%
+       ``tready`` on the SYNC links and the output link
+
+Both pass at seed 1. The hub stands by from the boundary of cycle 20,
+votes cycles 21 to 23 alone with their output frames 1,026 clocks after
+the evaluation start (``PAIR_DECIDE_LIMIT`` at its reset value of
+1,024), and claims epoch 1 at the tick of cycle 24. Its claim settles
+on the readback of the frame of cycle 24. As PRIMARY the output frame
+starts at most 442 clocks after the last frame over the 10 cycles from
+the claim, and a software trip drops the enables one clock after the
+write takes effect.
 
 Results of the peer link tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3273,6 +3348,13 @@ measured, the checks not yet run and the weaknesses found so far.
        (section Hot-standby pairing) but not built; IEEE 1588
        timestamps, partial-stroke valve tests and voted analog outputs
        are not built
+   * - pairing in the top-level model
+     - the reference model follows a hub without a partner only. It does
+       not check the telegrams on ``pair_tx``, the pair link state or its
+       counters, the standby's readback check or the decision telegram's
+       load, so ``TC_PAIR`` from a readback and ``TC_PAIR_PRIMARY`` are
+       not predicted. The two hubs of a pair are checked by the paired
+       bench in ``dv/pair``
    * - peer link unit test
      - the model of the ``peer_link`` unit test and the RTL were written
        by the same engineer; the top-level peer model and reference

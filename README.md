@@ -27,10 +27,10 @@ Icarus Verilog, a formal proof of its role rules and a bench of its seam
 with the cycle sequencer. Pairing is off after reset (`PAIR_CTRL` bit 0
 clear), and every frame and register read is then as before. With
 pairing on, the hub has so far run only alone at the top level
-(`pair_alone`, whose own checks pass while the top-level model still
-flags the frames of a hub that votes alone) and in the first runs of the
-paired top-level bench (`dv/pair`, `make regress`), so pairing is not
-yet for use.
+(`pair_alone` and `pair_alone_ack`, where the top-level model follows a
+hub without a partner through its standby, claim and trip) and in the
+first runs of the paired top-level bench (`dv/pair`, `make regress`), so
+pairing is not yet for use.
 
 ```
  ch_rx[0..3] -> chan_rx x4 -> image_store x4 -> sweep -+-> compare ---+
@@ -132,7 +132,8 @@ lists.
 | output frame start after the last frame or window close | 1,024 clocks | 442 clocks, worst over the run (seed 3) | `make test`, test `perf` |
 | the same with a full 128-job table | 1,024 clocks | 442 clocks, worst over the run (seed 3), with the job table swept at one entry per clock | `make test-one T=perf_jobs SEED=3` |
 | the same with the peer link at full rate | 1,024 clocks | 442 clocks, worst over 27 cycles, with the peer sending telegrams back to back | `make test`, test `peer_perf` |
-| cause to both enables inactive | 64 clocks | 1 clock after the write takes effect, also with the output link held | `make test`, tests `trip_software`, `trip_hold` |
+| the same with pairing on, a hub without a partner once PRIMARY | 1,024 clocks | 442 clocks, worst over the 10 cycles from the claim; the 3 cycles voted alone before it start their frames from `PAIR_DECIDE_LIMIT` on, as specified | `make test`, test `pair_alone_ack` |
+| cause to both enables inactive | 64 clocks | 1 clock after the write takes effect, also with the output link held, and on a hub without a partner once PRIMARY | `make test`, tests `trip_software`, `trip_hold`, `pair_alone_ack` |
 | faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses over 2,002 cycles of eight seeds, all passed, with 180 faults (36 CRC, 27 sequence, 28 late, 34 state hash, 26 persistent demand, 29 persistent input disagreements), 183 resyncs started and 178 committed, no restart; about 22 minutes with four seeds at a time, each seed 561 to 651 s | `make test-long -j4`, and again within `make regress` |
 | voted outputs against the fault-free vote | none changed | none changed in the same runs (0 voted and 0 independent output mismatches) | `make test-long` |
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
@@ -148,7 +149,7 @@ lists.
 | planted faults | every row killed, at most two waived | 61 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 66 rows, in the eight-core CI run of the tree at `8bacdf9`; the new pairing units have no rows yet | `make mutants-ci` |
 | Icarus Verilog | every bench and four top tests | `pair_ctrl` (seeds 1 to 3) and `pair_smoke` pass on this tree, and `safety`, `peer_link` and `cycle_seq` on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
 | CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 96 min 31 s for the tree at `a361c0c` on two cores of an idle machine; 92 min 3 s for the tree at `81feb54` on two cores while the other six were busy; the tree at `8bacdf9`, with the pairing units and their unit benches, took 32 min 14 s on eight cores (a niced regression shared the machine for its first 20 minutes) with 154 minutes of processor time, and was **not measured** on two cores; 80 minutes on two **not shown**; the eight-core aim is **missed** | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
-| tests | all pass | the CI set passes on the tree at `8bacdf9`: 120 runs passed, 0 failed, and `pair_alone` ran as a known failure (`make test`); `make regress` was not run to its end on this tree (76 runs passed, none failed, before it was stopped to give CI the machine); the paired bench passed 8 of its 9 runs on the tree of its last change (`pair_primary_stop` seed 2 fails, known issue) | `make test`, `make regress` |
+| tests | all pass | the CI set passes on the tree at `8bacdf9`: 120 runs passed, 0 failed, and `pair_alone` ran as a known failure (`make test`); `make regress` was not run to its end on this tree (76 runs passed, none failed, before it was stopped to give CI the machine); the paired bench passed 8 of its 9 runs on the tree of its last change (`pair_primary_stop` seed 2 fails, known issue); with the pairing-aware top-level model, `pair_alone` and `pair_alone_ack` pass, and so do `smoke`, `trip_software`, `trip_hold`, `commit`, `perf`, `perf_jobs`, `peer_perf`, `peer_commit`, `peer_replace`, `resync_full`, `diag_pulse` and `campaign` (seed 5), each at the first seed of its list; the rest of the CI set was not run on that tree | `make test`, `make regress` |
 
 The known issues, with the targets missed and the checks not yet run,
 are listed in `doc/verification.rst`.
