@@ -1816,7 +1816,10 @@ the evaluation start (``PAIR_DECIDE_LIMIT`` at its reset value of
 on the readback of the frame of cycle 24. As PRIMARY the output frame
 starts at most 442 clocks after the last frame over the 10 cycles from
 the claim, and a software trip drops the enables one clock after the
-write takes effect.
+write takes effect. A copy of the model that claims an epoch two too
+high and never marks a settling claim STANDBY fails ``pair_alone_ack``
+on the epoch of the SYNC frames, of the trip frame and of the per-cycle
+frames, on the role of the settling frame and on ``PAIR_EPOCH``.
 
 Results of the peer link tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
