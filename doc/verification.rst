@@ -2191,8 +2191,9 @@ the behaviour the property is about.
        either copy flags it valid)
    * - ``ery_regfile_commit``
      - ``LockedShadowHeld``
-     - a core shadow word or an expected CRC word does not change across
-       a clock in which its bank is locked
+     - a core shadow word, the pairing words 0x48 to 0x60 included, or an
+       expected CRC word does not change across a clock in which its bank
+       is locked
    * -
      - ``LockUntilSwapOrReject``
      - ``lock_o`` rises only after the bank's commit request and falls
@@ -2372,6 +2373,16 @@ same properties pass in the simulator on the ``pair_smoke`` bench
 ``pair_ctrl`` bench with its 24 tests, in 13 s (``make
 formal-sim/pair_ctrl FORMAL_SIM_BENCHES=pair_ctrl:ery_pair_ctrl``).
 That second bench is not part of ``make formal``.
+
+``LockedShadowHeld`` now watches every word of the core bank, the
+pairing words 0x48 to 0x60 included, and ``dv/formal/run.sh
+regfile_commit`` proves it with ``abc pdr`` in 46 s on the shared
+machine (17 s of processor time, the invariant found at frame 3). A
+copy of the unit whose pairing shadow words take writes while the bank
+is locked fails it at step 4, and the property limited to words 0 to 17
+passed that copy in the same processor time. The
+``regfile`` unit bench writes and reads back every pairing word while a
+core commit waits for its boundary, so the bound form checks them too.
 
 .. list-table:: Proof results (``make formal``, one run on the shared machine)
    :header-rows: 1

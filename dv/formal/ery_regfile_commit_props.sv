@@ -20,7 +20,7 @@ module ery_regfile_commit_props
 
   // bank of a shadow word, NumBanks for other addresses
   function automatic int unsigned bank_of(logic [CfgAddrWidth-1:0] addr);
-    if (addr >= AddrCoreShadow && 32'(addr) < 32'(AddrCoreShadow) + CoreCfgWords) begin
+    if (addr >= AddrCoreShadow && 32'(addr) < 32'(AddrCoreShadow) + CoreBankWords) begin
       return 0;
     end
     if (addr >= AddrCrcExpected && 32'(addr) < 32'(AddrCrcExpected) + NumBanks) begin

@@ -1636,6 +1636,12 @@ module tb_regfile;
     commit(3'b001, 1'b1);
     wait_check(0, 100);
     rd(RegCommitStatus);
+
+    // the pairing words of the waiting core bank refuse writes and read back unchanged
+    for (int i = 18; i < CoreWords; i++) begin
+      pair_word(i, $urandom);
+      rd(RegCoreShadow + 16'(4 * i));
+    end
     pair_boundary('0, '0);
     pair_boundary(3'b100, 3'b100);
     rd(RegCommitStatus);
