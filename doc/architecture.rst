@@ -493,7 +493,7 @@ Widths are given in bits or as the package type.
        clock
    * - ``tick_adjust_valid_o``, ``tick_adjust_o``
      - out
-     - 1, ``PairTickWidth`` + 1 signed
+     - 1, ``PairAdjustWidth`` signed
      - correction c of the current cycle
    * - ``cycle_load_valid_o``, ``cycle_load_o``
      - out
@@ -627,12 +627,14 @@ and ``since_tick_i`` as 0 on it. The unit answers on these clocks:
   corrects the interval that this tick started. The remainder is limited
   to -``PAIR_SLEW`` like c. The sequencer adds up the pulses of an
   interval, so ``tick_adjust_o`` gives c less what the interval has
-  already received, and is limited to +/-65,535, which only a
-  ``PAIR_SLEW`` above 32,767 can reach. The sequencer places the tick
-  ``PERIOD`` + c clocks after the latest one, or on the second clock
-  after the pulse if that is later. ``cycle_load_valid_o`` is high for
-  one clock with ``cycle_load_o``, together with the first pulse, and
-  the sequencer keeps the number for its next tick.
+  already received. A correction of +``PAIR_SLEW`` after a remainder of
+  -``PAIR_SLEW`` gives a pulse of twice the slew, so the port has
+  ``PairAdjustWidth`` = 18 bits and carries every pulse whole. The
+  sequencer places the tick ``PERIOD`` + c clocks after the latest one,
+  or on the second clock after the pulse if that is later.
+  ``cycle_load_valid_o`` is high for one clock with ``cycle_load_o``,
+  together with the first pulse, and the sequencer keeps the number for
+  its next tick.
 * A decision telegram is built on the vote pass start, from the inputs
   of that clock. ``peer_mirror_i`` and ``peer_applied_i`` must then
   already show the state after this vote pass has sampled and restarted

@@ -2081,12 +2081,46 @@ run/unit/pair_ctrl SIM=icarus``).
 The seam between the unit and the cycle sequencer has a bench of its
 own, ``dv/unit/pair_seq``: two hubs, each an ``ery_pair_ctrl`` with an
 ``ery_cycle_seq``, on clocks 100 ppm apart and joined by their pair
-links. It checks that every correction pulse stays within
-``PAIR_SLEW``, that the corrections of one interval add up to at most
-the slew, and that the standby's ticks follow the primary's within
-``PAIR_LOCK`` once locked. On the tree where the unit held the
-correction as a level, the bench failed with an interval corrected by
--512 against a slew of 256.
+links. The bench works out the correction c of each of the standby's
+intervals from the first beat and word 4 of the decision telegrams it
+takes, and from the remainder that a late tick carries. It checks that
+the pulses of every interval add up to exactly c, that each tick comes
+``PERIOD`` + c clocks after the one before (or on the second clock
+after a later pulse), and that the standby's ticks follow the primary's
+within ``PAIR_LOCK`` once locked. Two pairs of hubs run side by side in
+one simulation.
+
+.. list-table:: Runs of the ``pair_seq`` bench
+   :header-rows: 1
+   :widths: 12 14 14 14 46
+
+   * - Run
+     - ``PERIOD``
+     - ``WIN_CLOSE``
+     - ``PAIR_SLEW``
+     - Scenario
+   * - drift
+     - 4,000
+     - 1,300
+     - 256
+     - 40 cycles of tracking after lock
+   * - slew
+     - 112,000
+     - 36,000
+     - 36,000
+     - the link holds back two decision telegrams: the first until 40
+       clocks before the standby's tick is due, so that its correction
+       of -36,000 is carried into the next interval, and the second
+       until its tick error exceeds the slew, so that this interval is
+       corrected by +36,000 with one pulse of 71,999
+
+The bench passes (``make test-one T=pair_seq``, 2,701 checks, 128 s of
+processor time, nearly all of it in the slew run). With the
+``tick_adjust`` port of 17 bits that the unit had before, the slew run
+failed with that interval corrected by 29,536 against 36,000, because
+the pulse was limited to 65,535. On the tree where the unit held the
+correction as a level, the drift run failed with an interval corrected
+by -512 against a slew of 256.
 
 ``ery_pair_ctrl`` also has a smoke bench of its designer,
 ``dv/unit/pair_smoke``, with cold start, lock, readiness, handover,

@@ -31,7 +31,7 @@ module ery_pair_ctrl
     output logic                                      vote_wait_o,
     output logic                                      vote_go_o,
     output logic                                      tick_adjust_valid_o,
-    output logic signed     [PairTickWidth:0]         tick_adjust_o,
+    output logic signed     [PairAdjustWidth-1:0]     tick_adjust_o,
     output logic                                      cycle_load_valid_o,
     output logic            [31:0]                    cycle_load_o,
     // health decision

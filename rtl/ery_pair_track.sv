@@ -30,7 +30,7 @@ module ery_pair_track
     output logic                                       vote_wait_o,
     output logic                                       vote_go_o,
     output logic                                       tick_adjust_valid_o,
-    output logic signed     [PairTickWidth:0]          tick_adjust_o,
+    output logic signed     [PairAdjustWidth-1:0]      tick_adjust_o,
     output logic                                       cycle_load_valid_o,
     output logic            [31:0]                     cycle_load_o,
     // own results and loads
@@ -108,6 +108,7 @@ module ery_pair_track
   localparam int unsigned ErrorWidth = 34;
 
   typedef logic signed [ErrorWidth-1:0] error_t;
+  typedef logic signed [PairAdjustWidth-1:0] adjust_t;
 
   // Icarus 13 takes no variable index into a member of a packed struct
   function automatic health_result_t health_of(logic [3:0][31:0] words);
@@ -274,11 +275,13 @@ module ery_pair_track
   logic               pending_q;
   logic               correct;
   logic               adjust_pulse_q;
-  error_t             adjust_new_q;
-  error_t             adjust_rest_q;
+  error_t             adjust_new;
+  error_t             adjust_rest;
+  adjust_t            adjust_new_q;
+  adjust_t            adjust_rest_q;
   error_t             interval_sum_q;
   error_t             interval_sum_d;
-  error_t             adjust_out;
+  adjust_t            adjust_out;
   logic               load_pulse_q;
   logic        [31:0] load_cycle_q;
   logic signed [31:0] tick_error_q;
@@ -309,20 +312,15 @@ module ery_pair_track
   assign carry     = tick_i && standby_i && pending_q && shortfall < 0 && !correct &&
       !adjust_pulse_q;
 
-  function automatic error_t port_range(error_t value);
-    error_t top;
-    top = error_t'({1'b0, {PairTickWidth{1'b1}}});
-    if (value > top) return top;
-    if (value < -top) return -top;
-    return value;
-  endfunction
-
   // The sequencer adds up every correction it is given in an interval, so a pulse carries the
   // target of the interval less what the interval already got. Both values are registered, and
-  // the tick of the pulse clock picks one, because only then is the interval known.
+  // the tick of the pulse clock picks one, because only then is the interval known. The target
+  // and the sum each stay within the slew, so a pulse needs PairAdjustWidth bits.
+  assign adjust_new     = correct ? limited : carried;
+  assign adjust_rest    = adjust_new - interval_sum_d;
   assign adjust_out     = tick_i ? adjust_new_q : adjust_rest_q;
   assign interval_sum_d = (tick_i || !standby_i ? error_t'(0) : interval_sum_q) +
-      (adjust_pulse_q && standby_i ? adjust_out : error_t'(0));
+      (adjust_pulse_q && standby_i ? error_t'(adjust_out) : error_t'(0));
 
   always_comb begin
     primary_cycle = error_cycle_q;
@@ -386,8 +384,8 @@ module ery_pair_track
       end
 
       adjust_pulse_q <= correct || carry;
-      adjust_new_q   <= port_range(correct ? limited : carried);
-      adjust_rest_q  <= port_range((correct ? limited : carried) - interval_sum_d);
+      adjust_new_q   <= adjust_t'(adjust_new);
+      adjust_rest_q  <= adjust_t'(adjust_rest);
       interval_sum_q <= interval_sum_d;
 
       load_pulse_q <= correct && !ready_q && primary_cycle != cycle_i;
@@ -398,7 +396,7 @@ module ery_pair_track
   end
 
   assign tick_adjust_valid_o = adjust_pulse_q && standby_i;
-  assign tick_adjust_o       = (PairTickWidth + 1)'(adjust_out);
+  assign tick_adjust_o       = adjust_out;
   assign cycle_load_valid_o  = load_pulse_q && standby_i && !ready_q;
   assign cycle_load_o        = load_cycle_q;
   assign tick_error_o        = tick_error_q;
@@ -684,6 +682,9 @@ module ery_pair_track
   `ERY_ASSERT(AdjustWithinSlew_A, tick_adjust_valid_o |->
                                   interval_sum_d <= slew && interval_sum_d >= -slew ||
                                   $changed(cfg_i.slew), clk_i, rst_ni)
+  `ERY_ASSERT(AdjustFitsPort_A, correct || carry |->
+                                adjust_new == error_t'(adjust_t'(adjust_new)) &&
+                                adjust_rest == error_t'(adjust_t'(adjust_rest)), clk_i, rst_ni)
   `ERY_ASSERT(LoadPulse_A, cycle_load_valid_o |=> !cycle_load_valid_o, clk_i, rst_ni)
   `ERY_ASSERT(LoadWithAdjust_A, cycle_load_valid_o |-> tick_adjust_valid_o, clk_i, rst_ni)
   `ERY_ASSERT(SwapNeedsMatch_A, (swap_allow_o | swap_reject_o) == ((swap_allow_o |

@@ -463,6 +463,8 @@ package ery_pkg;
   localparam int unsigned PairEpochWidth = 16;
   localparam int unsigned PairWdogWidth = 20;
   localparam int unsigned PairTickWidth = 16;
+  // a correction pulse can reach twice the largest slew
+  localparam int unsigned PairAdjustWidth = PairTickWidth + 2;
   localparam int unsigned PairLimitWidth = 14;
 
   // pair link telegram types, indexed in the order of the code and length tables

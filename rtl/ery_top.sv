@@ -402,7 +402,7 @@ module ery_top
   logic pair_vote_wait;
   logic pair_vote_go;
   logic pair_tick_adjust_valid;
-  logic signed [PairTickWidth:0] pair_tick_adjust;
+  logic signed [PairAdjustWidth-1:0] pair_tick_adjust;
   logic pair_cycle_load_valid;
   logic [31:0] pair_cycle_load;
   logic pair_health_load;

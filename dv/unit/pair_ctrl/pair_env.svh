@@ -4,7 +4,7 @@
 bit                  view_wait;
 bit                  view_go;
 bit                  view_adjust_valid;
-logic signed [PairTickWidth:0] view_adjust;
+logic signed [PairAdjustWidth-1:0] view_adjust;
 bit                  view_cycle_load_valid;
 logic [31:0]         view_cycle_load;
 bit                  view_trip_pair;
@@ -453,7 +453,7 @@ task automatic sample_views();
   view_wait = model_only ? (m_role == ROLE_STANDBY && !m_go_done) : dut_vote_wait === 1'b1;
   view_go = model_only ? mo_go : dut_vote_go === 1'b1;
   view_adjust_valid = model_only ? m_adjust_pulse : dut_tick_adjust_valid === 1'b1;
-  view_adjust = model_only ? (PairTickWidth + 1)'(m_adjust_value) : dut_tick_adjust;
+  view_adjust = model_only ? PairAdjustWidth'(m_adjust_value) : dut_tick_adjust;
   view_cycle_load_valid = model_only ? m_load_pulse && !m_ready : dut_cycle_load_valid === 1'b1;
   if (model_only) begin
     m_adjust_pulse = 1'b0;

@@ -20,7 +20,7 @@ longint unsigned m_last_tick;
 bit              m_have_tick;
 bit              mo_go;
 bit              mo_adjust_valid;
-logic signed [PairTickWidth:0] mo_adjust;
+logic signed [PairAdjustWidth-1:0] mo_adjust;
 bit              mo_cycle_load_valid;
 logic [31:0]     mo_cycle_load;
 bit              mo_trip_pair;
@@ -80,7 +80,7 @@ task automatic expect_event(int unsigned kind, logic [63:0] value);
   if (kind == EvGo) mo_go = 1'b1;
   if (kind == EvTickAdjust) begin
     mo_adjust_valid = 1'b1;
-    mo_adjust = value[PairTickWidth:0];
+    mo_adjust = value[PairAdjustWidth-1:0];
   end
   if (kind == EvCycleLoad) begin
     mo_cycle_load_valid = 1'b1;

@@ -130,7 +130,7 @@ module tb_pair_ctrl;
   logic                               dut_vote_wait;
   logic                               dut_vote_go;
   logic                               dut_tick_adjust_valid;
-  logic signed [PairTickWidth:0]      dut_tick_adjust;
+  logic signed [PairAdjustWidth-1:0]  dut_tick_adjust;
   logic                               dut_cycle_load_valid;
   logic [31:0]                        dut_cycle_load;
   logic                               dut_health_load;

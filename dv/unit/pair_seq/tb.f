@@ -11,4 +11,5 @@ rtl/ery_pair_track.sv
 rtl/ery_pair_regs.sv
 rtl/ery_pair_ctrl.sv
 rtl/ery_cycle_seq.sv
+dv/unit/pair_seq/pair_seq_run.sv
 dv/unit/pair_seq/tb_pair_seq.sv

@@ -1,458 +1,54 @@
 module tb_pair_seq;
-  import ery_pkg::*;
 
-  localparam int unsigned Period = 4000;
-  localparam int unsigned WinOpen = 100;
-  localparam int unsigned WinClose = 1300;
-  localparam int unsigned Slew = 256;
-  localparam int unsigned Lock = 16;
-  localparam int unsigned WdogUs = (3 * Period + 4096) / 64 + 1;
-  localparam int unsigned PassClocks = 12;
-  localparam int unsigned ReadbackAfterVote = 200;
-  localparam int unsigned Cycles = 40;
-  localparam int unsigned LockedAfter = 10;
+  bit done_drift;
+  bit done_slew;
+  int errors_drift;
+  int errors_slew;
+  int checks_drift;
+  int checks_slew;
 
-  // hub B runs 100 ppm slower than hub A and leaves reset earlier
-  localparam longint unsigned ClockA = 10_000;
-  localparam longint unsigned ClockB = 10_001;
-  localparam longint unsigned LeadB = 700 * ClockA;
+  // clocks 100 ppm apart, corrected within a small slew
+  pair_seq_run #(
+      .Period     (4000),
+      .WinOpen    (100),
+      .WinClose   (1300),
+      .Slew       (256),
+      .Lock       (16),
+      .Cycles     (40),
+      .LockedAfter(10),
+      .HoldAfter  (0)
+  ) u_drift (
+      .done_o  (done_drift),
+      .errors_o(errors_drift),
+      .checks_o(checks_drift)
+  );
 
-  // the link takes LinkDelay on top of the receiving clock, which PAIR_LATENCY takes off
-  localparam longint unsigned LinkDelay = 3 * ClockA;
-  localparam int unsigned Latency = 4;
-
-  logic [1:0] clk;
-  logic [1:0] rst_n;
-
-  initial begin
-    clk = '0;
-    forever begin
-      #(ClockA / 2) clk[0] = !clk[0];
-    end
-  end
-
-  initial begin
-    forever begin
-      #(ClockB / 2) clk[1] = 1'b1;
-      #(ClockB - ClockB / 2) clk[1] = 1'b0;
-    end
-  end
-
-  `include "tb_checks.svh"
-
-  always @(posedge clk[0]) clocks <= clocks + 1;
-
-  pair_cfg_t cfg;
-  bit        trace;
-
-  initial trace = $test$plusargs("trace");
-
-
-  // pair link streams
-  logic [1:0]       m_tvalid;
-  logic [1:0][31:0] m_tdata;
-  logic [1:0]       m_tlast;
-  logic [1:0]       s_tvalid;
-  logic [1:0]       s_tready;
-  logic [1:0][31:0] s_tdata;
-  logic [1:0]       s_tlast;
-
-  // hub signals
-  pair_role_e [1:0]                   role;
-  logic [1:0]                         tick;
-  logic [1:0][31:0]                   cycle;
-  logic [1:0]                         adjust_valid;
-  logic signed [1:0][PairTickWidth:0] adjust;
-  logic [1:0]                         load_valid;
-  logic [1:0][31:0]                   load_cycle;
-
-  always @(role[0] or role[1]) if (trace) $display("[%0d] roles %0d %0d", clocks, role[0], role[1]);
-
-  for (genvar h = 0; h < 2; h++) begin : g_hub
-    logic        us_tick;
-    logic [31:0] since;
-    logic        eval_start;
-    logic [31:0] eval_cycle;
-    logic        sweep_start;
-    pass_e       sweep_pass;
-    logic        decide;
-    logic        vote_ready;
-    logic        vote_wait;
-    logic        vote_go;
-    logic        vote_start;
-    logic        boundary;
-    logic        readback;
-    logic [31:0] readback_cycle;
-    logic        pass_done;
-    logic        decide_done;
-    logic        vote_done;
-    int unsigned pass_count;
-    int unsigned decide_count;
-    int unsigned vote_count;
-    int unsigned readback_count;
-    health_result_t health;
-    logic [NumAnalog-1:0] analog;
-
-    // pass and decision responders
-    always @(posedge clk[h] or negedge rst_n[h]) begin
-      if (!rst_n[h]) begin
-        pass_count     <= 0;
-        decide_count   <= 0;
-        vote_count     <= 0;
-        readback_count <= 0;
-        pass_done      <= 1'b0;
-        decide_done    <= 1'b0;
-        vote_done      <= 1'b0;
-        readback       <= 1'b0;
-        readback_cycle <= '0;
-      end else begin
-        pass_done   <= 1'b0;
-        decide_done <= 1'b0;
-        vote_done   <= 1'b0;
-        readback    <= 1'b0;
-        if (sweep_start && sweep_pass != PASS_VOTE) pass_count <= PassClocks;
-        if (pass_count > 1) pass_count <= pass_count - 1;
-        if (pass_count == 1) begin
-          pass_done  <= 1'b1;
-          pass_count <= 0;
-        end
-        if (decide) decide_count <= PassClocks;
-        if (decide_count > 1) decide_count <= decide_count - 1;
-        if (decide_count == 1) begin
-          decide_done  <= 1'b1;
-          decide_count <= 0;
-        end
-        if (vote_start) vote_count <= PassClocks;
-        if (vote_count > 1) vote_count <= vote_count - 1;
-        if (vote_count == 1) begin
-          vote_done      <= 1'b1;
-          vote_count     <= 0;
-          readback_count <= ReadbackAfterVote;
-          readback_cycle <= eval_cycle;
-        end
-        if (readback_count > 1) readback_count <= readback_count - 1;
-        if (readback_count == 1) begin
-          readback       <= 1'b1;
-          readback_count <= 0;
-        end
-      end
-    end
-
-    assign vote_start = sweep_start && sweep_pass == PASS_VOTE;
-
-    always_comb begin
-      health = '0;
-      health.health.voting = 4'hF;
-      health.health.mode = MODE_2OO4;
-      health.remaining = eval_cycle;
-      analog = {8{eval_cycle}};
-    end
-
-    ery_cycle_seq u_seq (
-        .clk_i              (clk[h]),
-        .rst_ni             (rst_n[h]),
-        .period_i           (Period),
-        .win_open_i         (WinOpen),
-        .win_close_i        (WinClose),
-        .rx_done_i          ('0),
-        .expected_i         ('0),
-        .tick_adjust_valid_i(adjust_valid[h]),
-        .tick_adjust_i      (adjust[h]),
-        .cycle_load_valid_i (load_valid[h]),
-        .cycle_load_i       (load_cycle[h]),
-        .tick_o             (tick[h]),
-        .cycle_o            (cycle[h]),
-        .since_tick_o       (since),
-        .win_active_o       (),
-        .win_close_o        (),
-        .win_bank_o         (),
-        .eval_start_o       (eval_start),
-        .eval_cycle_o       (eval_cycle),
-        .eval_bank_o        (),
-        .eval_busy_o        (),
-        .sweep_start_o      (sweep_start),
-        .sweep_pass_o       (sweep_pass),
-        .compare_done_i     (pass_done),
-        .xcheck_done_i      (pass_done),
-        .analog_done_i      (pass_done),
-        .decide_o           (decide),
-        .decide_done_i      (decide_done),
-        .vote_done_i        (vote_done),
-        .vote_wait_i        (vote_wait),
-        .vote_go_i          (vote_go),
-        .vote_ready_o       (vote_ready),
-        .cfg_boundary_o     (boundary),
-        .idle_o             (),
-        .idle_left_o        (),
-        .out_frame_start_i  (1'b0),
-        .eval_latency_o     (),
-        .eval_latency_max_o (),
-        .us_tick_o          (us_tick),
-        .sec_tick_o         (),
-        .usec_o             (),
-        .sec_o              ()
-    );
-
-    ery_pair_ctrl u_pair (
-        .clk_i               (clk[h]),
-        .rst_ni              (rst_n[h]),
-        .s_tvalid_i          (s_tvalid[h]),
-        .s_tready_o          (s_tready[h]),
-        .s_tdata_i           (s_tdata[h]),
-        .s_tlast_i           (s_tlast[h]),
-        .m_tvalid_o          (m_tvalid[h]),
-        .m_tready_i          (1'b1),
-        .m_tdata_o           (m_tdata[h]),
-        .m_tlast_o           (m_tlast[h]),
-        .side_i              (1'(h)),
-        .cfg_i               (cfg),
-        .period_i            (Period),
-        .cfg_boundary_i      (boundary),
-        .us_tick_i           (us_tick),
-        .tick_i              (tick[h]),
-        .cycle_i             (cycle[h]),
-        .since_tick_i        (since),
-        .eval_start_i        (eval_start),
-        .eval_cycle_i        (eval_cycle),
-        .vote_ready_i        (vote_ready),
-        .vote_start_i        (vote_start),
-        .vote_wait_o         (vote_wait),
-        .vote_go_o           (vote_go),
-        .tick_adjust_valid_o (adjust_valid[h]),
-        .tick_adjust_o       (adjust[h]),
-        .cycle_load_valid_o  (load_valid[h]),
-        .cycle_load_o        (load_cycle[h]),
-        .health_i            (health),
-        .health_load_o       (),
-        .health_load_result_o(),
-        .analog_trip_i       (analog),
-        .analog_group_trip_i ('0),
-        .analog_load_o       (),
-        .analog_trip_o       (),
-        .primary_valid_o     (),
-        .primary_group_trip_o(),
-        .primary_applied_o   (),
-        .primary_pulse_o     (),
-        .peer_mirror_i       ('0),
-        .peer_applied_i      ('1),
-        .peer_mirror_load_o  (),
-        .peer_mirror_o       (),
-        .payload_crc_i       (eval_cycle ^ 32'h5EED),
-        .pulse_i             ('0),
-        .readback_good_i     (readback),
-        .readback_cycle_i    (readback_cycle),
-        .readback_checked_i  (1'b0),
-        .readback_fault_i    (1'b0),
-        .tripped_i           (1'b0),
-        .trip_new_i          (1'b0),
-        .trip_latched_i      ('0),
-        .crc_active_i        ({32'h3, 32'h2, 32'h1}),
-        .crc_pending_i       ('0),
-        .matched_i           ('0),
-        .swap_allow_o        (),
-        .swap_reject_o       (),
-        .skip_pulse_i        (1'b0),
-        .skip_loopback_i     (1'b0),
-        .role_o              (role[h]),
-        .epoch_o             (),
-        .side_o              (),
-        .out_role_o          (),
-        .standby_o           (),
-        .leave_primary_o     (),
-        .isolate_resync_o    (),
-        .trip_primary_o      (),
-        .trip_pair_o         (),
-        .win_req_i           ('0),
-        .win_rsp_o           (),
-        .event_valid_o       (),
-        .event_o             (),
-        .irq_o               ()
-    );
-
-    // link into this hub: beats of the other hub, each shown LinkDelay after it was sent
-    logic [31:0]     link_data[$];
-    bit              link_last[$];
-    longint unsigned link_time[$];
-
-    always @(posedge clk[1-h]) begin
-      if (m_tvalid[1-h]) begin
-        link_data.push_back(m_tdata[1-h]);
-        link_last.push_back(m_tlast[1-h]);
-        link_time.push_back($time + LinkDelay);
-      end
-    end
-
-    always @(posedge clk[h] or negedge rst_n[h]) begin
-      if (!rst_n[h]) begin
-        s_tvalid[h] <= 1'b0;
-        s_tdata[h]  <= '0;
-        s_tlast[h]  <= 1'b0;
-      end else begin
-        if (s_tvalid[h] && s_tready[h]) begin
-          void'(link_data.pop_front());
-          void'(link_last.pop_front());
-          void'(link_time.pop_front());
-        end
-        if (link_time.size() > 0 && link_time[0] <= $time) begin
-          s_tvalid[h] <= 1'b1;
-          s_tdata[h]  <= link_data[0];
-          s_tlast[h]  <= link_last[0];
-        end else begin
-          s_tvalid[h] <= 1'b0;
-        end
-      end
-    end
-
-    // every pulse adds to the interval, and a pulse on the tick clock starts the new one's sum
-    int signed interval_sum;
-    int unsigned pulses;
-
-    always @(posedge clk[h]) begin
-      if (!rst_n[h]) begin
-        interval_sum = 0;
-        pulses = 0;
-      end else begin
-        if (tick[h]) interval_sum = 0;
-        if (adjust_valid[h]) begin
-          if (trace) $display("[%0d] hub %0d correction %0d at %0d", clocks, h, $signed(adjust[h]), since);
-          interval_sum = interval_sum + int'($signed(adjust[h]));
-          pulses++;
-          checks++;
-          if (interval_sum > int'(Slew) || interval_sum < -int'(Slew)) begin
-            fail($sformatf("hub %0d corrects its interval by %0d, beyond the slew", h,
-                           interval_sum));
-          end
-        end
-      end
-    end
-  end
-
-  // the link needs the receiving side's ready, which the units give high outside reset
-  always @(posedge clk[0]) begin
-    if (rst_n[0] && s_tvalid[0] && !s_tready[0]) fail("hub A not ready for a beat");
-  end
-
-  always @(posedge clk[1]) begin
-    if (rst_n[1] && s_tvalid[1] && !s_tready[1]) fail("hub B not ready for a beat");
-  end
-
-  // ticks of both hubs in time
-
-  longint unsigned tick_time[2];
-  logic [31:0]     tick_cycle[2];
-  int unsigned     ticks[2];
-  int unsigned     settled_ticks = 0;
-  int unsigned     followed = 0;
-  longint signed   worst = 0;
-  bit              first_seen = 1'b0;
-  bit              first_ok = 1'b0;
-  int unsigned     primary_pulses = 0;
-  int unsigned     standby_pulses = 0;
-  bit              paired;
-
-  assign paired = role[0] == ROLE_PRIMARY && role[1] == ROLE_STANDBY ||
-      role[1] == ROLE_PRIMARY && role[0] == ROLE_STANDBY;
-
-  always @(role[0] or role[1]) settled_ticks = 0;
-
-  function automatic longint signed offset_clocks(longint signed picoseconds);
-    return picoseconds >= 0 ? (picoseconds + ClockA / 2) / ClockA :
-        -((-picoseconds + ClockA / 2) / ClockA);
-  endfunction
-
-  function automatic longint signed magnitude(longint signed value);
-    return value < 0 ? -value : value;
-  endfunction
-
-  for (genvar h = 0; h < 2; h++) begin : g_follow
-    longint signed first_offset;
-
-    // A standby's tick is held against the nearer of the primary's latest tick and the one due
-    // after it. A positive offset means that the standby ticked late.
-    always @(posedge clk[h]) begin
-      longint signed since_primary;
-      longint signed until_primary;
-      longint signed offset;
-      logic [31:0]   want_cycle;
-      if (rst_n[h] && tick[h]) begin
-        tick_time[h]  = $time;
-        tick_cycle[h] = cycle[h];
-        ticks[h]++;
-        if (paired && role[h] == ROLE_PRIMARY) settled_ticks++;
-        if (paired && role[h] == ROLE_STANDBY && ticks[1-h] != 0) begin
-          since_primary = longint'($time) - longint'(tick_time[1-h]);
-          until_primary = since_primary - longint'(Period) * longint'(ClockA);
-          offset = since_primary <= -until_primary ? since_primary : until_primary;
-          want_cycle = since_primary <= -until_primary ? tick_cycle[1-h] : tick_cycle[1-h] + 1;
-          if (!first_seen) first_offset = offset_clocks(offset);
-          if (settled_ticks > LockedAfter) begin
-            followed++;
-            if (magnitude(offset_clocks(offset)) > worst) worst = magnitude(offset_clocks(offset));
-            checks++;
-            if (magnitude(offset_clocks(offset)) > longint'(Lock)) begin
-              fail($sformatf("hub %0d ticks %0d clocks off the primary", h, offset_clocks(offset)));
-            end
-            check32($sformatf("cycle of hub %0d's tick", h), cycle[h], want_cycle);
-          end
-        end
-      end
-    end
-
-    // The first correction of the standby after the claim comes from the first decision
-    // telegram it keeps, and must follow the offset of the ticks before it.
-    always @(posedge clk[h]) begin
-      longint signed error;
-      longint signed want;
-      if (rst_n[h] && adjust_valid[h] && role[h] == ROLE_PRIMARY) primary_pulses++;
-      if (rst_n[h] && adjust_valid[h] && role[h] == ROLE_STANDBY && paired) standby_pulses++;
-      if (rst_n[h] && adjust_valid[h] && paired && role[h] == ROLE_STANDBY && !first_seen) begin
-        first_seen = 1'b1;
-        error = -first_offset;
-        if (error > longint'(Period) / 2) error = error - longint'(Period);
-        if (error < -longint'(Period) / 2) error = error + longint'(Period);
-        want = error > longint'(Slew) ? longint'(Slew) : error < -longint'(Slew) ?
-            -longint'(Slew) : error;
-        $display("[%0d] hub %0d's first correction %0d, ticks %0d clocks off the primary", clocks,
-                 h, $signed(adjust[h]), first_offset);
-        checks++;
-        first_ok = magnitude(longint'($signed(adjust[h])) - want) <= 1;
-        if (!first_ok) fail($sformatf("first correction %0d, want %0d", $signed(adjust[h]), want));
-      end
-    end
-  end
+  // A slew above 32,767, where the link holds back two decision telegrams: the first arrives too
+  // late to move its tick and carries a whole slew into the next interval, and the second
+  // corrects that interval by the opposite slew, so that one pulse is twice the slew.
+  pair_seq_run #(
+      .Period     (112_000),
+      .WinOpen    (1000),
+      .WinClose   (36_000),
+      .Slew       (36_000),
+      .Lock       (16),
+      .Cycles     (12),
+      .LockedAfter(4),
+      .HoldAfter  (2)
+  ) u_slew (
+      .done_o  (done_slew),
+      .errors_o(errors_slew),
+      .checks_o(checks_slew)
+  );
 
   initial begin
-    cfg               = '0;
-    cfg.enable        = 1'b1;
-    cfg.startup_count = 8'd2;
-    cfg.ready_count   = 8'd2;
-    cfg.commit_wait   = 8'd16;
-    cfg.wdog          = PairWdogWidth'(WdogUs);
-    cfg.id            = 32'h0BAD_CAFE;
-    cfg.latency       = 16'(Latency);
-    cfg.slew          = 16'(Slew);
-    cfg.lock          = 16'(Lock);
-    cfg.decide_limit  = 14'd1024;
-    rst_n = '0;
-    #(LeadB);
-    rst_n[1] = 1'b1;
-    #(LeadB);
-    rst_n[0] = 1'b1;
-    wait (settled_ticks == LockedAfter + Cycles);
-    $display("[%0d] %0d and %0d ticks, %0d followed, worst %0d clocks off, %0d corrections",
-             clocks, ticks[0], ticks[1], followed, worst, standby_pulses);
-    expect_true("one primary and one standby", paired);
-    expect_true("the standby corrected its ticks", standby_pulses > 0 && first_seen);
-    expect_true("the standby followed the primary", followed + 2 >= Cycles);
-    expect_true("no correction on a primary", primary_pulses == 0);
-    print_verdict();
-    $finish;
-  end
-
-  initial begin
-    #((longint'(LockedAfter) + longint'(Cycles) + 40) * longint'(Period) * ClockB + 8192 * ClockB);
-    fail("time-out");
-    print_verdict();
+    wait (done_drift && done_slew);
+    $display("%0d checks, %0d errors", checks_drift + checks_slew, errors_drift + errors_slew);
+    if (errors_drift + errors_slew == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
     $finish;
   end
 

@@ -52,7 +52,7 @@ module tb_pair_smoke;
   logic [1:0]                      vote_wait;
   logic [1:0]                      vote_go;
   logic [1:0]                      adjust_valid;
-  logic signed [1:0][PairTickWidth:0] adjust;
+  logic signed [1:0][PairAdjustWidth-1:0] adjust;
   logic [1:0]                      load_valid;
   logic [1:0][31:0]                load_cycle;
   logic [1:0]                      trip_pair;
