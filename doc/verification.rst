@@ -2410,13 +2410,16 @@ That second bench is not part of ``make formal``.
 
 ``LockedShadowHeld`` now watches every word of the core bank, the
 pairing words 0x48 to 0x60 included, and ``dv/formal/run.sh
-regfile_commit`` proves it with ``abc pdr`` in 46 s on the shared
-machine (17 s of processor time, the invariant found at frame 3). A
-copy of the unit whose pairing shadow words take writes while the bank
-is locked fails it at step 4, and the property limited to words 0 to 17
-passed that copy in the same processor time. The
-``regfile`` unit bench writes and reads back every pairing word while a
-core commit waits for its boundary, so the bound form checks them too.
+regfile_commit`` proves it with ``abc pdr`` in 24 s and 46 s in two runs
+on the shared machine (17 s and 18 s of processor time, the invariant
+found at frame 3). A copy of the unit whose pairing shadow words take
+writes while the bank is locked fails it at step 4, and the property
+limited to words 0 to 17 passed that copy in the same processor time.
+The ``regfile`` unit bench writes and reads back every pairing word
+while a core commit waits for its boundary, so the bound form checks
+them too. The planted lock bypass does not show on that bench (``make
+formal-sim/regfile`` passes on the copy), because the register port
+refuses a write to a locked bank before it reaches the unit.
 
 .. list-table:: Proof results (``make formal``, one run on the shared machine)
    :header-rows: 1
@@ -2683,16 +2686,16 @@ none of its lines holds an operator of the draw's list.
      - control
      - killed, a takeover while not ready does not latch ``TC_PAIR``
    * - M079
-     - ``ery_pair_track.sv`` 352
+     - ``ery_pair_track.sv`` 350
      - control
      - killed, window index 7 (``PAIR_TICK_CORR``) reads all ones
    * - M080
-     - ``ery_pair_track.sv`` 514
+     - ``ery_pair_track.sv`` 512
      - data
      - killed, window index 0 (``PAIR_STATUS``) shows a matched count
        of 255
    * - M081
-     - ``ery_pair_track.sv`` 644
+     - ``ery_pair_track.sv`` 642
      - data
      - killed by the test ``commit_wait``, where ``PAIR_COMMIT`` bits
        15:8 read 255 on the clock after the boundary that swaps the
@@ -2721,6 +2724,11 @@ bench to its last test.
 The whole table was not run again. Adding the 122 s to the 527 s of the
 step at ``81feb54`` gives an estimate of about 11 minutes for ``make
 mutants-ci`` on two cores.
+
+The rows M079 to M081 moved two lines up when the tick correction port
+was widened. ``dv/mutants/run.sh pair_ctrl cycle_seq`` then gave 7
+killed and 1 proved equivalent (M082) over the eight rows of the two
+units, the cycle sequencer's M022 and M023 included.
 
 Layout and gate level
 ---------------------
