@@ -337,11 +337,18 @@ module pair_seq_run
       end
     end
 
+    // Icarus 13 takes no part select of a queue entry
+    function automatic bit head_is_decision();
+      logic [31:0] word;
+      word = link_data[0];
+      return link_first[0] && word[31:24] == DecisionCode;
+    endfunction
+
     // A held decision telegram waits whole at the head of the link, and word 4 gives the
     // primary's clocks from its tick to the first beat.
     function automatic bit held();
       if (hold_stage == 0 || hold_stage == 3 || hold_hub != h) return 1'b0;
-      if (!link_first[0] || link_data[0][31:24] != DecisionCode) return 1'b0;
+      if (!head_is_decision()) return 1'b0;
       if (hold_stage == 1) return since < Period - HoldEnd;
       if (link_data.size() <= 4) return 1'b1;
       return since < link_data[4] + Latency + Slew + HoldExtra;
@@ -354,8 +361,7 @@ module pair_seq_run
         s_tlast[h]  <= 1'b0;
       end else begin
         if (s_tvalid[h] && s_tready[h]) begin
-          if (link_first[0] && link_data[0][31:24] == DecisionCode && hold_hub == h &&
-              (hold_stage == 1 || hold_stage == 2)) begin
+          if (head_is_decision() && hold_hub == h && (hold_stage == 1 || hold_stage == 2)) begin
             $display("[%0d] hub %0d takes held decision telegram %0d at %0d", clocks, h,
                      hold_stage, since);
             hold_stage++;
