@@ -2157,12 +2157,46 @@ parameter, so ``CorePairReset`` is kept as a flat vector.
 The seam between the unit and the cycle sequencer has a bench of its
 own, ``dv/unit/pair_seq``: two hubs, each an ``ery_pair_ctrl`` with an
 ``ery_cycle_seq``, on clocks 100 ppm apart and joined by their pair
-links. It checks that every correction pulse stays within
-``PAIR_SLEW``, that the corrections of one interval add up to at most
-the slew, and that the standby's ticks follow the primary's within
-``PAIR_LOCK`` once locked. On the tree where the unit held the
-correction as a level, the bench failed with an interval corrected by
--512 against a slew of 256.
+links. The bench works out the correction c of each of the standby's
+intervals from the first beat and word 4 of the decision telegrams it
+takes, and from the remainder that a late tick carries. It checks that
+the pulses of every interval add up to exactly c, that each tick comes
+``PERIOD`` + c clocks after the one before (or on the second clock
+after a later pulse), and that the standby's ticks follow the primary's
+within ``PAIR_LOCK`` once locked. Two pairs of hubs run side by side in
+one simulation.
+
+.. list-table:: Runs of the ``pair_seq`` bench
+   :header-rows: 1
+   :widths: 12 14 14 14 46
+
+   * - Run
+     - ``PERIOD``
+     - ``WIN_CLOSE``
+     - ``PAIR_SLEW``
+     - Scenario
+   * - drift
+     - 4,000
+     - 1,300
+     - 256
+     - 40 cycles of tracking after lock
+   * - slew
+     - 112,000
+     - 36,000
+     - 36,000
+     - the link holds back two decision telegrams: the first until 40
+       clocks before the standby's tick is due, so that its correction
+       of -36,000 is carried into the next interval, and the second
+       until its tick error exceeds the slew, so that this interval is
+       corrected by +36,000 with one pulse of 71,999
+
+The bench passes (``make test-one T=pair_seq``, 2,701 checks, 128 s of
+processor time, nearly all of it in the slew run). With the
+``tick_adjust`` port of 17 bits that the unit had before, the slew run
+failed with that interval corrected by 29,536 against 36,000, because
+the pulse was limited to 65,535. On the tree where the unit held the
+correction as a level, the drift run failed with an interval corrected
+by -512 against a slew of 256.
 
 ``ery_pair_ctrl`` also has a smoke bench of its designer,
 ``dv/unit/pair_smoke``, with cold start, lock, readiness, handover,
@@ -2274,8 +2308,9 @@ the behaviour the property is about.
        either copy flags it valid)
    * - ``ery_regfile_commit``
      - ``LockedShadowHeld``
-     - a core shadow word or an expected CRC word does not change across
-       a clock in which its bank is locked
+     - a core shadow word, the pairing words 0x48 to 0x60 included, or an
+       expected CRC word does not change across a clock in which its bank
+       is locked
    * -
      - ``LockUntilSwapOrReject``
      - ``lock_o`` rises only after the bank's commit request and falls
@@ -2456,6 +2491,19 @@ same properties pass in the simulator on the ``pair_smoke`` bench
 ``pair_ctrl`` bench with its 24 tests, in 13 s (``make
 formal-sim/pair_ctrl FORMAL_SIM_BENCHES=pair_ctrl:ery_pair_ctrl``).
 That second bench is not part of ``make formal``.
+
+``LockedShadowHeld`` now watches every word of the core bank, the
+pairing words 0x48 to 0x60 included, and ``dv/formal/run.sh
+regfile_commit`` proves it with ``abc pdr`` in 24 s and 46 s in two runs
+on the shared machine (17 s and 18 s of processor time, the invariant
+found at frame 3). A copy of the unit whose pairing shadow words take
+writes while the bank is locked fails it at step 4, and the property
+limited to words 0 to 17 passed that copy in the same processor time.
+The ``regfile`` unit bench writes and reads back every pairing word
+while a core commit waits for its boundary, so the bound form checks
+them too. The planted lock bypass does not show on that bench (``make
+formal-sim/regfile`` passes on the copy), because the register port
+refuses a write to a locked bank before it reaches the unit.
 
 .. list-table:: Proof results (``make formal``, one run on the shared machine)
    :header-rows: 1
@@ -2743,16 +2791,16 @@ none of its lines holds an operator of the draw's list.
      - control
      - killed, a takeover while not ready does not latch ``TC_PAIR``
    * - M079
-     - ``ery_pair_track.sv`` 352
+     - ``ery_pair_track.sv`` 350
      - control
      - killed, window index 7 (``PAIR_TICK_CORR``) reads all ones
    * - M080
-     - ``ery_pair_track.sv`` 514
+     - ``ery_pair_track.sv`` 512
      - data
      - killed, window index 0 (``PAIR_STATUS``) shows a matched count
        of 255
    * - M081
-     - ``ery_pair_track.sv`` 644
+     - ``ery_pair_track.sv`` 642
      - data
      - killed by the test ``commit_wait``, where ``PAIR_COMMIT`` bits
        15:8 read 255 on the clock after the boundary that swaps the
@@ -2781,6 +2829,11 @@ bench to its last test.
 The whole table was not run again. Adding the 122 s to the 527 s of the
 step at ``81feb54`` gives an estimate of about 11 minutes for ``make
 mutants-ci`` on two cores.
+
+The rows M079 to M081 moved two lines up when the tick correction port
+was widened. ``dv/mutants/run.sh pair_ctrl cycle_seq`` then gave 7
+killed and 1 proved equivalent (M082) over the eight rows of the two
+units, the cycle sequencer's M022 and M023 included.
 
 Layout and gate level
 ---------------------
