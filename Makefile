@@ -43,7 +43,10 @@ first_runs = awk 'NF && $$1 !~ /^\#/ && !seen[$$1]++ { print $$1, $$2 }' $(1)
 run_order = $(1) | awk 'FILENAME == "$(RUN_TIMES)" { if ($$1 !~ /^\#/) time[$$2 ":" $$3] = $$4; next } \
   { run = $$1 ":" $$2; print (run in time ? time[run] : 99999), run }' $(wildcard $(RUN_TIMES)) - | \
   sort -s -k1,1nr | cut -d' ' -f2
-TOP_TESTS := $(shell $(call run_order,$(call first_runs,$(TEST_LISTS))))
+# top-level tests that only make regress runs, each with its reason in the list
+TOP_REGRESS_ONLY := $(shell awk 'NF && $$1 !~ /^\#/ { print $$1 }' dv/top/regress_only.txt 2>/dev/null)
+TOP_TESTS := $(filter-out $(addsuffix :%,$(TOP_REGRESS_ONLY)), \
+  $(shell $(call run_order,$(call first_runs,$(TEST_LISTS)))))
 REGRESS_TESTS := $(shell $(call run_order,$(call all_runs,$(TEST_LISTS) $(wildcard $(LONG_LIST)))))
 LONG_TESTS := $(shell test -f $(LONG_LIST) && $(call run_order,$(call all_runs,$(LONG_LIST))))
 # the paired top-level bench, regression only
@@ -164,8 +167,8 @@ tally = cat $(RESULT_DIR)/* 2>/dev/null | awk ' \
   END { if (known) printf "known issues: %d run, %d of them passed\n", known, fixed; \
         printf "%d passed, %d failed\n", pass, fail; exit (fail > 0 || pass + known == 0) }'
 
-# the CI set: every unit bench but those of dv/unit/regress_only.txt, and each top-level test at
-# its first listed seed
+# the CI set: every unit bench but those of dv/unit/regress_only.txt, and each top-level test but
+# those of dv/top/regress_only.txt at its first listed seed
 test:
 	$(call suite,$(RESULT_DIR),$(TOP_TESTS),$(CI_BENCHES))
 

@@ -461,7 +461,12 @@ Run time
 The runs are split into a CI set and a regression. ``make test`` runs
 the CI set: every unit bench but those listed, each with its reason, in
 ``dv/unit/regress_only.txt``, and each top-level test at the first seed
-that its list gives. ``make regress`` runs every
+that its list gives, but those listed with their reason in
+``dv/top/regress_only.txt``. A top-level test is listed there only when
+every line, branch and cover point that its CI run hits is also hit by
+another run of the CI set, so the CI coverage is the same without it.
+``dv/coverage/overlap.py`` finds these runs from the coverage files of
+the last ``make test``, longest first. ``make regress`` runs every
 unit bench, every seed of every top-level list and the long campaign of
 ``dv/top/long_tests.list``, with results in
 ``build/results/verilator-regress``. It is run outside CI before each

@@ -92,7 +92,7 @@ yet for use.
 
 | command | what it does |
 |---|---|
-| `make test` | the CI set under Verilator: every unit bench but those listed in `dv/unit/regress_only.txt`, and each top-level test at the first seed of its list |
+| `make test` | the CI set under Verilator: every unit bench but those listed in `dv/unit/regress_only.txt`, and each top-level test but those listed in `dv/top/regress_only.txt` at the first seed of its list |
 | `make regress` | every unit bench, every seed of every top-level list and the long campaign (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, from the runs of the last `make regress` |
 | `make coverage-ci` | the same from the runs of the last `make test`, against the CI set's thresholds in `doc/verification.rst` |
