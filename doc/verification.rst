@@ -543,6 +543,46 @@ and refused as impure, because these functions reach state outside
 their own scope, so the testbench would have to be restructured to win
 this time.
 
+A profile of ``campaign`` (seed 5) on the top-level bench of the tree
+at ``b44a947``, built by ``make test`` and run by its run command under
+``perf record``, took 111,086 samples over 222 s of processor time. The split is below, and
+``smoke`` (seed 1, 46.4 s) gives the same within a point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Part of the run
+     - Share
+   * - logic of the design, active and NBA regions
+     - 54.0%
+   * - assertion control query of the runtime library
+     - 14.4%
+   * - concurrent assertions and cover properties, with their sampling
+     - 13.2%
+   * - testbench processes (models, bus-functional models, test program)
+     - 7.1%
+   * - timing coroutines and their trigger queues
+     - 5.9%
+   * - rest of the scheduler
+     - 5.4%
+
+The query is one call per assertion or cover property and clock, about
+750 call sites in all, and it stays out of line because the runtime
+library is a separate object. Only link-time optimization of the
+generated code with the runtime library would inline it. The clock
+process that holds the reference model, the records model and the peer
+model takes 5.9% of the run, and 30% of its samples fall on the
+clearing of the wide locals of the functions inlined into it. The
+largest are the four 1,024-bit demand images of ``clean_vote`` in the
+reference model, the frames and images of ``offer_changes`` and
+``zero_frame`` in the records model and the telegram samples of
+``vote_pass`` in the peer model. Moved to module scope, they would no
+longer be cleared on every clock. The bus-functional models of the
+channels, the output module and the peer take 2.0%
+together and random numbers 0.3%. Start-up is most of every run:
+``smoke`` simulates 21 cycles of 1 ms, and the first 17 are start-up.
+
 Icarus Verilog
 ~~~~~~~~~~~~~~
 
