@@ -467,14 +467,15 @@ every line, branch and cover point that its CI run hits is also hit by
 another run of the CI set, so the CI coverage is the same without it.
 ``dv/coverage/overlap.py`` finds these runs from the coverage files of
 the last ``make test``, longest first. On the tree at ``b44a947`` it
-found eight among the first 30 passing runs of ``make test``, which
-were all that had ended when the list was drawn up, and these take 690
-of the 5,344 s of processor time of the top-level runs in
+found 15 among the runs of ``make test`` that had passed when the list
+was drawn up, and these take 1,173 of the 5,344 s of processor time of
+the top-level runs in
 ``dv/top/run_times.txt``. The tests whose figures are quoted from ``make
 test`` (``perf``, ``peer_perf``, ``peer_delay_queue``,
 ``trip_software``, ``trip_hold`` and ``resync_full``) were kept out of
-the search. Over those 30 runs the report of ``make coverage-ci`` gives
-the same figures with and without the eight (6,703 of 7,482 lines, 1,612
+the search. Over the 49 runs that had passed by then (37 top-level runs and
+12 unit benches) the report of ``make coverage-ci`` gives
+the same figures with and without the 15 (6,869 of 7,482 lines, 1,669
 of 1,872 branches and the same cover points hit), and the rest of the CI
 set can only add to both. ``make regress`` runs every
 unit bench, every seed of every top-level list and the long campaign of
