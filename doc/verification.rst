@@ -505,7 +505,23 @@ Run time
 The runs are split into a CI set and a regression. ``make test`` runs
 the CI set: every unit bench but those listed, each with its reason, in
 ``dv/unit/regress_only.txt``, and each top-level test at the first seed
-that its list gives. ``make regress`` runs every
+that its list gives, but those listed with their reason in
+``dv/top/regress_only.txt``. A top-level test is listed there only when
+every line, branch and cover point that its CI run hits is also hit by
+another run of the CI set, so the CI coverage is the same without it.
+``dv/coverage/overlap.py`` finds these runs from the coverage files of
+the last ``make test``, longest first. On the tree at ``b44a947`` it
+found 15 among the runs of ``make test`` that had passed when the list
+was drawn up, and these take 1,173 of the 5,344 s of processor time of
+the top-level runs in
+``dv/top/run_times.txt``. The tests whose figures are quoted from ``make
+test`` (``perf``, ``peer_perf``, ``peer_delay_queue``,
+``trip_software``, ``trip_hold`` and ``resync_full``) were kept out of
+the search. Over the 49 runs that had passed by then (37 top-level runs and
+12 unit benches) the report of ``make coverage-ci`` gives
+the same figures with and without the 15 (6,869 of 7,482 lines, 1,669
+of 1,872 branches and the same cover points hit), and the rest of the CI
+set can only add to both. ``make regress`` runs every
 unit bench, every seed of every top-level list and the long campaign of
 ``dv/top/long_tests.list``, with results in
 ``build/results/verilator-regress``. It is run outside CI before each
@@ -581,6 +597,46 @@ simulator's ``-fno-inline-funcs`` for every function or its
 and refused as impure, because these functions reach state outside
 their own scope, so the testbench would have to be restructured to win
 this time.
+
+A profile of ``campaign`` (seed 5) on the top-level bench of the tree
+at ``b44a947``, built by ``make test`` and run by its run command under
+``perf record``, took 111,086 samples over 222 s of processor time. The split is below, and
+``smoke`` (seed 1, 46.4 s) gives the same within a point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Part of the run
+     - Share
+   * - logic of the design, active and NBA regions
+     - 54.0%
+   * - assertion control query of the runtime library
+     - 14.4%
+   * - concurrent assertions and cover properties, with their sampling
+     - 13.2%
+   * - testbench processes (models, bus-functional models, test program)
+     - 7.1%
+   * - timing coroutines and their trigger queues
+     - 5.9%
+   * - rest of the scheduler
+     - 5.4%
+
+The query is one call per assertion or cover property and clock, about
+750 call sites in all, and it stays out of line because the runtime
+library is a separate object. Only link-time optimization of the
+generated code with the runtime library would inline it. The clock
+process that holds the reference model, the records model and the peer
+model takes 5.9% of the run, and 30% of its samples fall on the
+clearing of the wide locals of the functions inlined into it. The
+largest are the four 1,024-bit demand images of ``clean_vote`` in the
+reference model, the frames and images of ``offer_changes`` and
+``zero_frame`` in the records model and the telegram samples of
+``vote_pass`` in the peer model. Moved to module scope, they would no
+longer be cleared on every clock. The bus-functional models of the
+channels, the output module and the peer take 2.0%
+together and random numbers 0.3%. Start-up is most of every run:
+``smoke`` simulates 21 cycles of 1 ms, and the first 17 are start-up.
 
 Icarus Verilog
 ~~~~~~~~~~~~~~
