@@ -35,6 +35,14 @@ module tb_pair;
   logic [NumSides-1:0] pair_tx_tready;
   logic [NumSides-1:0][WordWidth-1:0] pair_tx_tdata;
   logic [NumSides-1:0] pair_tx_tlast;
+  logic [NumSides-1:0] peer_rx_tvalid;
+  logic [NumSides-1:0] peer_rx_tready;
+  logic [NumSides-1:0][WordWidth-1:0] peer_rx_tdata;
+  logic [NumSides-1:0] peer_rx_tlast;
+  logic [NumSides-1:0] peer_tx_tvalid;
+  logic [NumSides-1:0] peer_tx_tready;
+  logic [NumSides-1:0][WordWidth-1:0] peer_tx_tdata;
+  logic [NumSides-1:0] peer_tx_tlast;
   logic [NumSides-1:0] out_enable;
   logic [NumSides-1:0] out_enable_n;
 
@@ -129,14 +137,14 @@ module tb_pair;
       .om_rx_tready_o  (om_rx_tready[s]),
       .om_rx_tdata_i   (om_rx_tdata[s]),
       .om_rx_tlast_i   (om_rx_tlast[s]),
-      .peer_rx_tvalid_i(1'b0),
-      .peer_rx_tready_o(),
-      .peer_rx_tdata_i ('0),
-      .peer_rx_tlast_i (1'b0),
-      .peer_tx_tvalid_o(),
-      .peer_tx_tready_i(1'b1),
-      .peer_tx_tdata_o (),
-      .peer_tx_tlast_o (),
+      .peer_rx_tvalid_i(peer_rx_tvalid[s]),
+      .peer_rx_tready_o(peer_rx_tready[s]),
+      .peer_rx_tdata_i (peer_rx_tdata[s]),
+      .peer_rx_tlast_i (peer_rx_tlast[s]),
+      .peer_tx_tvalid_o(peer_tx_tvalid[s]),
+      .peer_tx_tready_i(peer_tx_tready[s]),
+      .peer_tx_tdata_o (peer_tx_tdata[s]),
+      .peer_tx_tlast_o (peer_tx_tlast[s]),
       .pair_side_i     (1'(s)),
       .pair_rx_tvalid_i(pair_rx_tvalid[s]),
       .pair_rx_tready_o(pair_rx_tready[s]),
@@ -217,6 +225,22 @@ module tb_pair;
     .rx_tready_i(pair_rx_tready[SideA]),
     .rx_tdata_o (pair_rx_tdata[SideA]),
     .rx_tlast_o (pair_rx_tlast[SideA])
+  );
+
+  // Remote solver on the safety peer link. Its switch merges the telegrams of both hubs into one
+  // stream, since only the primary sends, and gives each hub a copy of the remote's telegrams.
+  ery_pb_peer u_peer (
+    .clk_ref_i  (clk_ref),
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .tx_tvalid_i(peer_tx_tvalid),
+    .tx_tready_o(peer_tx_tready),
+    .tx_tdata_i (peer_tx_tdata),
+    .tx_tlast_i (peer_tx_tlast),
+    .rx_tvalid_o(peer_rx_tvalid),
+    .rx_tready_i(peer_rx_tready),
+    .rx_tdata_o (peer_rx_tdata),
+    .rx_tlast_o (peer_rx_tlast)
   );
 
   // channel processors, each wired to both hubs
@@ -324,5 +348,6 @@ module tb_pair;
   end
 
   `include "ery_pb_tests.svh"
+  `include "ery_pb_tests_peer.svh"
 
 endmodule
