@@ -3405,3 +3405,71 @@ the new primary, side B, trips three cycles after the returning side A
 has stepped down, and the plant de-energizes. The case is listed in the
 known issues. The loss, corruption, repetition and jitter knobs of the
 pair link model are used by no listed test yet.
+
+Safety peer link of a pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The peer ports of both hubs are wired to one remote solver model
+(``dv/pair/ery_pb_peer.sv``), which stands for the solver at the far
+end of the safety peer link. A switch in the model takes the
+``peer_tx`` telegrams of both hubs whole, one port per hub, and
+delivers them in order of arrival to the remote after 640 clocks. A
+telegram cut by a reset never leaves its port. The remote sends one
+telegram every 41,003 reference clocks, and the switch gives a copy to
+the ``peer_rx`` port of each hub after 640 clocks. The copies for a hub
+in reset are dropped.
+
+The remote keeps the link state that its own receiver would have, with
+the rules of the interface specification (section Safety peer link):
+STARTUP to OK after three consecutive valid telegrams and a restart of
+its round-trip watchdog on an echo, FAILED on an invalid telegram or an
+expiry. It checks every telegram it takes, in this order: the length,
+the CRC-32P4 under the hubs' sending ID, the type and the epoch, where
+a higher epoch relearns the sequence and is counted and a lower epoch
+is dropped and counted, then the sequence number. It also checks that
+the header carries an epoch of the sender's own side and its
+reserved bits as 0, that a sender that has shown OK keeps showing it,
+that the echo is a number the remote sent, never falls and covers
+every telegram the sending hub took more than 16 clocks before it
+started, that the cross-trip words are 0 from a tripped sender and
+equal the held demand of ``TX_GROUP0`` and ``TX_GROUP1`` otherwise,
+and that telegrams arrive at least 32,000 clocks apart, so that two
+hubs never send together. Any invalid telegram, expiry or change of
+the remote's link away from OK fails the test.
+
+The tests commit the peer link while the pair runs, first enabled with
+the loss ignored and then, once the link is OK at both ends, with
+``PEER_CTRL`` 0x0000_0303 (trip on loss) and a map whose entry 0
+de-energizes group 5 while the link is not OK. Entry 1 is disabled and
+its word carries 0x5A5A_F00F, so it shows only in ``PEER_HELD1``. The
+remote energizes every output of word 0. ``PEER_WDOG`` is 20,000 us on
+both hubs and in the remote, more than the takeover time, because a
+standby sends nothing and its round-trip watchdog is not restarted
+between its last mirror load and the first telegram it sends as the
+new primary. From the held demand on, a monitor of the test fails on
+any change of the followed outputs unless a trip is expected.
+
+.. list-table:: Peer link tests (``dv/pair/tests.list``)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``pair_peer_ready``
+     - for 24 cycles with the link up, B stays ready and untripped
+       without ``TC_PEER``, mirrors the state OK and the primary's next
+       sequence number within one, counts the remote's telegrams and
+       sends none; both hubs show the applied and held words and no
+       receive fault
+   * - ``pair_peer_handover``
+     - a handover from A to B and back; the remote relearns once at
+       each new epoch (2, then 3) without leaving OK, the released hub
+       sends no further telegram, and both hubs keep the link OK,
+       ``TC_PEER`` absent and the applied and held words
+   * - ``pair_peer_primary_loss``
+     - seed 1 stops the clock of A, seed 2 holds its reset. B takes
+       over at epoch 2 and continues the link from the mirrored state,
+       so the remote relearns once and stays OK. After the stopped
+       clock no output changes and B stays untripped; after the reset
+       the plant de-energizes, B latches ``TC_PAIR`` from its readback
+       check and the outputs return only after its acknowledge

@@ -477,6 +477,9 @@
       "pair_trip_standby": test_trip_standby();
       "pair_link_split": test_link_split();
       "pair_unready_takeover": test_unready_takeover();
+      "pair_peer_ready": test_peer_ready();
+      "pair_peer_handover": test_peer_handover();
+      "pair_peer_primary_loss": test_peer_primary_loss();
       default: pb_fail($sformatf("no test named %s", test_name));
     endcase
     end_test();
