@@ -263,8 +263,12 @@
     wait_role(SideB, 10, "PRIMARY/2 after the loss of A");
     wait_cycles(3);
     if (u_peer.telegrams[SideB] == 0) pb_fail("side B sent no peer telegram as PRIMARY");
-    reg_check(SideB, "PAIR_TAKEOVERS", RegPairTakeovers, 32'h0000_0001);
     peer_check_remote(2, 1, "after the takeover");
+
+    // The outputs that the reset de-energized show in the readback of the standby's next frame,
+    // well before its pair watchdog expires, so B latches TC_PAIR as a standby and its takeover
+    // counts as one while not ready.
+    reg_check(SideB, "PAIR_TAKEOVERS", RegPairTakeovers, by_reset ? 32'h0001_0000 : 32'h0000_0001);
 
     if (by_reset) begin
       expect_tripped(SideB, 1'b1);
