@@ -261,9 +261,9 @@ document.
        on from them at a takeover. Peer telegrams carry the pair epoch,
        and a receiver relearns the sequence number without leaving OK
        on a valid telegram with a higher epoch.
-     - none yet, pairing not built; the peer link tests of the paired
-       bench are specified in the pairing section of the interface
-       specification
+     - ``pair_peer_ready``, ``pair_peer_handover`` and
+       ``pair_peer_primary_loss`` of the paired bench
+       (``dv/pair/tests.list``)
    * - DR-30
      - The primary was lost after its decision telegram of cycle k. The
        standby's cycle k+1 voted alone and did not match, so at the

@@ -3470,6 +3470,8 @@ any change of the followed outputs unless a trip is expected.
      - seed 1 stops the clock of A, seed 2 holds its reset. B takes
        over at epoch 2 and continues the link from the mirrored state,
        so the remote relearns once and stays OK. After the stopped
-       clock no output changes and B stays untripped; after the reset
-       the plant de-energizes, B latches ``TC_PAIR`` from its readback
-       check and the outputs return only after its acknowledge
+       clock no output changes and B stays untripped with one ready
+       takeover. After the reset the plant de-energizes, B latches
+       ``TC_PAIR`` from the readback of its next frame while still
+       STANDBY, so its takeover counts as one while not ready, and the
+       outputs return only after its acknowledge
