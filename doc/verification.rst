@@ -3475,3 +3475,6 @@ any change of the followed outputs unless a trip is expected.
        ``TC_PAIR`` from the readback of its next frame while still
        STANDBY, so its takeover counts as one while not ready, and the
        outputs return only after its acknowledge
+
+Every run of these tests passes on this tree, and none of the four
+runs found a fault of the RTL.
