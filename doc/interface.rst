@@ -1372,7 +1372,12 @@ newest telegram in the held words was built less than
 2 x ``PEER_WDOG`` microseconds earlier. Older telegrams in the same
 held word can only de-energize outputs. ``PEER_WDOG`` must exceed the
 local ``PERIOD``, the peer's cycle and twice the transport delay
-together.
+together. In a pair, no peer telegram is sent between the last one of a
+lost primary and the first one of the new primary, and a standby marks
+no telegram of its own, so ``PEER_WDOG`` of both hubs and the remote
+solver's watchdog must also cover the takeover time of `Channel
+processors and output modules`_ (6.97 ms with the reset values), or the
+link fails at every takeover after a loss.
 
 Link states
 ~~~~~~~~~~~
