@@ -39,6 +39,11 @@ module ery_pb_link
   logic [31:0] corrupt_mask = '0;
   bit presenting = 1'b0;
 
+  // next telegrams of one type to drop, armed by drop_next
+  logic [7:0] drop_type = '0;
+  int unsigned drop_left = 0;
+  int unsigned dropped_by_type = 0;
+
   int unsigned sent = 0;
   int unsigned lost = 0;
   int unsigned corrupted = 0;
@@ -50,6 +55,11 @@ module ery_pb_link
     rx_tdata_o = '0;
     rx_tlast_o = 1'b0;
   end
+
+  function automatic void drop_next(logic [7:0] kind, int unsigned count);
+    drop_type = kind;
+    drop_left = count;
+  endfunction
 
   function automatic void push_beat(logic [31:0] data, bit last, realtime due);
     beat_t beat;
@@ -65,6 +75,11 @@ module ery_pb_link
     if (tx_tvalid_i && tx_tready_o) begin
       if (beat_index == 0) begin
         dropping = link_cut[From] || $urandom_range(99, 0) < link_loss_pct[From];
+        if (drop_left != 0 && tx_tdata_i[31:24] == drop_type) begin
+          if (!dropping) dropped_by_type++;
+          dropping = 1'b1;
+          drop_left--;
+        end
         corrupting = !dropping && $urandom_range(99, 0) < link_corrupt_pct[From];
         corrupt_beat = $urandom_range(PairTripWords - 1, 0);
         corrupt_mask = 32'h1 << $urandom_range(31, 0);
