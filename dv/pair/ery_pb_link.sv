@@ -44,6 +44,12 @@ module ery_pb_link
   int unsigned drop_left = 0;
   int unsigned dropped_by_type = 0;
 
+  // next telegrams of one type to hold back, armed by hold_next; the telegrams behind them wait
+  logic [7:0] hold_type = '0;
+  int unsigned hold_left = 0;
+  longint unsigned hold_clocks = 0;
+  int unsigned held = 0;
+
   int unsigned sent = 0;
   int unsigned lost = 0;
   int unsigned corrupted = 0;
@@ -59,6 +65,12 @@ module ery_pb_link
   function automatic void drop_next(logic [7:0] kind, int unsigned count);
     drop_type = kind;
     drop_left = count;
+  endfunction
+
+  function automatic void hold_next(logic [7:0] kind, int unsigned count, longint unsigned clocks);
+    hold_type = kind;
+    hold_left = count;
+    hold_clocks = clocks;
   endfunction
 
   function automatic void push_beat(logic [31:0] data, bit last, realtime due);
@@ -84,6 +96,11 @@ module ery_pb_link
         corrupt_beat = $urandom_range(PairTripWords - 1, 0);
         corrupt_mask = 32'h1 << $urandom_range(31, 0);
         telegram_delay = (link_latency + $urandom_range(link_jitter[From], 0)) * ClockPeriodPs;
+        if (!dropping && hold_left != 0 && tx_tdata_i[31:24] == hold_type) begin
+          telegram_delay += hold_clocks * ClockPeriodPs;
+          hold_left--;
+          held++;
+        end
         telegram.delete();
         if (dropping) lost++;
         if (corrupting) corrupted++;
