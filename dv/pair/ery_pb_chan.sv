@@ -20,8 +20,8 @@ module ery_pb_chan
   input  logic [NumSides-1:0]                 rx_tlast_i
 );
 
-  // Every SYNC frame of one tick arrives within this many clocks of the first, and the cycle
-  // frame goes out after the window has opened on both hubs.
+  // Locked hubs send the SYNC frames of one tick within this many clocks of each other. The
+  // cycle frame goes out SendClocks after the SYNC frame it follows, once the window is open.
   localparam int unsigned DecideClocks = 1600;
   localparam int unsigned SendClocks = 3000;
   localparam int unsigned StaleClocks = 20_000;
@@ -42,6 +42,8 @@ module ery_pb_chan
   int unsigned last_cycle = 0;
   int unsigned followed_side = SideA;
   logic [1:0] followed_role = '0;
+  logic [15:0] followed_epoch = '0;
+  longint unsigned followed_arrival = 0;
 
   // frame content, the same to both hubs but for the link sequence number
   logic [31:0] payload[CyclePayloadWords];
@@ -135,32 +137,57 @@ module ery_pb_chan
     return base + 2 * longint'(seen[side].epoch) + (side == SideA ? 1 : 0);
   endfunction
 
-  // which hub to follow this tick
+  // a PRIMARY claim at or above the followed epoch is taken as soon as its window closes
+  function automatic bit preferred(int unsigned side);
+    return seen[side].role == ROLE_PRIMARY && seen[side].epoch >= followed_epoch;
+  endfunction
+
+  // Which SYNC frame to follow this cycle. A hub whose ticks are not yet locked can send its
+  // SYNC frame thousands of clocks before the primary's, so any other frame waits for a PRIMARY
+  // claim until the followed hub's next SYNC frame is overdue by the window, and the cycle
+  // frame is timed from the frame that is followed, never from an earlier one.
   always @(posedge clk_ref_i) begin
     bit fresh;
+    bit claim;
+    longint unsigned claim_at;
+    longint unsigned standby_deadline;
     fresh = 1'b0;
-    for (int s = 0; s < NumSides; s++) if (seen[s].count != taken_count[s]) fresh = 1'b1;
+    claim = 1'b0;
+    claim_at = 0;
+    for (int s = 0; s < NumSides; s++) begin
+      if (seen[s].count != taken_count[s] && seen[s].cycle > last_cycle) begin
+        fresh = 1'b1;
+        if (preferred(s) && (!claim || seen[s].arrival < claim_at)) begin
+          claim = 1'b1;
+          claim_at = seen[s].arrival;
+        end
+      end
+    end
+    if (!fresh) for (int s = 0; s < NumSides; s++) taken_count[s] = seen[s].count;
     if (fresh && !deciding) begin
       deciding = 1'b1;
       decide_at = ref_clock + DecideClocks;
     end
-    if (deciding && ref_clock >= decide_at) begin
+    standby_deadline = followed_arrival + core_words[CorePeriod] + DecideClocks;
+    if (deciding && (claim ? ref_clock >= claim_at + DecideClocks :
+                             ref_clock >= decide_at && ref_clock >= standby_deadline)) begin
       int best;
       deciding = 1'b0;
       best = -1;
       for (int s = 0; s < NumSides; s++) begin
-        if (seen[s].count != taken_count[s] && (best < 0 || rank(s) > rank(best))) best = s;
+        if (seen[s].count != taken_count[s] && seen[s].cycle > last_cycle &&
+            (best < 0 || rank(s) > rank(best))) best = s;
       end
       for (int s = 0; s < NumSides; s++) taken_count[s] = seen[s].count;
-      if (seen[best].cycle > last_cycle) begin
-        last_cycle = seen[best].cycle;
-        followed_side = best;
-        followed_role = seen[best].role;
-        build(last_cycle, decide_at - DecideClocks + SendClocks + 250 * Chan);
-        if (verbose && Chan == 0) begin
-          $display("%0d: channels follow side %s (%s) in cycle %0d", ref_clock, side_name(best),
-                   role_name(seen[best].role), last_cycle);
-        end
+      last_cycle = seen[best].cycle;
+      followed_side = best;
+      followed_role = seen[best].role;
+      followed_epoch = seen[best].epoch;
+      followed_arrival = seen[best].arrival;
+      build(last_cycle, seen[best].arrival + SendClocks + 250 * Chan);
+      if (verbose && Chan == 0) begin
+        $display("%0d: channels follow side %s (%s/%0d) in cycle %0d", ref_clock, side_name(best),
+                 role_name(seen[best].role), seen[best].epoch, last_cycle);
       end
     end
   end
