@@ -51,6 +51,10 @@ module ery_pb_chan
   longint unsigned payload_due = 0;
   int unsigned payload_count = 0;
 
+  // frames of cycles from..to sent to one hub with a payload bit flipped, 0 for none
+  int unsigned corrupt_from[NumSides] = '{default: 0};
+  int unsigned corrupt_to[NumSides] = '{default: 0};
+
   bit verbose;
 
   initial begin
@@ -116,6 +120,9 @@ module ery_pb_chan
           crc = '1;
           for (int i = 0; i < CycleFrameWords - 1; i++) crc = crc32c_next(crc, frame[i]);
           frame[CycleFrameWords-1] = ~crc;
+          if (corrupt_from[s] != 0 && payload_cycle >= corrupt_from[s] && payload_cycle <= corrupt_to[s]) begin
+            frame[HeaderWords+InputBase] ^= 32'h0000_0100;
+          end
         end
         seq++;
         for (int i = 0; i < CycleFrameWords; i++) begin

@@ -477,6 +477,15 @@
       "pair_trip_standby": test_trip_standby();
       "pair_link_split": test_link_split();
       "pair_unready_takeover": test_unready_takeover();
+      "pair_loss_ready": test_loss_ready();
+      "pair_cable_cut": test_cable_cut();
+      "pair_takeover_readback": test_takeover_readback();
+      "pair_return_of_primary": test_return_of_primary();
+      "pair_handover_trip_tick": test_handover_trip_tick();
+      "pair_handover_lost": test_handover_lost();
+      "pair_handover_release_late": test_handover_release_late();
+      "pair_handover_refused_loss": test_handover_refused_loss();
+      "pair_standby_chan_fault": test_standby_chan_fault();
       default: pb_fail($sformatf("no test named %s", test_name));
     endcase
     end_test();

@@ -324,5 +324,6 @@ module tb_pair;
   end
 
   `include "ery_pb_tests.svh"
+  `include "ery_pb_tests_loss.svh"
 
 endmodule
