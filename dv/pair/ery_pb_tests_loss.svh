@@ -513,7 +513,7 @@
     wait_cycles(3);
     expect_trip_kept("after the loss of the tripped B");
     reg_check(SideA, "TRIP_CAUSE pair", ery_tb_pkg::RegTripCause, 32'h1 << TcPairBit, 32'h1 << TcPairBit);
-    report_takeover(2);
+    report_takeover(3);
   endtask
 
   // Frames of one channel reach the standby corrupted for some cycles: it is not ready meanwhile,
