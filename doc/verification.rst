@@ -3308,15 +3308,21 @@ bench reports.
        ``pair_rx`` of the other, with a fixed latency and per-direction
        knobs for jitter, loss, corruption of one bit, repetition of a
        whole telegram and a cut that drops every telegram that starts
-       while it is set
+       while it is set. The next telegrams of one type can be dropped or
+       held back by a given number of clocks, and the telegrams behind a
+       held one wait for it
    * - channel processors
      - four, each sending every cycle frame to both hubs with the same
        payload and a sequence number per link. A channel takes the SYNC
-       frames that arrive within 1,600 clocks of the first one of a
-       tick, follows the PRIMARY claim with the highest epoch, or
-       otherwise the highest epoch of any role, and sends its frame
-       3,000 clocks plus 250 clocks per channel after that first SYNC.
-       Frames of chosen cycles can be withheld from one hub alone
+       frames of a new cycle that arrive within 1,600 clocks of the
+       first one and follows the PRIMARY claim with the highest epoch.
+       A frame of a STANDBY, or a PRIMARY claim below the followed
+       epoch, is followed only when no other claim has come 1,600
+       clocks after the followed hub's next SYNC frame was due. The
+       cycle frame is sent 3,000 clocks plus 250 clocks per channel
+       after the SYNC frame it follows. Frames of chosen cycles can be
+       withheld from one hub alone or sent to it with a payload bit
+       flipped
    * - output module
      - takes the output frames and the enable pair of both hubs, acts on
        the frames of the hub whose latest frame claims PRIMARY with the
@@ -3398,6 +3404,56 @@ test prints the longest one and fails when it exceeds the bound.
      - the frames of one channel (seed modulo 4) are withheld from B for
        two cycles, so B is not ready; the clock of A stops, B takes over
        at epoch 2 and latches ``TC_PAIR``, and the plant de-energizes
+   * - ``pair_loss_ready``
+     - A is lost with B ready, at the phase of its cycle given by
+       (seed - 1) mod 4 (before its decision, between the decision and
+       its telegram, in its vote pass, in its output frame) and in the
+       way given by (seed - 1) / 4 (clock stopped, reset held, pair link
+       cut both ways); B takes over at epoch 2 without a trip and without
+       an output change, except after a reset, where the enable pair of A
+       de-energizes the plant and B latches ``TC_PAIR``; after a cut A
+       steps down when the link returns
+   * - ``pair_cable_cut``
+     - the pair link alone is cut, both ways, from A to B or from B to
+       A (seed 1 to 3); B claims epoch 2 ready, neither hub trips, the
+       module follows B, and A steps down and becomes ready once the
+       link returns
+   * - ``pair_takeover_readback``
+     - the link from A is cut, A is tripped by software and its clock
+       stops, so its trip telegram never arrives; B latches ``TC_PAIR``
+       from the readback, not ``TC_PAIR_PRIMARY``, and the plant stays
+       de-energized until B is acknowledged
+   * - ``pair_return_of_primary``
+     - the clock of A stops and A is reset after the module follows B
+       (odd seeds) or between the claim of B and its first PRIMARY
+       frame (even seeds); A returns ALONE, is paired again, never
+       claims and follows B at epoch 2; the early reset de-energizes
+       the plant and B latches ``TC_PAIR``
+   * - ``pair_handover_trip_tick``
+     - A announces a handover and is tripped by software between 48
+       clocks before and 80 clocks after its SYNC frame of tick h (offset
+       by the seed); the handover is released or cancelled, the plant
+       de-energizes within three cycles and stays so, and the PRIMARY at
+       the end is tripped
+   * - ``pair_handover_lost``
+     - the announcing decision, the acknowledging status or the first
+       release telegram (seed 1 to 3) is dropped; the first two cancel
+       the handover, and in every case a PRIMARY is followed within the
+       takeover time and neither hub trips
+   * - ``pair_handover_release_late``
+     - the release is held in the link for 1.25 cycles; B refuses it as
+       late, A claims again at epoch 1, and a later software trip of A
+       holds the plant de-energized while B stays STANDBY
+   * - ``pair_handover_refused_loss``
+     - B is tripped by software after acknowledging, refuses the
+       release and A claims again; with the link from A cut, B takes over
+       not ready, then is acknowledged, tripped with the link to A cut
+       and stopped, and A takes over at epoch 3 tripped by ``TC_PAIR``
+   * - ``pair_standby_chan_fault``
+     - the frames of one channel ((seed - 1) mod 4) reach B with a
+       corrupted payload for three cycles; B is not ready meanwhile,
+       neither hub trips, the plant follows A, and B is ready again
+       after the matched cycles
 
 The tests run only in ``make regress`` (``run/pair/<test>:<seed>``), and
 ``make test-one T=<test>`` runs one of them. A run takes about 5 s of
@@ -3419,7 +3475,18 @@ processor time per safety cycle and 170 s to 210 s in all.
        ``pair_unready_takeover``
    * - split, the old primary still sending
      - 0
-     - ``pair_link_split``
+     - ``pair_link_split``, ``pair_cable_cut``, ``pair_loss_ready``
+       (link cut)
+   * - loss of the primary with a ready standby, by a stopped clock or
+       a held reset
+     - 320,032 to 320,033
+     - ``pair_loss_ready``, ``pair_return_of_primary``
+   * - loss of the primary after its trip frame
+     - 260,237 to 271,843
+     - ``pair_takeover_readback``, ``pair_handover_refused_loss``
+   * - release refused or held, the released hub claims again
+     - 192,000 to 320,000
+     - ``pair_handover_refused_loss``, ``pair_handover_release_late``
 
 A handover leaves the module without a PRIMARY frame for two cycles,
 the cycle of the release and the settling cycle of the claimant. After
@@ -3429,9 +3496,16 @@ below the bound of 446,054 clocks. In a split the module changes to the
 higher epoch on the first frame of the claimant, while the old primary
 still sends, so no gap is measured.
 
-On the tree that first carried the pairing units, every run of
-``dv/pair/tests.list`` passes but ``pair_primary_stop`` at seed 2. There
-the new primary, side B, trips three cycles after the returning side A
-has stepped down, and the plant de-energizes. The case is listed in the
-known issues. The loss, corruption, repetition and jitter knobs of the
-pair link model are used by no listed test yet.
+On the tree that first carried the pairing units, ``pair_primary_stop``
+failed at seed 2. The returning side A, whose ticks were not yet
+corrected, sent its SYNC frames more than 1,600 clocks ahead of those of
+side B, and the channel model followed them and sent its cycle frames
+before the window of side B opened, so side B isolated every channel
+and tripped. The channel model now waits for a PRIMARY claim and times
+its frames from the SYNC frame it follows, as the rules for channel
+processors require, and the test passes. ``pair_handover_trip_tick``,
+``pair_handover_lost`` at seeds 1 and 3 and
+``pair_handover_refused_loss`` fail and are listed in the known issues
+with their cases. The loss, corruption,
+repetition and jitter knobs of the pair link model are used by no
+listed test yet.
