@@ -3467,7 +3467,7 @@ processor time per safety cycle and 170 s to 210 s in all.
      - Clocks
      - Tests
    * - handover
-     - 128,006 to 128,009
+     - 128,002 to 128,014
      - ``pair_handover``, ``pair_trip_standby``
    * - stopped clock of the primary
      - 320,031 to 320,033
