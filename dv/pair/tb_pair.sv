@@ -349,5 +349,6 @@ module tb_pair;
 
   `include "ery_pb_tests.svh"
   `include "ery_pb_tests_peer.svh"
+  `include "ery_pb_tests_loss.svh"
 
 endmodule
