@@ -2707,11 +2707,15 @@ mutants-ci`` on two cores.
 Layout and gate level
 ---------------------
 
-The block synthesizes to 278,606 cells (46,374 registers) and meets
-the 64 MHz clock with 0.42 ns to spare by the estimate of synthesis
-(``make synth``, on this tree with the pairing units wired in), the
-latest path running from the read data of the proof-test tracker's entry
-RAM into its work register. On the tree before the pairing units it gave
+The block synthesizes to 279,026 cells (46,489 registers) and meets
+the 64 MHz clock with 0.32 ns to spare by the estimate of synthesis
+(``make synth``, on this tree at ``37b39fb``), the latest path running
+from the read data of the proof-test tracker's entry RAM into its work
+register (``u_proof_track.work_q[27]``). With the pairing units wired in,
+before the output pulse-test module, the register file without its
+period and active CRC copies and the resync stop at a leave of PRIMARY,
+it gave 278,606 cells (46,374 registers) and 0.42 ns on the same path.
+On the tree before the pairing units it gave
 237,923 cells (39,812 registers) and 0.35 ns, the latest path running
 from ``om_tx_tready_i`` into the output frame CRC. With the peer link,
 before the health manager's exchange and the safety layer units, it gave
@@ -2768,16 +2772,19 @@ with their default parameters.
 the reports. It fails on a missing report, an unparsed line or a unit
 that does not pass.
 
-Every unit of ``PNR_UNITS`` was laid out on this tree, with the pairing
-units wired in, in one build folder, and ``make pnr-table`` prints the
-table below from those reports and passes. The 26 units were run as
-``make pnr/<unit> PNR_THREADS=3``, up to three at a time on a shared
-machine, and each took 78 s (``cfg_crc``) to 332 s (``regfile``) from
-synthesis to the end of its proof. All 26 pass at both corners and are
-proved equal to their RTL. The twelve units whose RTL did not change for
-the pairing give the same rows as their previous layout. ``out_ctrl``,
-``regfile`` and ``resync`` are being changed on other branches, so their
-rows hold only for this tree.
+Every unit of ``PNR_UNITS`` was laid out on this tree at ``37b39fb`` in
+one build folder, and ``make pnr-table`` prints the table below from
+those reports and passes. The units were run as ``make pnr/<unit>
+PNR_THREADS=3``, pinned to six cores of a shared machine with up to two
+at a time, and each took 48 s (``proof_track``, ``diag_sched``) to 510 s
+(``regfile``) from synthesis to the end of its proof. All 26 pass at both
+corners and are proved equal to their RTL. Three units changed since the
+layout of the tree with the pairing units wired in. ``out_ctrl`` takes
+its pulse-test choice from the new ``ery_out_pulse`` inside it and gives
+it on a new output port (``cycle_pulse_o``), ``regfile`` lost its period
+and active CRC output ports, and ``resync`` stops a transfer at a leave
+of PRIMARY and closes it with ``FT_ABORT``.
+The other 23 units give exactly the rows of that layout.
 
 ``pair_ctrl`` is laid out for the first time, with ``ery_pair_role``,
 ``ery_pair_track`` and ``ery_pair_regs`` inside it. It synthesizes alone
@@ -2788,12 +2795,14 @@ synthesis and 2,086 at the ports. It is laid out at its full size. Of
 the units changed for the pairing, ``soe`` grew most, from 34,946 to
 39,997 cells at its reduced size, with the pairing event source and its
 16-bank intake FIFO, and ``regfile`` grew from 31,614 to 36,098 cells.
+Without its period and active CRC copies ``regfile`` holds 35,202 cells.
 
-The worst setup slack of the table is 0.680 ns and the worst hold slack
-0.134 ns, both in ``agreed_store`` (slow and fast corner), whose RTL did
-not change. Of the units changed for the pairing, ``soe`` has the least
-setup slack (0.704 ns, slow corner) and ``analog_sel`` the least hold
-slack (0.154 ns, fast corner).
+The worst setup slack of the table is 0.510 ns, in ``regfile`` at the
+slow corner, on the path from ``core_index_q`` to ``result_q`` of its
+commit unit (``u_cfg.u_commit``). It was 0.805 ns before the copies were
+dropped. The worst hold slack is 0.134 ns, in ``agreed_store`` at the
+fast corner. Of the three units laid out again for their changes,
+``out_ctrl`` has the least hold slack (0.177 ns, fast corner).
 
 Cells count every instance but fill cells, including taps and the
 buffers added by the flow, and the area is that of these cells and the
@@ -3019,26 +3028,26 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``resync``
-     - 13,236
+     - 13,120
      - 2
-     - 399,376
+     - 398,832
      - 0.34
-     - 1.164
-     - 0.228
-     - 5.037
-     - 0.177
+     - 0.873
+     - 0.302
+     - 4.949
+     - 0.182
      - 0
      - 0
      - yes
    * - ``out_ctrl``
-     - 15,403
+     - 15,527
      - 0
-     - 235,349
+     - 239,005
      - 0.55
-     - 2.710
-     - 0.282
-     - 5.183
-     - 0.180
+     - 2.581
+     - 0.298
+     - 5.074
+     - 0.177
      - 0
      - 0
      - yes
@@ -3067,14 +3076,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``regfile``
-     - 36,098
+     - 35,202
      - 12
-     - 1,136,530
-     - 0.25
-     - 0.805
-     - 0.297
-     - 4.285
-     - 0.196
+     - 1,120,660
+     - 0.24
+     - 0.510
+     - 0.300
+     - 4.433
+     - 0.189
      - 0
      - 0
      - yes
@@ -3153,10 +3162,11 @@ if an enable, ``tready``, ``tvalid``, ``pready``, ``tdo_oe_o``,
 reported and does not fail the target.
 
 The runs are from one ``make synth`` and one whole ``make gls`` on this
-tree with the pairing units wired in (278,606 cells, 0.42 ns slack), one
-run at a time on a shared machine. The first ``make gls`` on this tree
-failed to build at ``pair_alone``, which waits on the role output of
-``ery_pair_ctrl`` through the RTL hierarchy. That test now fails at once
+tree at ``37b39fb`` (279,026 cells, 0.32 ns slack), one run at a time on
+a shared machine while units were laid out beside them. The first run of
+each start includes the build of its image. The first ``make gls`` on the
+tree with the pairing units failed to build at ``pair_alone``, which
+waits on the role output of ``ery_pair_ctrl`` through the RTL hierarchy. That test now fails at once
 at gate level, as the configuration force of ``trip_cfg_crc`` does, and
 ``make gls`` does not run it. Pairing stays off in the four tests, as it
 is after reset, so no run covers a paired hub at gate level.
@@ -3175,25 +3185,25 @@ is after reset, so no run covers a paired hub at gate level.
      - ``smoke``
      - 1, 2, 3
      - random
-     - pass (95, 382, 59 s)
+     - pass (107, 93, 73 s)
      - known
    * - ``gls_power_up``
      - ``port_power_up``
      - 1, 2, 3
      - random
-     - pass (21, 20, 20 s)
+     - pass (10, 9, 11 s)
      - known
    * - ``gls_x_smoke``
      - ``smoke``
      - 1
      - all unknown
-     - test passed (107 s)
+     - test passed (1,045 s)
      - ``trng_ready_o`` unknown
    * - ``gls_x_trip_software``
      - ``trip_software``
      - 0
      - all unknown
-     - test passed (41 s)
+     - test passed (89 s)
      - ``trng_ready_o`` unknown
 
 From the random start every control output is known in every run,

@@ -143,10 +143,10 @@ and port buffers of the flow take its layout to 40,798
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 90.77% (copy A, 20,989 of 23,124), 90.48% (copy B, 20,489 of 22,644) with an exchange pair of exchange, held clock and exchange and with the load of the primary's state in 87 of the 256 health rows, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
 | line and branch coverage of `rtl/` | 90% each | 98.9% of lines (6,418 of 6,492) and 98.7% of branches (1,569 of 1,590) over the 184 passing runs of `make regress` on the tree before the pairing units were wired in, the safety layer units at 100% | `make regress`, `make coverage` |
 | test-plan cover points | every point hit | 97 of 97 over the same runs, the 28 peer link points included | `make coverage` |
-| synthesis estimate | 15.625 ns | 278,606 cells (46,374 registers), 0.42 ns slack, on this tree with the pairing units wired in, the latest path running from the proof-test tracker's entry RAM into its work register; 237,923 cells and 0.35 ns on the tree before the pairing units | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass on this tree, `pair_ctrl` (laid out for the first time, with its role, tracking and register units) and `peer_link` (with the safety layer units) included, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; worst setup slack 0.680 ns and worst hold slack 0.134 ns (`ery_agreed_store`, slow and fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above; `out_ctrl`, `regfile` and `resync` were laid out on this tree while they are being changed elsewhere | `make pnr/<unit>`, `make pnr-table` |
-| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree with the pairing units wired in (pairing off, as after reset) | `make gls` |
-| gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
+| synthesis estimate | 15.625 ns | 279,026 cells (46,489 registers), 0.32 ns slack, on this tree at `37b39fb`, the latest path running from the proof-test tracker's entry RAM into its work register; 278,606 cells and 0.42 ns on the tree with the pairing units wired in, before the output pulse-test module, the register file's dropped copies and the resync stop at a leave of PRIMARY | `make synth` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass on this tree at `37b39fb`, laid out in one build folder, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; `out_ctrl` (with `ery_out_pulse`), `regfile` and `resync` carry their changes, and the other 23 units give exactly their previous rows; worst setup slack 0.510 ns (`ery_regfile`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
+| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree at `37b39fb` (pairing off, as after reset) | `make gls` |
+| gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree at `37b39fb`; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | 13 of 14 in the eight-core CI run of the tree at `8bacdf9` (three of them cover runs), with the peer link properties restated for the pairing inputs; the resync proof failed there (a chunk of a transfer ended by leaving PRIMARY was still offered after the next decision), and on this tree, with the transfer stopped at the leave and closed by `FT_ABORT`, `resync` and `resync_reach` pass (`dv/formal/run.sh resync resync_reach`, run alone) and the resync bench with its properties bound passes in the simulator; the eight unit benches with the properties bound passed in the simulator at `8bacdf9` | `make formal` |
 | planted faults | every row killed, at most two waived | 61 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 66 rows, in the eight-core CI run of the tree at `8bacdf9`; the six rows of the pairing control unit drawn since (M077 to M082) give 5 killed and 1 proved equivalent on this tree, in 122 s pinned to two cores, so the table holds 72 rows; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci`, `dv/mutants/run.sh pair_ctrl`, `make mutants-prove` |
 | Icarus Verilog | every bench and four top tests | `pair_ctrl` and `pair_smoke` pass on this tree (seed 1), and `safety`, `peer_link` and `cycle_seq` passed on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
