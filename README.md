@@ -145,7 +145,7 @@ and port buffers of the flow take its layout to 40,798
 | line and branch coverage of `rtl/` | 90% each | 98.9% of lines (6,418 of 6,492) and 98.7% of branches (1,569 of 1,590) over the 184 passing runs of `make regress` on the tree before the pairing units were wired in, the safety layer units at 100% | `make regress`, `make coverage` |
 | test-plan cover points | every point hit | 97 of 97 over the same runs, the 28 peer link points included | `make coverage` |
 | synthesis estimate | 15.625 ns | 279,026 cells (46,489 registers), 0.32 ns slack, on this tree at `37b39fb`, the latest path running from the proof-test tracker's entry RAM into its work register; 278,606 cells and 0.42 ns on the tree with the pairing units wired in, before the output pulse-test module, the register file's dropped copies and the resync stop at a leave of PRIMARY | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass on this tree at `37b39fb`, laid out in one build folder, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; `out_ctrl` (with `ery_out_pulse`), `regfile` and `resync` carry their changes, and the other 23 units give exactly their previous rows; worst setup slack 0.510 ns (`ery_regfile`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above | `make pnr/<unit>`, `make pnr-table` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass on this tree at `37b39fb`, laid out in one build folder, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; `out_ctrl` (with `ery_out_pulse`), `regfile` and `resync` carry their changes, and the other 23 units give exactly their previous rows; worst setup slack 0.510 ns (`ery_regfile`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above; after the tick correction port was widened to 18 bits, `cycle_seq` and `pair_ctrl` were laid out again on the tree at `ab86c77` (41,356 cells for `pair_ctrl` after layout, setup slack 1.822 ns slow, hold slack 0.177 ns fast, no DRC, proved equal) | `make pnr/<unit>`, `make pnr-table` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree at `37b39fb` (pairing off, as after reset) | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree at `37b39fb`; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | 13 of 14 in the eight-core CI run of the tree at `8bacdf9` (three of them cover runs), with the peer link properties restated for the pairing inputs; the resync proof failed there (a chunk of a transfer ended by leaving PRIMARY was still offered after the next decision), and on this tree, with the transfer stopped at the leave and closed by `FT_ABORT`, `resync` and `resync_reach` pass (`dv/formal/run.sh resync resync_reach`, run alone) and the resync bench with its properties bound passes in the simulator; the eight unit benches with the properties bound passed in the simulator at `8bacdf9` | `make formal` |
