@@ -245,9 +245,12 @@ document.
        before the release or a missing acknowledgement cancels the
        handover. A released hub claims again at its own epoch when the
        standby refuses or its watchdog expires.
-     - none yet, pairing not built; ``pair_handover_trip_tick``,
-       ``pair_handover_release_late`` and ``pair_handover_refused_loss``
-       are specified with the protocol model
+     - unit tests ``handover_trip_tick``, ``release_lost``,
+       ``ack_lost`` and ``standby_claim`` (``dv/unit/pair_ctrl``); in
+       the paired bench ``pair_handover``, ``pair_handover_release_late``
+       and ``pair_handover_lost`` seed 2 pass, while
+       ``pair_handover_trip_tick``, ``pair_handover_lost`` seeds 1 and 3
+       and ``pair_handover_refused_loss`` fail (known issues)
    * - DR-29
      - The standby's peer link never sent, so its round-trip watchdog
        expired and its peer loss cause tripped it. After a handover the
@@ -274,8 +277,12 @@ document.
        between them. A standby, and a new primary until its claim has
        settled, latches a pair trip when the readback shows an output
        de-energized that its own vote energizes.
-     - none yet, pairing not built; ``pair_takeover_readback`` and
-       ``pair_return_of_primary`` are specified with the protocol model
+     - unit tests ``takeover_readback``, ``return_of_primary``,
+       ``watchdog_phase`` and ``readback_trip`` (``dv/unit/pair_ctrl``);
+       ``pair_loss_ready`` (seeds 1, 3, 6 and 11 of its twelve phases and
+       ways of loss), ``pair_cable_cut``, ``pair_takeover_readback``,
+       ``pair_return_of_primary`` and ``pair_primary_stop`` of the paired
+       bench
    * - DR-31
      - A glitch of the shared exchange control dropped the second
        exchange of a pair in both copies. The next test decision
