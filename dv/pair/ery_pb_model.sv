@@ -106,10 +106,11 @@ module ery_pb_model
       pb_fail($sformatf("side %s: ALONE SYNC with epoch %0d side bit %0b", side_name(side),
                         seen.epoch, word2[26]));
     end
-    if (seen.role != ROLE_ALONE && word2[26] != side) begin
+    if (seen.role != ROLE_ALONE && word2[26] != side_strap[side]) begin
       pb_fail($sformatf("side %s: SYNC shows side bit %0b", side_name(side), word2[26]));
     end
-    if (seen.role == ROLE_PRIMARY && (seen.epoch == 0 || !epoch_of_side(side, seen.epoch))) begin
+    if (seen.role == ROLE_PRIMARY &&
+        (seen.epoch == 0 || !epoch_of_side(side_strap[side], seen.epoch))) begin
       pb_fail($sformatf("side %s: PRIMARY with epoch %0d of the other side", side_name(side),
                         seen.epoch));
     end
@@ -124,8 +125,11 @@ module ery_pb_model
     // hub's SYNC of the same cycle or a later one.
     if (seen.role == ROLE_PRIMARY && current[other].role == ROLE_PRIMARY &&
         sync_cycle[other] >= cycle && ref_clock < sync_clock[other] + 2 * core_words[CorePeriod]) begin
+      // hubs strapped to one side can claim one epoch, and the test expects that
       if (seen.epoch == current[other].epoch) begin
-        pb_fail($sformatf("both sides claim PRIMARY with epoch %0d", seen.epoch));
+        if (side_strap[side] != side_strap[other]) begin
+          pb_fail($sformatf("both sides claim PRIMARY with epoch %0d", seen.epoch));
+        end
       end else if (!split_allowed) begin
         pb_fail($sformatf("two PRIMARY claims, A %s and B %s",
                           show(side == SideA ? seen : current[other]),
@@ -169,14 +173,14 @@ module ery_pb_model
     role = header[7:6];
     kind = header[31:24] - TgDecision;
     if (kind < 4) telegrams[side][kind]++;
-    if (header[5] != side) pb_fail($sformatf("side %s: telegram with side bit %0b", side_name(side), header[5]));
+    if (header[5] != side_strap[side]) pb_fail($sformatf("side %s: telegram with side bit %0b", side_name(side), header[5]));
     if ((header[31:24] == TgDecision || header[31:24] == TgTrip) && role != ROLE_PRIMARY) begin
       pb_fail($sformatf("side %s: telegram %02h sent as %s", side_name(side), header[31:24], role_name(role)));
     end
     if (header[31:24] == TgStatus && role != ROLE_STANDBY) begin
       pb_fail($sformatf("side %s: status telegram sent as %s", side_name(side), role_name(role)));
     end
-    if (role == ROLE_PRIMARY && !epoch_of_side(side, header[23:8])) begin
+    if (role == ROLE_PRIMARY && !epoch_of_side(side_strap[side], header[23:8])) begin
       pb_fail($sformatf("side %s: PRIMARY telegram with epoch %0d", side_name(side), header[23:8]));
     end
   endfunction

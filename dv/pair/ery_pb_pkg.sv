@@ -86,6 +86,9 @@ package ery_pb_pkg;
   int unsigned link_latency = 64;
   bit hub_clock_run[NumSides] = '{1'b1, 1'b1};
 
+  // pair_side_i of each hub, changed only while its reset is asserted
+  bit side_strap[NumSides] = '{1'b0, 1'b1};
+
   // per direction, index is the sending side
   int unsigned link_loss_pct[NumSides] = '{default: 0};
   int unsigned link_corrupt_pct[NumSides] = '{default: 0};

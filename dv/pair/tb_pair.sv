@@ -137,7 +137,7 @@ module tb_pair;
       .peer_tx_tready_i(1'b1),
       .peer_tx_tdata_o (),
       .peer_tx_tlast_o (),
-      .pair_side_i     (1'(s)),
+      .pair_side_i     (side_strap[s]),
       .pair_rx_tvalid_i(pair_rx_tvalid[s]),
       .pair_rx_tready_o(pair_rx_tready[s]),
       .pair_rx_tdata_i (pair_rx_tdata[s]),
@@ -324,5 +324,6 @@ module tb_pair;
   end
 
   `include "ery_pb_tests.svh"
+  `include "ery_pb_tests_ops.svh"
 
 endmodule
