@@ -477,6 +477,16 @@
       "pair_trip_standby": test_trip_standby();
       "pair_link_split": test_link_split();
       "pair_unready_takeover": test_unready_takeover();
+      "pair_link_noise": test_link_noise();
+      "pair_reset_primary": test_reset_primary();
+      "pair_reset_standby": test_reset_standby();
+      "pair_start_together": test_start_together();
+      "pair_start_alone_a": test_start_alone(SideA);
+      "pair_start_alone_b": test_start_alone(SideB);
+      "pair_sides_misset": test_sides_misset();
+      "pair_ack_both": test_ack_both();
+      "pair_commit": test_commit();
+      "pair_tick_error": test_tick_error();
       default: pb_fail($sformatf("no test named %s", test_name));
     endcase
     end_test();
