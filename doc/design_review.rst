@@ -301,7 +301,10 @@ document.
        equals its pending one and rejects a pending bank that finds no
        match within a register-set number of boundaries, which unlocks
        it.
-     - none yet, pairing not built
+     - ``dv/pair`` test ``pair_commit`` (seed 1: the standby's commit
+       before, with and after the primary's, and one the primary never
+       makes; seed 2: the announcing telegram lost, and mismatched
+       commits)
    * - R-1
      - Leaving a demand dissenter out of the vote disabled 1oo2-trip
        groups and lost a valid 2oo4 trip (A and B demand output 5, A

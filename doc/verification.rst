@@ -3326,7 +3326,9 @@ bench reports.
        the outputs as it drives them 16 clocks after the frame
    * - reference model
      - carries the role and epoch of each hub, as the tests expect them
-       to change, and checks the followed outputs
+       to change, and checks the followed outputs. It takes the side of
+       each hub from its ``pair_side_i`` strap, which a test can set to
+       the same side on both
 
 Every channel demands the same image, which depends on the cycle, so a
 hub that votes correctly sends that image, and a few outputs of every
@@ -3398,6 +3400,61 @@ test prints the longest one and fails when it exceeds the bound.
      - the frames of one channel (seed modulo 4) are withheld from B for
        two cycles, so B is not ready; the clock of A stops, B takes over
        at epoch 2 and latches ``TC_PAIR``, and the plant de-energizes
+   * - ``pair_link_noise``
+     - the pair link delay varies by up to 96 clocks (odd seeds) or 192
+       clocks (even seeds) each way; B stays locked and ready and a
+       handover moves the plant to B; then one status telegram to B is
+       lost, one corrupted and one repeated, in an order the seed picks,
+       and B counts each once, refuses a handover while its link is not
+       OK and returns to OK; then the same three faults hit the decision
+       telegrams to A, which counts each once, drops its readiness and
+       regains it with no role change and no trip
+   * - ``pair_reset_primary``
+     - A is reset at a random point of a cycle, for up to 4,064 clocks
+       (odd seeds) or for the takeover time and a cycle more (even
+       seeds), with a register read in the first clock out of reset; B
+       takes over at epoch 2 and latches ``TC_PAIR``, both hubs end
+       tripped and the plant stays de-energized; A, enabled again,
+       follows at epoch 2, and the plant is energized from B after its
+       acknowledge
+   * - ``pair_reset_standby``
+     - B is reset at a random point of a cycle, with a register read in
+       the first clock out of reset; A keeps the plant untripped, its
+       pair link leaves OK and it refuses a handover; B, enabled again,
+       follows at epoch 1 and becomes ready
+   * - ``pair_start_together``
+     - both hubs leave reset together and commit pairing up to half a
+       cycle apart, A first (odd seeds) or B first (even seeds); A claims
+       epoch 1 with ``TC_RESET`` and ``TC_PAIR`` latched, B follows
+   * - ``pair_start_alone_a``, ``pair_start_alone_b``
+     - B (or A) runs alone, claims epoch 2 (or 1) with ``TC_PAIR`` and
+       drives the plant after its acknowledge; the other hub leaves reset
+       8 to 12 cycles later, follows that epoch, becomes ready and takes
+       the plant over by a handover
+   * - ``pair_sides_misset``
+     - both hubs strapped to side A (odd seeds) or side B (even seeds);
+       every telegram fails its CRC, the pair link never reaches OK, both
+       hubs claim the same epoch while not ready and latch ``TC_PAIR``,
+       and the plant is never energized
+   * - ``pair_ack_both``
+     - after a software trip of A, B's acknowledge is refused for the
+       present ``TC_PAIR_PRIMARY``, before A's (odd seeds) or in the same
+       clocks (even seeds); only A's acknowledge energizes the plant, B
+       stays tripped and not ready until its own acknowledge
+   * - ``pair_commit``
+     - a core bank commit (``POSTTRIP_RECORDS``) on both hubs; odd seeds:
+       B before A, both together and B after A swap at the boundary of
+       one cycle, B not ready while its bank differs, and a commit that A
+       never makes rejected on B after 16 boundaries while B stays ready;
+       even seeds: the decision telegram that announces A's swap is
+       dropped and B still swaps later, then different commits leave B
+       not ready until its bank is rejected and it commits A's
+   * - ``pair_tick_error``
+     - B's ``PAIR_TICK_ERROR`` and ``PAIR_TICK_CORR`` are read once a
+       cycle for 48 cycles, without (odd seeds) or with 128 clocks of
+       link jitter (even seeds); B stays locked, every error is within
+       ``PAIR_LOCK``, and without jitter the mean correction takes out
+       the 6.4 clocks of drift a cycle within 1.5 clocks
 
 The tests run only in ``make regress`` (``run/pair/<test>:<seed>``), and
 ``make test-one T=<test>`` runs one of them. A run takes about 5 s of
@@ -3433,5 +3490,37 @@ On the tree that first carried the pairing units, every run of
 ``dv/pair/tests.list`` passes but ``pair_primary_stop`` at seed 2. There
 the new primary, side B, trips three cycles after the returning side A
 has stepped down, and the plant de-energizes. The case is listed in the
-known issues. The loss, corruption, repetition and jitter knobs of the
-pair link model are used by no listed test yet.
+known issues.
+
+The tests added after it were run at seed 1 on the tree of their
+commit, with the results below. The other listed seeds, and
+``pair_sides_misset``, ``pair_start_together``, ``pair_start_alone_a``
+and ``pair_start_alone_b``, have not been run yet.
+
+.. list-table:: Results of the added tests (seed 1)
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Result
+     - Figures and findings
+   * - ``pair_commit``
+     - pass
+     - B swaps 3 clocks after A in the same cycle, the commit that A
+       never makes is rejected 16.01 cycles (1,024,696 clocks) after the
+       request with 15 boundaries shown waited, and B stays ready
+   * - ``pair_ack_both``
+     - pass
+     - B's confirm refused with ``STATUS`` 0x291, A's taken with 0x90
+   * - ``pair_link_noise``
+     - fail
+     - the three faults on the status telegrams pass; one corrupted
+       decision telegram to the ready standby A makes A take over 2.9
+       cycles later while not ready, beside B, and trip the plant
+       (known issue)
+   * - ``pair_reset_primary``
+     - fail
+     - B takes over 320,032 clocks after the last frame of A and both
+       hubs end tripped, as specified; the returning A does not lock
+       within 30 cycles at a ``PAIR_SLEW`` of 64 (known issue, a test
+       weakness)
