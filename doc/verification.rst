@@ -3494,8 +3494,8 @@ known issues.
 
 The tests added after it were run at seed 1 on the tree of their
 commit, with the results below. The other listed seeds, and
-``pair_sides_misset``, ``pair_start_together``, ``pair_start_alone_a``
-and ``pair_start_alone_b``, have not been run yet.
+``pair_start_alone_a`` and ``pair_start_alone_b``, have not been run
+yet.
 
 .. list-table:: Results of the added tests (seed 1)
    :header-rows: 1
@@ -3524,3 +3524,24 @@ and ``pair_start_alone_b``, have not been run yet.
        hubs end tripped, as specified; the returning A does not lock
        within 30 cycles at a ``PAIR_SLEW`` of 64 (known issue, a test
        weakness)
+   * - ``pair_reset_standby``
+     - fail
+     - A's link leaves OK and A refuses a handover, but A trips one
+       cycle after the returning B takes its cycle number, probably
+       through the channel models' choice of B's SYNC frames (known
+       issue)
+   * - ``pair_sides_misset``
+     - pass
+     - both hubs strapped to side A claim PRIMARY/1 in cycle 5, 26
+       clocks apart, both show the link FAILED (``PAIR_STATUS`` 0xC1),
+       count CRC failures and no valid telegram, latch ``TC_PAIR``, and
+       the plant is never energized
+   * - ``pair_start_together``
+     - pass
+     - B commits pairing 23,889 clocks after A, and A claims epoch 1
+   * - ``pair_tick_error``
+     - pass
+     - over 48 cycles without jitter the tick error is -7 to -6 clocks
+       (mean -6.40, standard deviation 0.49) against a lock range of
+       256, and the mean correction is -6.40 clocks, the drift of 100
+       ppm over a cycle of 64,000 clocks
