@@ -3422,6 +3422,11 @@ test prints the longest one and fails when it exceeds the bound.
        the first clock out of reset; A keeps the plant untripped, its
        pair link leaves OK and it refuses a handover; B, enabled again,
        follows at epoch 1 and becomes ready
+   * - ``pair_start_alone_a``
+     - fail
+     - B joins 8 cycles after A's claim and follows at epoch 1 without
+       a trip of A, but is not ready within 30 cycles, so the handover
+       is refused (known issue)
    * - ``pair_start_together``
      - both hubs leave reset together and commit pairing up to half a
        cycle apart, A first (odd seeds) or B first (even seeds); A claims
@@ -3494,8 +3499,7 @@ known issues.
 
 The tests added after it were run at seed 1 on the tree of their
 commit, with the results below. The other listed seeds, and
-``pair_start_alone_a`` and ``pair_start_alone_b``, have not been run
-yet.
+``pair_start_alone_b``, have not been run to their end yet.
 
 .. list-table:: Results of the added tests (seed 1)
    :header-rows: 1
@@ -3536,6 +3540,11 @@ yet.
        clocks apart, both show the link FAILED (``PAIR_STATUS`` 0xC1),
        count CRC failures and no valid telegram, latch ``TC_PAIR``, and
        the plant is never energized
+   * - ``pair_start_alone_a``
+     - fail
+     - B joins 8 cycles after A's claim and follows at epoch 1 without
+       a trip of A, but is not ready within 30 cycles, so the handover
+       is refused (known issue)
    * - ``pair_start_together``
      - pass
      - B commits pairing 23,889 clocks after A, and A claims epoch 1
