@@ -3612,7 +3612,9 @@ bench reports.
        the outputs as it drives them 16 clocks after the frame
    * - reference model
      - carries the role and epoch of each hub, as the tests expect them
-       to change, and checks the followed outputs
+       to change, and checks the followed outputs. It takes the side of
+       each hub from its ``pair_side_i`` strap, which a test can set to
+       the same side on both
 
 Every channel demands the same image, which depends on the cycle, so a
 hub that votes correctly sends that image, and a few outputs of every
@@ -3734,9 +3736,71 @@ test prints the longest one and fails when it exceeds the bound.
        corrupted payload for three cycles; B is not ready meanwhile,
        neither hub trips, the plant follows A, and B is ready again
        after the matched cycles
+   * - ``pair_link_noise``
+     - the pair link delay varies by up to 96 clocks (odd seeds) or 192
+       clocks (even seeds) each way; B stays locked and ready and a
+       handover moves the plant to B; then one status telegram to B is
+       lost, one corrupted and one repeated, in an order the seed picks,
+       and B counts each once, refuses a handover while its link is not
+       OK and returns to OK; then the same three faults hit the decision
+       telegrams to A, which counts each once, drops its readiness and
+       regains it with no role change and no trip
+   * - ``pair_reset_primary``
+     - A is reset at a random point of a cycle, for up to 4,064 clocks
+       (odd seeds) or for the takeover time and a cycle more (even
+       seeds), with a register read in the first clock out of reset; B
+       takes over at epoch 2 and latches ``TC_PAIR``, both hubs end
+       tripped and the plant stays de-energized; A, enabled again,
+       follows at epoch 2, and the plant is energized from B after its
+       acknowledge
+   * - ``pair_reset_standby``
+     - B is reset at a random point of a cycle, with a register read in
+       the first clock out of reset; A keeps the plant untripped, its
+       pair link leaves OK and it refuses a handover; B, enabled again,
+       follows at epoch 1 and becomes ready
+   * - ``pair_start_alone_a``
+     - fail
+     - B joins 8 cycles after A's claim and follows at epoch 1 without
+       a trip of A, but is not ready within 30 cycles, so the handover
+       is refused (known issue)
+   * - ``pair_start_together``
+     - both hubs leave reset together and commit pairing up to half a
+       cycle apart, A first (odd seeds) or B first (even seeds); A claims
+       epoch 1 with ``TC_RESET`` and ``TC_PAIR`` latched, B follows
+   * - ``pair_start_alone_a``, ``pair_start_alone_b``
+     - B (or A) runs alone, claims epoch 2 (or 1) with ``TC_PAIR`` and
+       drives the plant after its acknowledge; the other hub leaves reset
+       8 to 12 cycles later, follows that epoch, becomes ready and takes
+       the plant over by a handover
+   * - ``pair_sides_misset``
+     - both hubs strapped to side A (odd seeds) or side B (even seeds);
+       every telegram fails its CRC, the pair link never reaches OK, both
+       hubs claim the same epoch while not ready and latch ``TC_PAIR``,
+       and the plant is never energized
+   * - ``pair_ack_both``
+     - after a software trip of A, B's acknowledge is refused for the
+       present ``TC_PAIR_PRIMARY``, before A's (odd seeds) or in the same
+       clocks (even seeds); only A's acknowledge energizes the plant, B
+       stays tripped and not ready until its own acknowledge
+   * - ``pair_commit``
+     - a core bank commit (``POSTTRIP_RECORDS``) on both hubs; odd seeds:
+       B before A, both together and B after A swap at the boundary of
+       one cycle, B not ready while its bank differs, and a commit that A
+       never makes rejected on B after 16 boundaries while B stays ready;
+       even seeds: the decision telegram that announces A's swap is
+       dropped and B still swaps later, then different commits leave B
+       not ready until its bank is rejected and it commits A's
+   * - ``pair_tick_error``
+     - B's ``PAIR_TICK_ERROR`` and ``PAIR_TICK_CORR`` are read once a
+       cycle for 48 cycles, without (odd seeds) or with 128 clocks of
+       link jitter (even seeds); B stays locked, every error is within
+       ``PAIR_LOCK``, and without jitter the mean correction takes out
+       the 6.4 clocks of drift a cycle within 1.5 clocks
 
-The tests run only in ``make regress`` (``run/pair/<test>:<seed>``), and
-``make test-one T=<test>`` runs one of them. A run takes about 5 s of
+The tests run in ``make regress`` (``run/pair/<test>:<seed>``), and the
+CI set runs the two of ``dv/pair/ci.list`` (``pair_handover`` and
+``pair_primary_stop`` at seed 1). ``make test-one T=<test>`` runs one of
+them. A run takes about 5 s of
 processor time per safety cycle and 170 s to 210 s in all.
 
 .. list-table:: Takeover times measured by the output module
@@ -3862,3 +3926,62 @@ any change of the followed outputs unless a trip is expected.
 
 Every run of these tests passes on this tree, and none of the four
 runs found a fault of the RTL.
+
+The tests of link noise, resets, starts, mis-set sides, acknowledges,
+commits and the tick error were run at seed 1 on the tree of their
+commit, with the results below. The other listed seeds, and
+``pair_start_alone_b``, have not been run to their end yet.
+
+.. list-table:: Results of the added tests (seed 1)
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Result
+     - Figures and findings
+   * - ``pair_commit``
+     - pass
+     - B swaps 3 clocks after A in the same cycle, the commit that A
+       never makes is rejected 16.01 cycles (1,024,696 clocks) after the
+       request with 15 boundaries shown waited, and B stays ready
+   * - ``pair_ack_both``
+     - pass
+     - B's confirm refused with ``STATUS`` 0x291, A's taken with 0x90
+   * - ``pair_link_noise``
+     - fail
+     - the three faults on the status telegrams pass; one corrupted
+       decision telegram to the ready standby A makes A take over 2.9
+       cycles later while not ready, beside B, and trip the plant
+       (known issue)
+   * - ``pair_reset_primary``
+     - fail
+     - B takes over 320,032 clocks after the last frame of A and both
+       hubs end tripped, as specified; the returning A does not lock
+       within 30 cycles at a ``PAIR_SLEW`` of 64 (known issue, a test
+       weakness)
+   * - ``pair_reset_standby``
+     - fail
+     - A's link leaves OK and A refuses a handover, but A trips one
+       cycle after the returning B takes its cycle number, probably
+       through the channel models' choice of B's SYNC frames (known
+       issue)
+   * - ``pair_sides_misset``
+     - pass
+     - both hubs strapped to side A claim PRIMARY/1 in cycle 5, 26
+       clocks apart, both show the link FAILED (``PAIR_STATUS`` 0xC1),
+       count CRC failures and no valid telegram, latch ``TC_PAIR``, and
+       the plant is never energized
+   * - ``pair_start_alone_a``
+     - fail
+     - B joins 8 cycles after A's claim and follows at epoch 1 without
+       a trip of A, but is not ready within 30 cycles, so the handover
+       is refused (known issue)
+   * - ``pair_start_together``
+     - pass
+     - B commits pairing 23,889 clocks after A, and A claims epoch 1
+   * - ``pair_tick_error``
+     - pass
+     - over 48 cycles without jitter the tick error is -7 to -6 clocks
+       (mean -6.40, standard deviation 0.49) against a lock range of
+       256, and the mean correction is -6.40 clocks, the drift of 100
+       ppm over a cycle of 64,000 clocks

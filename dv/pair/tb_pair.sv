@@ -145,7 +145,7 @@ module tb_pair;
       .peer_tx_tready_i(peer_tx_tready[s]),
       .peer_tx_tdata_o (peer_tx_tdata[s]),
       .peer_tx_tlast_o (peer_tx_tlast[s]),
-      .pair_side_i     (1'(s)),
+      .pair_side_i     (side_strap[s]),
       .pair_rx_tvalid_i(pair_rx_tvalid[s]),
       .pair_rx_tready_o(pair_rx_tready[s]),
       .pair_rx_tdata_i (pair_rx_tdata[s]),
@@ -350,5 +350,6 @@ module tb_pair;
   `include "ery_pb_tests.svh"
   `include "ery_pb_tests_peer.svh"
   `include "ery_pb_tests_loss.svh"
+  `include "ery_pb_tests_ops.svh"
 
 endmodule
