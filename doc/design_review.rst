@@ -310,8 +310,9 @@ document.
        it.
      - ``dv/pair`` test ``pair_commit`` (seed 1: the standby's commit
        before, with and after the primary's, and one the primary never
-       makes; seed 2: the announcing telegram lost, and mismatched
-       commits)
+       makes, passes; seed 2: the announcing telegram lost, and
+       mismatched commits, not run yet); unit tests ``commit`` and
+       ``commit_wait`` (``dv/unit/pair_ctrl``)
    * - R-1
      - Leaving a demand dissenter out of the vote disabled 1oo2-trip
        groups and lost a valid 2oo4 trip (A and B demand output 5, A
