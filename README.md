@@ -26,12 +26,15 @@ unit bench. `ery_pair_ctrl` passes its own bench under Verilator (and
 passed it under Icarus Verilog on an earlier tree), a formal proof of its role rules and a bench of its seam
 with the cycle sequencer, and it is laid out with the other units.
 Pairing is off after reset (`PAIR_CTRL` bit 0 clear), and every frame
-and register read is then as before. With
-pairing on, the hub has so far run only alone at the top level
-(`pair_alone` and `pair_alone_ack`, where the top-level model follows a
-hub without a partner through its standby, claim and trip) and in the
-first runs of the paired top-level bench (`dv/pair`, `make regress`), so
-pairing is not yet for use.
+and register read is then as before. With pairing on, a hub runs alone
+at the top level (`pair_alone`, `pair_alone_ack`), and two hubs on
+clocks 100 ppm apart run in the paired top-level bench (`dv/pair`): 45
+listed runs of handover, loss of the primary, link faults, resets,
+starts, commits, acknowledges and the peer link of a pair, two of them
+in the CI set. Known failures remain there, among them a single lost or
+corrupted pair telegram that trips the plant and a tripped claimant
+that skips its settling cycle (`dv/known_issues.txt`), so pairing is not
+yet for use.
 
 ```
  ch_rx[0..3] -> chan_rx x4 -> image_store x4 -> sweep -+-> compare ---+
@@ -136,6 +139,8 @@ and port buffers of the flow take its layout to 40,798
 | the same with a full 128-job table | 1,024 clocks | 442 clocks, worst over the run (seed 3), with the job table swept at one entry per clock | `make test-one T=perf_jobs SEED=3` |
 | the same with the peer link at full rate | 1,024 clocks | 442 clocks, worst over 27 cycles, with the peer sending telegrams back to back | `make test`, test `peer_perf` |
 | the same with pairing on, a hub without a partner once PRIMARY | 1,024 clocks | 442 clocks, worst over the 10 cycles from the claim; the 3 cycles voted alone before it start their frames from `PAIR_DECIDE_LIMIT` on, as specified | `make test`, test `pair_alone_ack` |
+| takeover time of a paired hub, as the output-module model sees it | at most 446,054 clocks (the bound of the specification with the reset values) | 320,032 to 320,033 clocks after the loss of a ready primary (stopped clock, reset held), 128,002 to 128,014 clocks for a handover, 271,843 clocks for a takeover tripped by the readback | `make regress`, paired tests `pair_primary_stop`, `pair_loss_ready`, `pair_handover`, `pair_takeover_readback` |
+| tick error of the standby with clocks 100 ppm apart | within `PAIR_LOCK` (256 clocks) | -7 to -6 clocks over 48 cycles, the mean correction -6.40 clocks a cycle | `make regress`, paired test `pair_tick_error` seed 1 |
 | cause to both enables inactive | 64 clocks | 1 clock after the write takes effect, also with the output link held, and on a hub without a partner once PRIMARY | `make test`, tests `trip_software`, `trip_hold`, `pair_alone_ack` |
 | faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses over 2,002 cycles of eight seeds, all passed, with 180 faults (36 CRC, 27 sequence, 28 late, 34 state hash, 26 persistent demand, 29 persistent input disagreements), 183 resyncs started and 178 committed, no restart; about 22 minutes with four seeds at a time, each seed 561 to 651 s | `make test-long -j4`, and again within `make regress` |
 | voted outputs against the fault-free vote | none changed | none changed in the same runs (0 voted and 0 independent output mismatches) | `make test-long` |
