@@ -1929,7 +1929,18 @@ transitions of the peer link, with these differences:
   it), and a restart of the round-trip watchdog on an echo,
 * FAILED always returns to STARTUP at the next configuration boundary,
   and there is no restart command,
-* the round-trip watchdog limit is ``PAIR_WDOG``.
+* the round-trip watchdog limit is ``PAIR_WDOG``,
+* an invalid telegram and a sequence gap do not fail the link.
+
+The pair link therefore leaves OK only on a round-trip watchdog expiry
+or at a configuration boundary that disables pairing or changes
+``PAIR_ID``. An invalid telegram is dropped and counted. A valid
+telegram after a gap is taken, its sequence number is relearned from
+it, and the gap is counted in ``PAIR_ERR_SEQ``. In OK that telegram
+acts, and in STARTUP it restarts the count of consecutive valid
+telegrams at 1, while an invalid telegram sets that count to 0. Both
+events clear readiness (see `Readiness`_). The peer link keeps its own
+rules, under which either event fails the link.
 
 A paired hub sends at least one telegram per cycle in either role, so
 the round trip closes within about one cycle.
@@ -4211,7 +4222,7 @@ tables are from the window base.
      - ``PAIR_VALID``
      - RO
      -
-     - valid telegrams
+     - valid telegrams, those taken after a gap included
    * - 0x50
      - ``PAIR_ERR_LEN``
      - RO
@@ -4226,7 +4237,7 @@ tables are from the window base.
      - ``PAIR_ERR_SEQ``
      - RO
      -
-     - [15:0] sequence failures, [31:16] watchdog expiries
+     - [15:0] sequence gaps, [31:16] watchdog expiries
    * - 0x5C
      - ``PAIR_TX_COUNT``
      - RO

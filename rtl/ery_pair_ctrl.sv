@@ -196,6 +196,8 @@ module ery_pair_ctrl
   logic                              take_valid;
   logic                              take_invalid;
   logic                              take_acting;
+  logic                              take_gap;
+  logic                              take_error;
   peer_reason_e                      check_reason;
   peer_reason_e                      fault_reason;
   peer_reason_e                      last_reason;
@@ -260,7 +262,8 @@ module ery_pair_ctrl
   assign unused_header = ^{rx_header[31:24], rx_header[7:5], rx_header[3:0]};
 
   ery_safety_state #(
-      .WdogWidth(PairWdogWidth)
+      .WdogWidth(PairWdogWidth),
+      .Tolerant (1'b1)
   ) u_state (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -291,6 +294,7 @@ module ery_pair_ctrl
       .take_valid_o   (take_valid),
       .take_invalid_o (take_invalid),
       .take_acting_o  (take_acting),
+      .gap_o          (take_gap),
       .reason_o       (check_reason),
       .expiry_o       (expiry),
       .fault_reason_o (fault_reason),
@@ -306,6 +310,9 @@ module ery_pair_ctrl
 
   logic unused_link;
   assign unused_link = ^{startup_entry, link_refused};
+
+  // an invalid telegram and a gap are counted alike, and both clear readiness
+  assign take_error = take_invalid || take_gap;
 
   // clocks from the latest tick to the first beat of the telegram being received
 
@@ -428,7 +435,7 @@ module ery_pair_ctrl
       .words_i             (rx_words),
       .since_beat_i        (since_beat_q),
       .since_tick_i        (since_tick_i),
-      .invalid_i           (take_invalid),
+      .invalid_i           (take_error),
       .tick_i              (tick_i),
       .cycle_i             (cycle_i),
       .eval_start_i        (eval_start_i),
@@ -707,7 +714,7 @@ module ery_pair_ctrl
       .link_state_i          (link_state),
       .link_state_next_i     (link_state_next),
       .take_valid_i          (take_valid),
-      .take_invalid_i        (take_invalid),
+      .take_invalid_i        (take_error),
       .check_reason_i        (check_reason),
       .expiry_i              (expiry),
       .fault_reason_i        (fault_reason),

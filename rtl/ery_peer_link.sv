@@ -163,6 +163,8 @@ module ery_peer_link
   assign mirror_take = mirror_load_i && state != PEER_DISABLED && !disable_event &&
       !startup_entry;
 
+  logic unused_gap;
+
   ery_safety_state #(
       .WdogWidth(PeerWdogWidth)
   ) u_state (
@@ -195,6 +197,7 @@ module ery_peer_link
       .take_valid_o   (take_valid),
       .take_invalid_o (take_invalid),
       .take_acting_o  (take_acting),
+      .gap_o          (unused_gap),
       .reason_o       (check_reason),
       .expiry_o       (expiry),
       .fault_reason_o (fault_reason),

@@ -3,7 +3,10 @@
 module ery_safety_state
   import ery_pkg::*;
 #(
-    parameter int unsigned WdogWidth = PeerWdogWidth
+    parameter int unsigned WdogWidth = PeerWdogWidth,
+    // Keep the link up through invalid telegrams and sequence gaps, which are only counted,
+    // so that it fails on a watchdog expiry alone.
+    parameter bit          Tolerant  = 1'b0
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -34,6 +37,7 @@ module ery_safety_state
     output logic                         take_valid_o,
     output logic                         take_invalid_o,
     output logic                         take_acting_o,
+    output logic                         gap_o,
     output peer_reason_e                 reason_o,
     output logic                         expiry_o,
     output peer_reason_e                 fault_reason_o,
@@ -123,23 +127,29 @@ module ery_safety_state
 
   logic [31:0]  seq_q;
   peer_reason_e check_reason;
+  logic         seq_gap;
   logic         decided;
+  logic         take_gap;
   logic         take_valid;
   logic         take_invalid;
+
+  assign seq_gap = !relearn_q && !epoch_higher && rx_seq_i != seq_q + 32'd1;
 
   always_comb begin
     if (rx_reason_i != PR_NONE) begin
       check_reason = rx_reason_i;
-    end else if (!relearn_q && !epoch_higher && rx_seq_i != seq_q + 32'd1) begin
+    end else if (seq_gap) begin
       check_reason = PR_SEQUENCE;
     end else begin
       check_reason = PR_NONE;
     end
   end
 
+  // a tolerant link takes the telegram after a gap and relearns its sequence from it
   assign decided      = offered && !stale;
-  assign take_valid   = decided && check_reason == PR_NONE;
-  assign take_invalid = decided && check_reason != PR_NONE;
+  assign take_gap     = Tolerant && decided && rx_reason_i == PR_NONE && seq_gap;
+  assign take_valid   = decided && (check_reason == PR_NONE || take_gap);
+  assign take_invalid = decided && check_reason != PR_NONE && !take_gap;
 
   // round-trip watchdog
 
@@ -197,8 +207,9 @@ module ery_safety_state
   logic         fault;
   peer_reason_e fault_reason;
 
-  assign run_next     = (run_q != '1) ? run_q + 8'd1 : run_q;
-  assign fault        = expiry || take_invalid;
+  // on a tolerant link a gap starts the count of consecutive telegrams again
+  assign run_next     = take_gap ? 8'd1 : (run_q != '1) ? run_q + 8'd1 : run_q;
+  assign fault        = expiry || (take_invalid && !Tolerant);
   assign fault_reason = peer_reason_e'(expiry ? PR_WATCHDOG : check_reason);
   assign to_ok = take_valid && run_next >= startup_count_i && (echo_seen_q || echo_restart);
 
@@ -246,7 +257,7 @@ module ery_safety_state
         seq_q   <= rx_seq_i;
         epoch_q <= rx_epoch_i;
       end
-      if (startup_entry || disable_event) begin
+      if (startup_entry || disable_event || (Tolerant && take_invalid)) begin
         run_q <= '0;
       end else if (take_valid && state_q != PEER_FAILED) begin
         run_q <= run_next;
@@ -271,6 +282,7 @@ module ery_safety_state
   assign take_valid_o    = take_valid;
   assign take_invalid_o  = take_invalid;
   assign take_acting_o   = take_valid && (state_q == PEER_OK || state_d == PEER_OK);
+  assign gap_o           = take_gap;
   assign reason_o        = check_reason;
   assign expiry_o        = expiry;
   assign fault_reason_o  = fault_reason;
@@ -302,5 +314,12 @@ module ery_safety_state
   `ERY_COVER(Load_C, load, clk_i, rst_ni)
   `ERY_COVER(EpochRelearn_C, take_valid && !relearn_q && epoch_higher, clk_i, rst_ni)
   `ERY_COVER(EpochDrop_C, offered && stale, clk_i, rst_ni)
+
+  if (Tolerant) begin : gen_tolerant_checks
+    `ERY_ASSERT(FailsOnExpiryOnly_A,
+               state_d == PEER_FAILED && state_q != PEER_FAILED && !load |-> expiry, clk_i, rst_ni)
+    `ERY_ASSERT(GapTaken_A, take_gap |-> take_valid && !take_invalid, clk_i, rst_ni)
+    `ERY_COVER(GapTaken_C, take_gap && state_q == PEER_OK, clk_i, rst_ni)
+  end
 
 endmodule

@@ -652,7 +652,7 @@ endfunction
 
 task automatic model_step();
   bit commit, enable_event, disable_event, id_event, auto_restart, startup_entry, relink;
-  bit valid, invalid, expiry, echo_restart, fault, to_ok, acting, restart_wdog, tick_restart;
+  bit valid, invalid, gap, expiry, echo_restart, fault, to_ok, acting, restart_wdog, tick_restart;
   bit build, send_last, slot_free, queue_load, load, beat, known, take_over, claim_again;
   bit trip_rise, go, match, any_match, ready_now, cfg_eq, trip_eq;
   logic [2:0] reason, fault_reason;
@@ -698,6 +698,7 @@ task automatic model_step();
   // outcome of the telegram that ended on the clock before
   valid = 1'b0;
   invalid = 1'b0;
+  gap = 1'b0;
   reason = PR_NONE;
   tg_index = PairTypes;
   if (m_pending && m_pending_keep && !relink && m_link != PEER_DISABLED) begin
@@ -708,16 +709,19 @@ task automatic model_step();
     else if (crc32p4_final(m_pending_crc) != m_pending_last) reason = PR_CRC;
     else if (!known) reason = PR_TYPE;
     else if (!m_relearn && m_pending_words[1] != m_rx_seq + 32'd1) reason = PR_SEQUENCE;
-    valid = reason == PR_NONE;
-    invalid = !valid;
+    // the pair link takes a telegram after a gap, relearns from it and counts the gap
+    gap = reason == PR_SEQUENCE;
+    valid = reason == PR_NONE || gap;
+    invalid = reason != PR_NONE;
   end
 
   expiry = m_link != PEER_DISABLED && !disable_event && !startup_entry && us_tick &&
       m_rt + 1 >= 32'(cfg.wdog);
   echo_restart = valid && m_mark_valid && (m_pending_words[2] - m_mark) < 32'h8000_0000;
-  fault = expiry || invalid;
-  fault_reason = expiry ? PR_WATCHDOG : reason;
-  run_next = m_run == 8'hFF ? m_run : m_run + 8'd1;
+  fault = expiry;
+  fault_reason = PR_WATCHDOG;
+  if (gap) run_next = 8'd1;
+  else run_next = m_run == 8'hFF ? m_run : m_run + 8'd1;
   to_ok = valid && m_link == PEER_STARTUP && run_next >= cfg.startup_count &&
       (m_echo_seen || echo_restart) && !expiry;
   acting = valid && (m_link == PEER_OK || to_ok);
@@ -1193,7 +1197,7 @@ task automatic model_step();
   end else if (valid && m_link == PEER_STARTUP) begin
     m_relearn = 1'b0;
   end
-  if (startup_entry || disable_event) m_run = '0;
+  if (startup_entry || disable_event || (invalid && !gap)) m_run = '0;
   else if (valid && m_link != PEER_FAILED) m_run = run_next;
   if (fault) m_reason = fault_reason;
   m_valid_count = sat32(m_valid_count, valid);

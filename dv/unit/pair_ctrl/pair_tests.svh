@@ -651,6 +651,50 @@ task automatic test_relearn_stale();
   settle_check("relearn stale");
 endtask
 
+// one decision telegram lost, then one corrupted, under a ready standby
+task automatic test_decision_fault();
+  longint unsigned target, takeovers;
+  logic [15:0] epoch;
+  int unsigned fault;
+  bit link_left;
+  pair_cfg_t value;
+
+  // A start-up count longer than the pair watchdog makes a failed link end in a takeover.
+  standby_tracking(1'b1, 20);
+  value = cfg;
+  value.startup_count = 8'd8;
+  commit_cfg(value);
+  wait_ticks(4);
+  expect_true("ready before the faults", m_ready && m_link == PEER_OK);
+  epoch = unit_epoch();
+  takeovers = stat_takeovers;
+
+  link_left = 1'b0;
+  for (int k = 0; k < 2; k++) begin
+    fault = k == 0 ? FaultLoss : FaultCrc;
+    p_fault = fault;
+    target = s_ticks + 6;
+    while (m_ready && s_ticks < target) begin
+      next_clock();
+      link_left |= m_link != PEER_OK;
+    end
+    expect_true($sformatf("fault %0d clears readiness", fault), !m_ready);
+    while (!m_ready && s_ticks < target) begin
+      next_clock();
+      link_left |= m_link != PEER_OK;
+    end
+    expect_true($sformatf("fault %0d: readiness regained", fault), m_ready);
+    expect_role($sformatf("fault %0d: still standby", fault), ROLE_STANDBY, epoch);
+  end
+  wait_ticks(10);
+  expect_true("link stays OK", !link_left && m_link == PEER_OK);
+  expect_role("no takeover", ROLE_STANDBY, epoch);
+  expect_true("no takeover in the model", stat_takeovers == takeovers);
+  expect_true("no TC_PAIR", !ss_latched[CausePair]);
+  expect_true("both gaps counted", m_seq_err == 16'd2);
+  settle_check("decision fault");
+endtask
+
 task automatic test_watchdog_phase();
   standby_tracking(1'b1, 200);
   p_send_trip = 1'b0;
@@ -771,6 +815,7 @@ initial begin
   if (selected("readback_trip")) begin run("readback_trip"); test_readback_trip(); end
   if (selected("primary_trip")) begin run("primary_trip"); test_primary_trip(); end
   if (selected("relearn_stale")) begin run("relearn_stale"); test_relearn_stale(); end
+  if (selected("decision_fault")) begin run("decision_fault"); test_decision_fault(); end
   if (selected("watchdog_phase")) begin run("watchdog_phase"); test_watchdog_phase(); end
   if (selected("takeover_readback")) begin run("takeover_readback"); test_takeover_readback(); end
   if (selected("return_of_primary")) begin run("return_of_primary"); test_return_of_primary(); end

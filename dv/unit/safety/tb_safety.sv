@@ -180,6 +180,7 @@ module tb_safety;
   logic                 st_mark_valid;
   logic [31:0]          st_mark_seq;
   logic [WdogWidth-1:0] st_wdog_count;
+  logic                 st_gap;
 
   ery_safety_state #(
       .WdogWidth(WdogWidth)
@@ -213,6 +214,7 @@ module tb_safety;
       .take_valid_o   (st_take_valid),
       .take_invalid_o (st_take_invalid),
       .take_acting_o  (st_take_acting),
+      .gap_o          (st_gap),
       .reason_o       (st_reason),
       .expiry_o       (st_expiry),
       .fault_reason_o (st_fault_reason),
@@ -225,6 +227,9 @@ module tb_safety;
       .mark_seq_o     (st_mark_seq),
       .wdog_count_o   (st_wdog_count)
   );
+
+  // the peer link never takes a telegram after a gap
+  NoGapTaken_A : assert property (@(posedge clk) disable iff (!rst_n) !st_gap);
 
   `include "tb_checks.svh"
 
