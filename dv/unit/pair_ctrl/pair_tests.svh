@@ -651,6 +651,17 @@ task automatic test_relearn_stale();
   settle_check("relearn stale");
 endtask
 
+// repeated copies of the last decision telegram of a stopped primary, taken in OK
+task automatic test_repeat_in_ok();
+  standby_tracking(1'b1, 20);
+  p_send_decision = 1'b0;
+  p_repeat_last = 1'b1;
+  wait_role(ROLE_PRIMARY, 10);
+  expect_role("takeover despite copies taken in OK", ROLE_PRIMARY, 16'd2);
+  p_run = 1'b0;
+  settle_check("repeat in OK");
+endtask
+
 // one decision telegram lost, then one corrupted, under a ready standby
 task automatic test_decision_fault();
   longint unsigned target, takeovers;
@@ -816,6 +827,7 @@ initial begin
   if (selected("primary_trip")) begin run("primary_trip"); test_primary_trip(); end
   if (selected("relearn_stale")) begin run("relearn_stale"); test_relearn_stale(); end
   if (selected("decision_fault")) begin run("decision_fault"); test_decision_fault(); end
+  if (selected("repeat_in_ok")) begin run("repeat_in_ok"); test_repeat_in_ok(); end
   if (selected("watchdog_phase")) begin run("watchdog_phase"); test_watchdog_phase(); end
   if (selected("takeover_readback")) begin run("takeover_readback"); test_takeover_readback(); end
   if (selected("return_of_primary")) begin run("return_of_primary"); test_return_of_primary(); end
