@@ -49,11 +49,9 @@ TOP_TESTS := $(filter-out $(addsuffix :%,$(TOP_REGRESS_ONLY)), \
   $(shell $(call run_order,$(call first_runs,$(TEST_LISTS)))))
 REGRESS_TESTS := $(shell $(call run_order,$(call all_runs,$(TEST_LISTS) $(wildcard $(LONG_LIST)))))
 LONG_TESTS := $(shell test -f $(LONG_LIST) && $(call run_order,$(call all_runs,$(LONG_LIST))))
-# the paired top-level bench: make regress runs every line of its list, and the CI set the
-# few runs of dv/pair/ci.list
+# the paired top-level bench, regression only
 PAIR_LIST := dv/pair/tests.list
 PAIR_TESTS := $(shell $(call all_runs,$(PAIR_LIST)) | tr ' ' ':')
-PAIR_CI_TESTS := $(shell $(call all_runs,dv/pair/ci.list) | tr ' ' ':')
 
 .PHONY: all lint test regress coverage-ci test-one test-long test-icarus test-icarus-top tally run-times coverage elab model mutants \
   mutants-ci mutants-prove clean
@@ -169,10 +167,10 @@ tally = cat $(RESULT_DIR)/* 2>/dev/null | awk ' \
   END { if (known) printf "known issues: %d run, %d of them passed\n", known, fixed; \
         printf "%d passed, %d failed\n", pass, fail; exit (fail > 0 || pass + known == 0) }'
 
-# the CI set: every unit bench but those of dv/unit/regress_only.txt, each top-level test but
-# those of dv/top/regress_only.txt at its first listed seed, and the paired runs of dv/pair/ci.list
+# the CI set: every unit bench but those of dv/unit/regress_only.txt, and each top-level test but
+# those of dv/top/regress_only.txt at its first listed seed
 test:
-	$(call suite,$(RESULT_DIR),$(TOP_TESTS),$(CI_BENCHES),$(addprefix run/pair/,$(PAIR_CI_TESTS)))
+	$(call suite,$(RESULT_DIR),$(TOP_TESTS),$(CI_BENCHES))
 
 # every unit bench and every seed of every list, the long campaign included, outside CI
 regress:
