@@ -3797,10 +3797,12 @@ test prints the longest one and fails when it exceeds the bound.
        ``PAIR_LOCK``, and without jitter the mean correction takes out
        the 6.4 clocks of drift a cycle within 1.5 clocks
 
-The tests run in ``make regress`` (``run/pair/<test>:<seed>``), and the
-CI set runs the two of ``dv/pair/ci.list`` (``pair_handover`` and
-``pair_primary_stop`` at seed 1). ``make test-one T=<test>`` runs one of
-them. A run takes about 5 s of
+The tests run only in ``make regress`` (``run/pair/<test>:<seed>``),
+and ``make test-one T=<test>`` runs one of them. No paired run is in the
+CI set yet, because the simulator's front end took over 40 minutes of
+processor time on the paired bench with the tests of link faults,
+resets, starts and the peer link merged (known issue
+``pair_bench_build``). A run takes about 5 s of
 processor time per safety cycle and 170 s to 210 s in all.
 
 .. list-table:: Takeover times measured by the output module

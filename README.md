@@ -30,11 +30,12 @@ and register read is then as before. With pairing on, a hub runs alone
 at the top level (`pair_alone`, `pair_alone_ack`), and two hubs on
 clocks 100 ppm apart run in the paired top-level bench (`dv/pair`): 45
 listed runs of handover, loss of the primary, link faults, resets,
-starts, commits, acknowledges and the peer link of a pair, two of them
-in the CI set. Known failures remain there, among them a single lost or
-corrupted pair telegram that trips the plant and a tripped claimant
-that skips its settling cycle (`dv/known_issues.txt`), so pairing is not
-yet for use.
+starts, commits, acknowledges and the peer link of a pair, in `make
+regress` only. Known failures remain there, among them a tripped
+claimant that skips its settling cycle, and the runs that failed on a
+single lost or corrupted pair telegram, which the pair link now rides
+through, have not been run again (`dv/known_issues.txt`), so pairing is
+not yet for use.
 
 ```
  ch_rx[0..3] -> chan_rx x4 -> image_store x4 -> sweep -+-> compare ---+
