@@ -154,11 +154,11 @@ and port buffers of the flow take its layout to 40,798
 | layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass on this tree at `37b39fb`, laid out in one build folder, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; `out_ctrl` (with `ery_out_pulse`), `regfile` and `resync` carry their changes, and the other 23 units give exactly their previous rows; worst setup slack 0.510 ns (`ery_regfile`, slow corner), worst hold slack 0.134 ns (`ery_agreed_store`, fast corner); `ery_xcheck` and `ery_soe` at the reduced sizes above; after the tick correction port was widened to 18 bits, `cycle_seq` and `pair_ctrl` were laid out again on the tree at `ab86c77` (41,356 cells for `pair_ctrl` after layout, setup slack 1.822 ns slow, hold slack 0.177 ns fast, no DRC, proved equal) | `make pnr/<unit>`, `make pnr-table` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree at `37b39fb` (pairing off, as after reset) | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree at `37b39fb`; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
-| formal proofs | every proof passes | 13 of 14 in the eight-core CI run of the tree at `8bacdf9` (three of them cover runs), with the peer link properties restated for the pairing inputs; the resync proof failed there (a chunk of a transfer ended by leaving PRIMARY was still offered after the next decision), and on this tree, with the transfer stopped at the leave and closed by `FT_ABORT`, `resync` and `resync_reach` pass (`dv/formal/run.sh resync resync_reach`, run alone) and the resync bench with its properties bound passes in the simulator; the eight unit benches with the properties bound passed in the simulator at `8bacdf9` | `make formal` |
-| planted faults | every row killed, at most two waived | 61 killed, 0 survived, 2 waived, 3 proved equivalent, 0 not run over the 66 rows, in the eight-core CI run of the tree at `8bacdf9`; the six rows of the pairing control unit drawn since (M077 to M082) give 5 killed and 1 proved equivalent on this tree, in 122 s pinned to two cores, so the table holds 72 rows; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci`, `dv/mutants/run.sh pair_ctrl`, `make mutants-prove` |
+| formal proofs | every proof passes | all 14 pass in the eight-core CI run of the tree at `5964998` (three of them cover runs), the resync proof with a transfer stopped at a leave of PRIMARY and closed by `FT_ABORT`, and the regfile proof with every core bank word held; the eight unit benches with the properties bound pass in the simulator | `make formal` |
+| planted faults | every row killed, at most two waived | 66 killed, 0 survived, 2 waived, 4 proved equivalent, 0 not run over the 72 rows, the six rows of the pairing control unit included, in the eight-core CI run of the tree at `5964998`; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci` |
 | Icarus Verilog | every bench and four top tests | `pair_ctrl` and `pair_smoke` pass on this tree (seed 1), and `safety`, `peer_link` and `cycle_seq` passed on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
-| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 96 min 31 s for the tree at `a361c0c` on two cores of an idle machine; 92 min 3 s for the tree at `81feb54` on two cores while the other six were busy; the tree at `8bacdf9`, with the pairing units and their unit benches, took 32 min 14 s on eight cores (a niced regression shared the machine for its first 20 minutes) with 154 minutes of processor time, and was **not measured** on two cores; the planted-fault rows of the pairing control unit, which joined CI after that, take 122 s alone on two cores; 80 minutes on two **not shown**; the eight-core aim is **missed** | `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
-| tests | all pass | the CI set passes on the tree at `8bacdf9`: 120 runs passed, 0 failed, and `pair_alone` ran as a known failure (`make test`); `make regress` was not run to its end on this tree (76 runs passed, none failed, before it was stopped to give CI the machine); the paired bench passed 8 of its 9 runs on the tree of its last change (`pair_primary_stop` seed 2 fails, known issue); with the pairing-aware top-level model, `pair_alone` and `pair_alone_ack` pass, and so do `smoke`, `trip_software`, `trip_hold`, `commit`, `perf`, `perf_jobs`, `peer_perf`, `peer_commit`, `peer_replace`, `resync_full`, `diag_pulse` and `campaign` (seed 5), each at the first seed of its list; the rest of the CI set was not run on that tree | `make test`, `make regress` |
+| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 21 min 12 s on eight cores for the tree at `5964998`, with 145 minutes of processor time; 77 min 20 s for the tree at `b44a947` pinned to two cores while the other six were busy, with 142 minutes of processor time; the two-core time of `5964998` was **not measured**; no paired run is in the CI set yet (known issue `pair_bench_build`) | `./.ci/run` and `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
+| tests | all pass | the CI set passes on the tree at `5964998`: 107 runs passed, 0 failed (`make test`), with 98.8% of lines and 98.4% of branches of `rtl/` (`make coverage-ci`); 15 top-level tests whose CI runs hit no line, branch or cover point of their own run in `make regress` only (`dv/top/regress_only.txt`); `make regress` was not run to its end on this tree; the paired bench runs are given above and in `doc/verification.rst`, each on the tree of its own tests, and the paired bench with all of them merged has not been built (known issue) | `make test`, `make coverage-ci`, `make regress` |
 
 The known issues, with the targets missed and the checks not yet run,
 are listed in `doc/verification.rst`.
