@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
 import argparse
-import os
 import sys
 
-from report import CoverageError, passing_runs, read_dat
+from report import CoverageError, coverage_files, passing_runs, read_dat
 
 # A top-level run adds nothing to the CI coverage when every point it hits (line, branch and
 # cover point, design and test plan alike) is also hit by the other runs that stay. The runs
@@ -38,12 +37,7 @@ def main():
     runs = passing_runs(args.results)
     if not runs:
         raise CoverageError(f"no passing run in {args.results}")
-    hits = {}
-    for bench, test, seed in runs:
-        path = os.path.join(args.sim_dir, bench, "verilator", f"{test}.{seed}.dat")
-        if not os.path.isfile(path):
-            raise CoverageError(f"coverage file of {test} seed {seed} missing: {path}")
-        hits[(bench, test, seed)] = hit_points(path)
+    hits = {run: hit_points(path) for run, path in coverage_files(args.sim_dir, runs)}
 
     # how many kept runs hit each point
     count = {}

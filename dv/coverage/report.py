@@ -120,6 +120,15 @@ def passing_runs(results):
     return runs
 
 
+# the coverage file of each run, which must be there
+def coverage_files(sim_dir, runs):
+    for bench, test, seed in runs:
+        path = os.path.join(sim_dir, bench, "verilator", f"{test}.{seed}.dat")
+        if not os.path.isfile(path):
+            raise CoverageError(f"coverage file of {test} seed {seed} missing: {path}")
+        yield (bench, test, seed), path
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--results", required=True)
@@ -137,10 +146,7 @@ def main():
     if not runs:
         raise CoverageError(f"no passing run in {args.results}")
     points = {}
-    for bench, test, seed in runs:
-        path = os.path.join(args.sim_dir, bench, "verilator", f"{test}.{seed}.dat")
-        if not os.path.isfile(path):
-            raise CoverageError(f"coverage file of {test} seed {seed} missing: {path}")
+    for _, path in coverage_files(args.sim_dir, runs):
         read_dat(path, points)
 
     rules = read_exclusions(args.exclusions)
