@@ -513,8 +513,9 @@ on that clock is in time.
 
 Evaluation of cycle k starts on the first of these clocks:
 
-* the clock after the last expected channel's cycle-k frame has ended
-  with its last beat inside the window,
+* the second clock after the clock on which the last expected
+  channel's cycle-k frame has ended with its last beat inside the
+  window,
 * the clock after the window-close clock.
 
 An evaluation never starts before the previous one has reached its
@@ -637,9 +638,9 @@ and its end fails cycle k+1 as well.
 The frame type in the first beat decides whether a frame is a cycle
 frame, even when its CRC later fails, so a CRC-bad cycle frame that ends
 in the window counts as ended, and a second one after it is babble. A
-frame of fewer than four words records only a ``length`` fault. The
-cycle number is compared with the cycle of the window open at the
-frame's second beat.
+frame of fewer than four words whose CRC is good records only a
+``length`` fault. The cycle number is compared with the cycle of the
+window open at the frame's second beat.
 
 STATE and LOOPBACK frames are passed on to the resync engine and the
 diagnostics with their verdict. They are never written into an image

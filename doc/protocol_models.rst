@@ -415,9 +415,10 @@ Rules
    goes into the verdict of cycle k+1. Found while the model was
    written: a fault found in the clock of the verdict was lost.
 2. Evaluation of cycle k waits until evaluation of cycle k-1 has ended.
-   It then starts on the clock after the last expected frame has ended
-   in the window, or on the clock after the window-close clock,
-   whichever comes first. When no channel is expected, it starts on the
+   It then starts on the second clock after the clock on which the last
+   expected channel's cycle-k frame has ended with its last beat inside
+   the window, or on the clock after the window-close clock, whichever
+   comes first. When no channel is expected, it starts on the
    clock after the window-close clock. Found with the wait removed: an
    early start overwrote evaluation k-1 between its snapshot and its
    write, and a command taken by that snapshot was lost.

@@ -3541,11 +3541,11 @@ measured, the checks not yet run and the weaknesses found so far.
    * - software pulse command in a cut frame
      - a ``PULSE_CMD`` command taken into a frame that is then cut is
        lost; a scheduled pulse job is reported as not run
-   * - later work not built
+   * - later work
      - hot-standby pairing is specified in the interface specification
-       (section Hot-standby pairing) but not built; IEEE 1588
-       timestamps, partial-stroke valve tests and voted analog outputs
-       are not built
+       (section Hot-standby pairing) and its control unit is wired into
+       ``ery_top``, but it is not yet for use; IEEE 1588 timestamps,
+       partial-stroke valve tests and voted analog outputs are not built
    * - pairing in the top-level model
      - the reference model follows a hub without a partner only. It does
        not check the telegrams on ``pair_tx``, the pair link state or its
