@@ -1049,16 +1049,16 @@ a cause is newly latched while it is in flight.
 ``STATUS.TRIP_FRAME`` is set once its last beat has transferred. A
 later cause cuts and restarts it, clearing the flag.
 
-Each readback frame is compared with the frame it answers, which must
-be the last frame sent whole. A mismatch of any bit of a group sets the
+A readback is compared with the last frame sent whole that has the
+readback's trip flag, a trip frame with its zero image, and its cycle
+number must be that frame's. A mismatch of any bit of a group sets the
 group's bit in ``READBACK_ALARM``, which holds the result of the latest
 compare. A readback frame with a bad CRC, a wrong type or length, or a
-cycle number other than that of the last frame sent whole is counted in
-``READBACK_FAULTS`` and not compared. The pulse result of the answered
-frame goes into ``PULSE_RESULT`` when that frame carried a pulse test.
-A trip does not move this basis. The readback of a per-cycle frame sent
-whole before the trip is compared with the image of that frame, although
-the trip has already zeroed the outputs.
+cycle number other than that frame's is counted in ``READBACK_FAULTS``
+and not compared. The pulse result of the answered frame goes into
+``PULSE_RESULT`` when that frame carried a pulse test. The readback of a
+per-cycle frame sent whole before a trip is compared with the image of
+that frame, although the trip has already zeroed the outputs.
 
 Resync
 ------
@@ -4296,7 +4296,8 @@ Requests that meet
    * - two commands for one channel at one decision
      - restart, then isolate, then resync
    * - readback arriving while an output frame is in flight
-     - compared against the last frame sent whole
+     - compared against the last frame sent whole that has the
+       readback's trip flag, a trip frame with its zero image
    * - trip during a trip frame
      - the trip frame is cut and offered again
    * - resync markers, chunks, faults and decisions
