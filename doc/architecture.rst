@@ -1035,3 +1035,8 @@ wrapper, whose TCK side is held in reset while the clk side flushes it.
 ``pair_side_i`` passes through a two-flop synchronizer without reset,
 which has settled by the clock on which the domain leaves reset, and the
 side is held from that clock.
+
+``ery_clk_gate`` is a latch-based clock gate (the enable or test enable
+is latched while ``clk_i`` is low, and ``clk_o`` is the AND of ``clk_i``
+and the latch), mapped to the PDK's gate cell in synthesis and used by
+no unit.

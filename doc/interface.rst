@@ -416,15 +416,16 @@ Output frame
    * - 2 to 33
      - output image, output 32w + b in bit b of word 2 + w
 
-Word 1 of the header holds the evaluated cycle. A trip frame has the
+Word 1 of the header holds the evaluated cycle. A trip frame holds the
+cycle of the latest evaluation begun, 0 before the first, and has the
 trip flag set, no pulse test and an all-zero image.
 
 Readback frame
 ~~~~~~~~~~~~~~
 
 The output modules answer every output frame they accept whole with one
-``FT_READBACK`` frame. Word 1 holds the cycle number of the frame it
-answers.
+``FT_READBACK`` frame. Modules answer frames in the order they accepted
+them. Word 1 holds the cycle number of the frame it answers.
 
 .. list-table::
    :header-rows: 1
@@ -640,7 +641,8 @@ frame, even when its CRC later fails, so a CRC-bad cycle frame that ends
 in the window counts as ended, and a second one after it is babble. A
 frame of fewer than four words whose CRC is good records only a
 ``length`` fault. The cycle number is compared with the cycle of the
-window open at the frame's second beat.
+window open at the frame's second beat, or with the current cycle when
+no window is open then.
 
 STATE and LOOPBACK frames are passed on to the resync engine and the
 diagnostics with their verdict. They are never written into an image
@@ -990,28 +992,31 @@ with ``TC_RESET`` latched.
 Watchdog. The window watchdog measures the clocks between the ends of
 consecutive per-cycle output frames (the last beat of the frame
 transferred). An interval shorter than ``WDOG_MIN`` or longer than
-``WDOG_MAX`` latches ``TC_WATCHDOG``. The watchdog starts at the end of
-the first output frame after reset and runs whether or not the system
-is tripped.
+``WDOG_MAX`` latches ``TC_WATCHDOG``. An interval longer than
+``WDOG_MAX`` latches ``TC_WATCHDOG`` on the clock after it passes
+``WDOG_MAX`` clocks, without waiting for the frame. The watchdog starts
+at the end of the first per-cycle output frame after reset and runs
+whether or not the system is tripped.
 
-Acknowledge. The trip is released by two APB writes: the key
-0xA5A5_5A5A to ``ACK_ARM``, then the key 0x5A5A_A5A5 to
-``ACK_CONFIRM`` within ``ACK_WINDOW`` clocks. The confirm is accepted
-only when the arm is still valid, no cause is present in the clock of
-the confirm, and the trip frame (the frame offered after the newest
-cause, not a per-cycle frame) has been accepted by the output module.
-A cause that is newly latched while armed disarms, and a level cause
-that is already present does not. A refused confirm leaves the
-trip latched and is shown in the acknowledge status, ``STATUS`` bits
-11:8: bit 8 armed, bit 9 last confirm refused for a present cause, bit
-10 refused because the trip frame was not accepted, bit 11 refused
-because the arm was missing or had expired. A refused confirm sets the
-bit of every reason that holds at its clock. Bits 11:9 clear at the next
-arm. Both writes are accepted
-from APB alone; the diagnostic port is refused on both. On release the
-latched causes are cleared, and the outputs are enabled at the end of
-the first per-cycle output frame without the trip flag that the output
-module accepts after the release.
+Acknowledge. The trip is released by two APB writes: the key 0xA5A5_5A5A
+to ``ACK_ARM``, then the key 0x5A5A_A5A5 to ``ACK_CONFIRM`` within
+``ACK_WINDOW`` clocks. The confirm is accepted only when the arm is
+still valid, no cause is present in the clock of the confirm, and the
+trip frame (the frame offered after the newest cause, not a per-cycle
+frame) has been accepted by the output module. A cause that is newly
+latched while armed disarms, and a level cause that is already present
+does not. An event cause that recurs while it is latched does not
+disarm. A refused confirm leaves the trip latched and is shown in the
+acknowledge status, ``STATUS`` bits 11:8: bit 8 armed (an arm not yet
+used by a confirm and not expired), bit 9 last confirm refused for a
+present cause, bit 10 refused because the trip frame was not accepted,
+bit 11 refused because the arm was missing or had expired. A refused
+confirm sets the bit of every reason that holds at its clock. Bits 11:9
+clear at the next arm. Both writes are accepted from APB alone; the
+diagnostic port is refused on both. On release the latched causes are
+cleared, and the outputs are enabled at the end of the first per-cycle
+output frame without the trip flag that the output module accepts after
+the release.
 
 Maintenance mode is entered and left by the same kind of two-step
 write: the key 0x4D41_494E to ``MAINT_ARM``, then 0x434F_4E46 to
@@ -1022,13 +1027,14 @@ the diagnostic port may write.
 Output frames
 -------------
 
-One per-cycle output frame is sent for every evaluation, starting at
-the vote pass, with the trip flag set and an all-zero image while
-tripped. A pending pulse test command rides in it. The command is
-taken on the clock on which the vote pass starts, unless the system is
-tripped then. A frame that starts later, because the output link is
-still busy with the frame before, carries the command taken at its
-pass start and not one armed in the meantime.
+One per-cycle output frame is sent for every evaluation, starting at the
+vote pass, with the trip flag set and an all-zero image while tripped. A
+pending pulse test command rides in it. The command is taken on the
+clock on which the vote pass starts, unless the system is tripped then.
+A ``PULSE_CMD`` write that completes on that clock is taken. A frame
+that starts later, because the output link is still busy with the frame
+before, carries the command taken at its pass start and not one armed in
+the meantime.
 
 When a cause is newly latched, any output frame in flight is cut: its
 next beat carries zero data with ``tlast`` high, so that the module
@@ -1138,7 +1144,7 @@ from where ``AUTO_RESYNC`` or a new command queues it again.
        the last chunk
    * - 5
      - chunk credit
-     - a chunk of cycle k with no credit outstanding
+     - a chunk of cycle k with no credit outstanding at its first beat
    * - 6
      - pair hashes differ
      - the pair hashes of cycle k do not agree
@@ -1516,12 +1522,12 @@ keeps the latest word of each group from the vote words, 0 until the
 first after reset. The words are taken during the vote pass with the
 ``TX_GROUP0`` and ``TX_GROUP1`` in force then, so the telegram built on
 a boundary that changes them still carries the groups of the pass that
-ended there. The header carries the tripped flag, the mode and
-the link state that the clock leaves the link in (STARTUP on the
-boundary that enables it), and the echo is the sequence number of the
-newest valid telegram received. On a paired hub the header also
-carries the pair epoch, and a STANDBY builds no telegram (see `Duties
-of a standby`_).
+ended there. The header carries the tripped flag, the mode and the link
+state that the clock leaves the link in (STARTUP on the boundary that
+enables it), and the echo is the sequence number of the newest valid
+telegram received. A trip that the boundary's own transition causes is
+not in that telegram. On a paired hub the header also carries the pair
+epoch, and a STANDBY builds no telegram (see `Duties of a standby`_).
 
 A telegram starts on the clock its first beat is first offered, because
 an offered beat must stay on the stream until it is taken. A telegram
@@ -2728,11 +2734,16 @@ target channel for a loopback and for a march of an image store, and
      - bits 5:0 pattern length minus 1
      - sends a pattern and checks its echo
 
+Types 0 and 6 to 15 are never dispatched or reported; such a job still
+counts in the plan.
+
 Pulse. The job places a pulse command for the next per-cycle output
-frame, and its budget covers only that step. The result is that of the
-readback of the frame that carried it (pass or fail), and a fail when
-another frame is sent whole or a vote pass starts before that readback
-arrives. The command is taken at the next vote pass start, as a
+frame, and its budget covers only that step. A pulse job is not
+dispatched while an earlier pulse job's command or result is
+outstanding; it is reported as not run and stays due. The result is that
+of the readback of the frame that carried it (pass or fail), and a fail
+when another frame is sent whole or a vote pass starts before that
+readback arrives. The command is taken at the next vote pass start, as a
 software command is (see `Output frames`_). A software command in
 ``PULSE_CMD`` that is armed then goes first, and the job is reported as
 not run. A job command is also reported as not run when the system is
@@ -2948,8 +2959,9 @@ computes:
   interval, the age running from the later of the last pass and the
   latest job table commit (or reset).
 
-Coverage is the ratio of the two weights and is reported as both
-sums. A job newly overdue raises interrupt bit 11.
+Whether a result reported during a sweep is in it is free. Coverage is
+the ratio of the two weights and is reported as both sums. A job newly
+overdue raises interrupt bit 11.
 
 A write of 1 to ``PROOF_CTRL`` bit 0 forms the proof-test record from
 the latest sweep. It is 11 words, read at ``PROOF_RECORD``: word 0 the
@@ -3061,6 +3073,10 @@ Before the first record of each second the recorder writes an
      - record kind
      - see `Pair records`_
 
+``EV_CHAN_FAULT`` is offered at a decision for every voting or
+PROBATION channel whose frame failed or that has one of bits 16:12 set,
+start-up decisions included.
+
 Output changes. Output control offers ``EV_OUT_CHANGE`` for a group on
 the clock on which the vote pass stores a word of the group that differs
 from the image the outputs see. A trip zeroes that image at once, so
@@ -3068,8 +3084,9 @@ every group whose word was not zero offers its record, with data 0,
 within 64 clocks of the cause and before the last beat of the trip
 frame. These records carry the time of the trip frame, and they follow
 the ``EV_TRIP`` record of the cause. The vote passes of the trip store
-zero words and offer no record. The first pass after the release offers
-a record for each word it stores that is not zero.
+zero words and offer no record. A vote pass in which a trip latches
+stores zero words from then on, without a record. The first pass after
+the release offers a record for each word it stores that is not zero.
 
 Freeze. The record of a trip (``EV_TRIP``) arms the freeze. The
 causes latched by a reset (``TC_RESET``, and ``TC_NO_VOTER`` until the
@@ -3084,12 +3101,13 @@ bit 0 unfreezes the ring.
 
 Read-out. Records are read oldest first. A read of ``SOE_DATA_LO``
 returns bits 31:0 of the oldest unread record, holds bits 63:32 for
-``SOE_DATA_HI`` and removes the record. With no unread record both read
-0. An uncorrectable error in the record completes the read with
-``pslverr_o`` high and is counted. When the ring is full of unread
-records and not frozen, a new record overwrites the oldest, which is
-counted in ``SOE_OVERWRITTEN``. A write of 1 to ``SOE_CTRL`` bit 1
-discards every unread record.
+``SOE_DATA_HI`` and removes the record. ``SOE_DATA_HI`` shows the upper
+half of the record of the latest ``SOE_DATA_LO`` read by either master.
+With no unread record both read 0. An uncorrectable error in the record
+completes the read with ``pslverr_o`` high and is counted. When the ring
+is full of unread records and not frozen, a new record overwrites the
+oldest, which is counted in ``SOE_OVERWRITTEN``. A write of 1 to
+``SOE_CTRL`` bit 1 discards every unread record.
 
 Diagnostic access port
 ----------------------
@@ -3285,8 +3303,9 @@ after reset. An access to an unmapped address, a write with ``pprot_i[0]``
 low to a register marked S or A, a write to a locked shadow bank, a
 write with other than all four strobes to a key register, and a
 diagnostic port write refused by the safety gate all complete with
-``pslverr_o`` high and no effect. Byte strobes apply to every other
-write.
+``pslverr_o`` high and no effect. A write to a read-only register has
+no effect; whether it completes with ``pslverr_o`` is free. Byte
+strobes apply to every other write.
 
 Access: RO read only, RW read and write, WO write only (reads 0), W1C
 write 1 to clear. Attribute: S safety register, writable from the
@@ -3384,17 +3403,17 @@ mode; A APB only, never writable from the diagnostic port.
      - RO
      -
      - [3:0] pending isolate, [7:4] pending resync, [8] pending restart,
-       [9] last restart refused
+       [9] the latest restart taken by a decision was refused
    * - 0x040
      - ``IRQ_STATUS``
      - W1C
      -
      - [0] trip, [1] trip released, [2] mode change, [3] channel state
-       change, [4] commit done, [5] commit rejected, [6] readback alarm,
-       [7] acknowledge refused, [8] resync ended, [9] job overrun,
-       [10] job failed, [11] proof-test item overdue, [12] event ring
-       frozen, [13] event lost, [14] peer link state change, [15]
-       pairing record
+       change, [4] commit done, [5] commit rejected, [6] a group newly
+       in ``READBACK_ALARM``, [7] acknowledge refused, [8] resync ended,
+       [9] job overrun, [10] job failed, [11] proof-test item overdue,
+       [12] event ring frozen, [13] event lost, [14] peer link state
+       change, [15] pairing record
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -3427,8 +3446,10 @@ mode; A APB only, never writable from the diagnostic port.
      - RO
      -
      - verdict of channel c in the latest evaluation: [11] frame ok,
-       [10] done, [9] crc, [8] seq, [7] cycle, [6] length, [5] id,
-       [4] ftype, [3] window, [2] late, [1] missing, [0] babble
+       [10] done (a cycle frame begun in the window ended in it by the
+       verdict, with or without faults), [9] crc, [8] seq, [7] cycle,
+       [6] length, [5] id, [4] ftype, [3] window, [2] late, [1] missing,
+       [0] babble
    * - 0x070
      - ``CMP_STATUS``
      - RO
@@ -3443,7 +3464,8 @@ mode; A APB only, never writable from the diagnostic port.
      - ``ALARMS``
      - RO
      -
-     - [15:0] input points in alarm, [31:16] analog points in alarm
+     - [15:0] input points in alarm, [31:16] analog points with a
+       channel in alarm
    * - 0x078
      - ``PROBATION``
      - RO
@@ -3800,9 +3822,9 @@ tables are from the window base.
      - RO
      -
      - [1:0] engine 0 idle, 1 transfer, 2 result waiting, 3 marker;
-       [3:2] rejoining channel, [5:4] donor, [11:8] channels queued,
-       [15:12] latest result code, [16] a result exists, [31:24] chunks
-       forwarded
+       [3:2] rejoining channel, [5:4] donor, [11:8] channels queued or
+       being served, [15:12] latest result code, [16] a result exists,
+       [31:24] chunks forwarded
    * - 0x04
      - ``RESYNC_CYCLE``
      - RO
@@ -3999,7 +4021,8 @@ tables are from the window base.
      - RO
      -
      - [15:0] invalid accesses, not counting scans dropped while
-       either domain is in reset, [31:16] IVs drawn
+       either domain is in reset, [31:16] IVs kept (a discarded repeat is
+       not counted)
    * - 0x0C
      - ``PORT_TRNG``
      - RO
