@@ -3758,11 +3758,6 @@ test prints the longest one and fails when it exceeds the bound.
        the first clock out of reset; A keeps the plant untripped, its
        pair link leaves OK and it refuses a handover; B, enabled again,
        follows at epoch 1 and becomes ready
-   * - ``pair_start_alone_a``
-     - fail
-     - B joins 8 cycles after A's claim and follows at epoch 1 without
-       a trip of A, but is not ready within 30 cycles, so the handover
-       is refused (known issue)
    * - ``pair_start_together``
      - both hubs leave reset together and commit pairing up to half a
        cycle apart, A first (odd seeds) or B first (even seeds); A claims
