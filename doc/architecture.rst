@@ -372,6 +372,21 @@ each. Every answer of the sweep gives one plan entry to the proof-test
 tracker, whose 16-entry plan queue takes one entry per clock except
 while a result is written back.
 
+The tracker forms a sweep result in two passes over its single-port
+RAM. The home pass reads the home entry of each plan entry as it
+arrives and adds up the weights and the overdue set. The sum pass then
+reads all 512 entries for the count sums, and the record CRC follows.
+The two passes of one sweep take about 660 clocks, longer than the
+shortest spacing of two configuration boundaries (one evaluation,
+about 476 clocks). The home pass therefore has a register set of its
+own and may run during the sum pass of the previous sweep, taking the
+RAM port first. The done entry of a sweep waits at the head of the
+plan queue until the previous sum pass has published, and then hands
+the home pass result to the sum pass. Close boundaries come only in
+pairs, because the evaluation after such a pair cannot start before
+the next tick, so at most one sweep waits and the queue holds only its
+done entry.
+
 Safety layer of the pair link. ``ery_pair_ctrl`` instances its own
 ``ery_safety_rx``, ``ery_safety_tx`` and ``ery_safety_state`` with the
 four pair telegram types (``PairTypes``, ``PairTypeCodes``,

@@ -88,7 +88,6 @@ module ery_proof_track
 
   typedef enum logic [1:0] {
     SW_IDLE,
-    SW_HOME,
     SW_SUM,
     SW_CRC
   } sweep_state_e;
@@ -231,12 +230,16 @@ module ery_proof_track
   logic         [EntryAddrWidth-1:0] sel_q;
   logic         [EntryAddrWidth-1:0] sum_addr_q;
   logic                              sum_issued_q;
+  logic                              home_valid_q;
   logic                              fetch_needed;
   logic                              plan_ready;
   entry_t                            updated;
   logic         [EntryAddrWidth-1:0] ram_addr;
 
-  assign plan_ready = plan_count_q != '0 && (state_q == SW_IDLE || state_q == SW_HOME);
+  // The done item of a sweep waits for the last home entry and for the sum pass of the sweep
+  // before, because the home pass of a sweep may run while the previous sweep is summed.
+  assign plan_ready = plan_count_q != '0 &&
+      (!plan_head.done || (state_q == SW_IDLE && !home_valid_q));
   assign fetch_needed = entry_stale_q && !fetch_inflight_q;
 
   // The write of a read-modify-write always follows its read, and the plan stream goes next
@@ -324,6 +327,8 @@ module ery_proof_track
 
   logic     [             31:0] commit_cycle_q;
   logic     [             31:0] interval_q;
+  summary_t                     home_work_q;
+  summary_t                     home_result;
   summary_t                     work_q;
   summary_t                     latest_q;
   summary_t                     record_q;
@@ -331,7 +336,7 @@ module ery_proof_track
   logic     [             31:0] record_crc_q;
   logic                         sweep_done_q;
   logic                         record_valid_q;
-  logic                         home_valid_q;
+  logic                         home_open_q;
   logic     [JobIndexWidth-1:0] home_job_q;
   logic                         home_planned_q;
   logic     [              3:0] home_weight_q;
@@ -353,8 +358,8 @@ module ery_proof_track
   logic                         overdue;
 
   assign passed     = read_entry.passes != '0;
-  assign pass_age   = work_q.cycle - read_entry.pass_cycle;
-  assign commit_age = work_q.cycle - commit_cycle_q;
+  assign pass_age   = home_work_q.cycle - read_entry.pass_cycle;
+  assign commit_age = home_work_q.cycle - commit_cycle_q;
   assign age        = (passed && pass_age < commit_age) ? pass_age : commit_age;
   assign covered    = home_planned_q && passed && pass_age <= interval_q;
   assign overdue    = home_planned_q && age > {15'd0, home_interval_q, 1'b0};
@@ -368,10 +373,23 @@ module ery_proof_track
     end
   end
 
+  // home pass result handed to the sum pass
+  always_comb begin
+    home_result = home_work_q;
+    if (!home_open_q) begin
+      home_result       = '0;
+      home_result.cycle = cycle_i;
+    end
+    home_result.pass_sum = '0;
+    home_result.fail_sum = '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= SW_IDLE;
+      home_work_q     <= '0;
       work_q          <= '0;
+      home_open_q     <= 1'b0;
       home_valid_q    <= 1'b0;
       home_job_q      <= '0;
       home_planned_q  <= 1'b0;
@@ -393,34 +411,37 @@ module ery_proof_track
       sum_valid_q <= s_issue;
       sum_last_q  <= s_issue && sum_addr_q == '1;
 
-      // start of a sweep
-      if (plan_pop && state_q == SW_IDLE) begin
-        work_q       <= '0;
-        work_q.cycle <= cycle_i;
+      // start of a home pass
+      if (plan_pop && !home_open_q) begin
+        home_work_q       <= '0;
+        home_work_q.cycle <= cycle_i;
+      end
+      if (plan_pop) begin
+        home_open_q <= !plan_head.done;
       end
 
+      // end of a home pass, start of the sum pass
       if (plan_pop && plan_head.done) begin
+        work_q       <= home_result;
         state_q      <= SW_SUM;
         sum_addr_q   <= '0;
         sum_issued_q <= 1'b0;
-      end else if (plan_pop) begin
-        state_q <= SW_HOME;
       end
 
       // home entries
       if (home_valid_q) begin
         if (home_planned_q) begin
-          work_q.planned <= work_q.planned + 16'(home_weight_q);
+          home_work_q.planned <= home_work_q.planned + 16'(home_weight_q);
         end
         if (covered) begin
-          work_q.covered <= work_q.covered + 16'(home_weight_q);
+          home_work_q.covered <= home_work_q.covered + 16'(home_weight_q);
         end
         if (overdue) begin
           // Icarus cannot index a struct member on the left, so the whole field is written,
-          // cleared as the sweep start above clears it.
-          work_q.overdue <= ((plan_pop && state_q == SW_IDLE) ? '0 : work_q.overdue) |
+          // cleared as the pass start above clears it.
+          home_work_q.overdue <= ((plan_pop && !home_open_q) ? '0 : home_work_q.overdue) |
               (NumJobs'(1) << home_job_q);
-          work_q.overdue_count <= work_q.overdue_count + 1'b1;
+          home_work_q.overdue_count <= home_work_q.overdue_count + 1'b1;
         end
       end
 
@@ -622,6 +643,9 @@ module ery_proof_track
               plan_push |-> plan_count_q < (PlanPtrWidth + 1)'(PlanDepth) || plan_pop, clk_i,
               rst_ni)
   `ERY_ASSERT(PlanAndDoneApart_A, !(job_plan_i.valid && plan_done_i), clk_i, rst_ni)
+  `ERY_ASSERT(HandoverToIdleSum_A, plan_pop && plan_head.done |-> state_q == SW_IDLE &&
+                                   !home_valid_q, clk_i, rst_ni)
+  `ERY_ASSERT(HomeReadInPass_A, home_valid_q |-> home_open_q, clk_i, rst_ni)
   `ERY_ASSERT(OneAccessPerClock_A, $onehot0({w_issue, h_issue, f_issue, r_issue, s_issue}), clk_i,
               rst_ni)
   `ERY_ASSERT(WriteFollowsRead_A, rmw_valid_q |-> $past(r_issue), clk_i, rst_ni)

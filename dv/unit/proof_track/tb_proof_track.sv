@@ -473,6 +473,125 @@ module tb_proof_track;
     check_entry(4 * 9 + 3);
   endtask
 
+  // the scheduler's plan stream alone, one job per clock, then done
+  task automatic plan_stream();
+    for (int j = 0; j < NumJobs; j++) begin
+      next_clock();
+      job_plan.valid = 1'b1;
+      job_plan.job = 7'(j);
+      job_plan.planned = plan_planned[j];
+      job_plan.weight = plan_weight[j];
+      job_plan.interval = plan_interval[j];
+      job_plan.home = plan_home[j];
+    end
+    next_clock();
+    plan_done = 1'b1;
+  endtask
+
+  // waits for PROOF_COVER to leave a value, as a new sweep is published
+  task automatic await_cover_change(string where, logic [31:0] previous, int unsigned limit);
+    logic [31:0] value;
+    longint unsigned start;
+    start = clocks;
+    do begin
+      win_read(RegCover, value);
+    end while (value == previous && clocks - start < longint'(limit));
+    checks++;
+    if (value == previous) fail($sformatf("%s: no sweep published within %0d clocks", where, limit));
+  endtask
+
+  // Two table sweeps whose first plan items lie 476 clocks apart, the shortest spacing of two
+  // configuration boundaries, so the second arrives during the sum pass of the first.
+  task automatic test_close_sweeps();
+    localparam int unsigned Spacing = 476;
+    localparam int unsigned PublishLimit = 4000;
+    logic [31:0] first_words[ProofRecordWords];
+    logic [31:0] second_words[ProofRecordWords];
+    logic [NumJobs-1:0] first_overdue;
+    logic [NumJobs-1:0] second_overdue;
+    logic [31:0] previous;
+    longint unsigned start;
+    $display("test: second sweep during the sum pass of the first");
+
+    // 128 jobs of interval 1 and weight 1 to 3, plan weight 255
+    for (int j = 0; j < NumJobs; j++) begin
+      plan_planned[j]  = 1'b1;
+      plan_weight[j]   = 4'(j % 3 + 1);
+      plan_interval[j] = 16'd1;
+      plan_home[j]     = 2'(j % 4);
+    end
+    win_write(RegInterval, 32'd2, 1'b1);
+    interval_m = 32'd2;
+    cycle = 32'd990;
+    commit();
+    idle(2);
+
+    // Passes at cycles 998 to 1000 make the covered weight and the overdue set of a sweep at
+    // cycle 1000 differ from those of a sweep at cycle 1001.
+    for (int j = 0; j < NumJobs; j++) begin
+      case (j % 5)
+        0: cycle = 32'd1000;
+        1: cycle = 32'd998;
+        2: cycle = 32'd999;
+        default: cycle = 32'd997;
+      endcase
+      if (j % 5 == 3) begin
+        report(7'(j), plan_home[j], JR_FAIL);
+      end else if (j % 5 == 4) begin
+        report(7'(j), plan_home[j] + 2'd1, JR_PASS);
+      end else begin
+        report(7'(j), plan_home[j], JR_PASS);
+      end
+      next_clock();
+    end
+    idle(20);
+    win_read(RegCover, previous);
+
+    // first sweep
+    cycle = 32'd1000;
+    start = clocks;
+    plan_stream();
+    model_sweep();
+    for (int w = 0; w < ProofRecordWords; w++) first_words[w] = sweep_words[w];
+    first_overdue = overdue_m;
+    checks++;
+    if (first_words[2] != 32'd255) fail($sformatf("model: plan weight %0d", first_words[2]));
+
+    // second sweep
+    while (clocks - start < longint'(Spacing) - 1) next_clock();
+    cycle = 32'd1001;
+    plan_stream();
+    model_sweep();
+    for (int w = 0; w < ProofRecordWords; w++) second_words[w] = sweep_words[w];
+    second_overdue = overdue_m;
+    checks++;
+    if (second_words[1] == first_words[1] || second_overdue == first_overdue) begin
+      fail("model: the two sweeps give the same covered weight or overdue set");
+    end
+
+    // each sweep published in turn
+    await_cover_change("first sweep", previous, PublishLimit);
+    for (int w = 0; w < ProofRecordWords; w++) sweep_words[w] = first_words[w];
+    overdue_m = first_overdue;
+    check_sweep("first close sweep");
+    check_record("first close sweep");
+    await_cover_change("second sweep", {first_words[2][15:0], first_words[1][15:0]}, PublishLimit);
+    for (int w = 0; w < ProofRecordWords; w++) sweep_words[w] = second_words[w];
+    overdue_m = second_overdue;
+    check_sweep("second close sweep");
+    check_record("second close sweep");
+    idle(Entries + 40);
+    check_sweep("after the close sweeps");
+    checks++;
+    if (irq_seen != irq_expected) begin
+      fail($sformatf("overdue interrupts %0d, want %0d", irq_seen, irq_expected));
+      irq_seen = irq_expected;
+    end
+
+    win_write(RegInterval, 32'd40, 1'b1);
+    interval_m = 32'd40;
+  endtask
+
   task automatic test_random_cycles(int unsigned sweeps);
     $display("test: %0d cycles of results and sweeps", sweeps);
     for (int unsigned s = 0; s < sweeps; s++) begin
@@ -609,6 +728,7 @@ module tb_proof_track;
 
     test_registers();
     test_overdue_directed();
+    test_close_sweeps();
     test_random_cycles(30);
     test_selected_follows();
     test_march_yield();
