@@ -212,6 +212,8 @@ module tb_diag_sched;
   int loop_finals = 0;
   int commits = 0;
   int sweeps = 0;
+  int plan_entries = 0;
+  int plan_dones = 0;
 
   // histories of the last clocks, by sample number
   bit idle_h[HistoryDepth];
@@ -241,6 +243,11 @@ module tb_diag_sched;
   bit commit_next = 1'b0;
   int unsigned commit_at = 0;
   int uncorr_rate = 0;
+
+  // With pair_gap set, boundaries come in pairs: the first with no idle time, the second
+  // pair_gap clocks after it, as when an evaluation waits for the boundary before it.
+  int pair_gap = 0;
+  bit pair_second = 1'b0;
 
   // table port: reads in flight, answered in order, by the clock of their answer
   int read_queue_addr[$];
@@ -505,6 +512,8 @@ module tb_diag_sched;
       if (plan_done != (plan_done_expect == now)) begin
         fail("plan_done out of place");
       end
+      if (job_plan.valid) plan_entries++;
+      if (plan_done) plan_dones++;
 
       // table port answers
       if (jtab_rvalid) begin
@@ -806,9 +815,12 @@ module tb_diag_sched;
           cfg_boundary <= 1'b1;
           boundary_at = t;
           idle_len = int'($urandom_range(idle_hi, idle_lo));
+          if (pair_gap != 0 && !pair_second) idle_len = 0;
           open_at = t + idle_len;
           next_boundary = t + ((idle_len + 900 > gap_min) ? idle_len + 900 : gap_min) +
               $urandom_range(0, 200);
+          if (pair_gap != 0 && !pair_second) next_boundary = t + pair_gap;
+          pair_second = pair_gap != 0 && !pair_second;
           // the register file reports the swap on the clock after the boundary
           if (commit_next) begin
             commit_at   = t + 1;
@@ -1123,6 +1135,41 @@ module tb_diag_sched;
     idle_hi = 3000;
     wait_cycles(3);
     check_registers();
+
+    // Boundaries 476 clocks apart, the shortest spacing, with every job due: the first sweep
+    // and its flush of 128 jobs end before the second boundary, and each boundary gives one
+    // whole sweep to the tracker.
+    begin
+      int sweeps_before;
+      int entries_before;
+      int dones_before;
+      int flushed_before;
+      for (int j = 0; j < NumJobs; j++) begin
+        table_next[j] = job_entry(4'(j % 3 + 1), 12'd4, 16'd1, 16'h0, 8'd0, 4'h0, JOB_SELFTEST);
+      end
+      commit_table();
+      wait_cycles(2);
+      sweeps_before  = sweeps;
+      entries_before = plan_entries;
+      dones_before   = plan_dones;
+      flushed_before = flush_not_run;
+      pair_gap = 476;
+      pair_second = 1'b0;
+      wait_cycles(6);
+      pair_gap = 0;
+      wait_cycles(2);
+      if (plan_dones - dones_before != sweeps - sweeps_before ||
+          plan_entries - entries_before != NumJobs * (sweeps - sweeps_before)) begin
+        fail($sformatf("%0d boundaries gave %0d plan entries and %0d done pulses",
+                       sweeps - sweeps_before, plan_entries - entries_before,
+                       plan_dones - dones_before));
+      end
+      if (flush_not_run - flushed_before < 3 * NumJobs) begin
+        fail($sformatf("%0d jobs flushed at the close boundaries, want at least %0d",
+                       flush_not_run - flushed_before, 3 * NumJobs));
+      end
+      check_registers();
+    end
 
     $display("%0d sweeps, %0d commits, %0d dispatched, %0d pulse and %0d loopback answers", sweeps,
              commits, dispatched_count, pulse_finals, loop_finals);
