@@ -2963,11 +2963,9 @@ Whether a result reported during a sweep is in it is free. Coverage is
 the ratio of the two weights and is reported as both sums. A job newly
 overdue raises interrupt bit 11.
 
-Every table sweep gives one result, formed from that sweep alone, and
-the results are published in the order of the sweeps. This holds when
-two configuration boundaries come as close as one evaluation, where
-the second table sweep arrives while the entries are still being
-summed for the first.
+Every table sweep gives one result, formed from that sweep alone and
+published in sweep order, also when a sweep arrives while the entries
+are still being summed for the one before.
 
 A write of 1 to ``PROOF_CTRL`` bit 0 forms the proof-test record from
 the latest sweep. It is 11 words, read at ``PROOF_RECORD``: word 0 the
