@@ -2933,14 +2933,20 @@ each step are listed in ``tools/README.rst``.
      - 30 % of the period at most and 5 % at least, against the clock of
        their domain
    * - outputs
-     - 30 % of the period at most; at least 0 on ``clk_i`` outputs and
-       -5 % of the period on ``tdo_o`` and ``tdo_oe_o``
+     - 30 % of the period at most and -5 % at least, against the clock of
+       their domain, so every output holds for the 5 % of the period that
+       the inputs of its reader are credited
+   * - maximum delays
+     - one ``clk_i`` period, without clock latency and with no hold check,
+       from each Gray pointer bit of the keystream FIFO into the first
+       stage of its synchronizer and from the FIFO storage to the
+       ``tck_i`` flops that read it
    * - false paths
-     - only from one clock into the first stage of a synchronizer, into
-       the clear pins of a reset synchronizer, from the keystream FIFO
-       storage to ``tck_i``, from ``trst_ni`` and from ``rst_ni`` to
-       ``tck_i``. The last two reach their flops only through reset
-       synchronizers, whose release is timed from their last stage
+     - only from one clock into the first stage of a single-bit
+       synchronizer, into the clear pins of a reset synchronizer, from
+       ``trst_ni`` and from ``rst_ni`` to ``tck_i``. The last two reach
+       their flops only through reset synchronizers, whose release is
+       timed from their last stage
    * - corners
      - slow (1.08 V, 125 C) and fast (1.32 V, -40 C), hold repaired with
        a margin of 0.2 ns

@@ -15,7 +15,7 @@ set tck_port_names {tms_i tdi_i trst_ni tdo_o tdo_oe_o}
 set tck_inputs [get_ports -quiet {tms_i tdi_i trst_ni}]
 set tck_outputs [get_ports -quiet {tdo_o tdo_oe_o}]
 
-# every other port: 30% of the period at most, 5% at least on inputs
+# every other port: 30% of the period at most, 5% at least
 set clk_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {[lsearch -exact $tck_port_names [get_name $port]] < 0} { lappend clk_inputs $port }
@@ -27,9 +27,8 @@ foreach port [all_outputs] {
 set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $clk_inputs
 set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $clk_inputs
 set_output_delay -clock clk -max [expr {0.30 * $clk_period}] $clk_outputs
-# The readers of a unit's outputs are flops on the same clock tree, so no hold time
-# beyond the clock uncertainty is asked of an output.
-set_output_delay -clock clk -min 0.0 $clk_outputs
+# the unit that reads an output credits 5% of the period of hold from its driver
+set_output_delay -clock clk -min [expr {-0.05 * $clk_period}] $clk_outputs
 
 if {$has_tck} {
   set_input_delay -clock tck -max [expr {0.30 * $tck_period}] $tck_inputs
@@ -42,9 +41,13 @@ set_load 0.01 [all_outputs]
 
 # clock crossings
 if {$has_tck} {
-  # The first stage of every synchronizer samples the other clock by design, and each
-  # reset synchronizer takes the other domain's reset on its clear pins.
-  set sync_first [get_cells -quiet {*_sync.stage_q?0?*}]
+  # The first stage of every single-bit synchronizer samples the other clock by design,
+  # and each reset synchronizer takes the other domain's reset on its clear pins. The
+  # FIFO pointer synchronizers are bounded below instead.
+  set sync_first {}
+  foreach cell [get_cells -quiet {*_sync.stage_q?0?*}] {
+    if {![string match {*.g_ptr_sync*} [get_name $cell]]} { lappend sync_first $cell }
+  }
   set sync_clears [get_pins -quiet {*_rst_sync.stage_q*/RESET_B}]
   foreach launch {clk tck} {
     set_false_path -from [get_clocks $launch] -to $sync_first
@@ -56,7 +59,17 @@ if {$has_tck} {
   # the synchronizer's last stage, where it is timed.
   set_false_path -from [get_ports -quiet trst_ni]
   set_false_path -from [get_ports -quiet rst_ni] -to [get_clocks tck]
-  # The FIFO storage is read on TCK only once its write pointer has passed the gray
-  # synchronizer, so the word is stable for two TCK periods by then.
-  set_false_path -from [get_cells -quiet {*_fifo.storage_q*}] -to [get_clocks tck]
+
+  # FIFO crossings
+  # A gray pointer keeps its one-bit steps on the other side only while its bits reach
+  # the first synchronizer stage within one clk period, and a storage word read on TCK
+  # must arrive before the write pointer has passed the synchronizer.
+  set fifo_gray [get_cells -quiet {*_fifo.?gray_q*}]
+  set fifo_gray_first [get_cells -quiet {*_fifo.g_ptr_sync*.stage_q?0?*}]
+  set fifo_storage [get_cells -quiet {*_fifo.storage_q*}]
+  # the timer takes no -datapath_only, so the bound leaves out clock latency and hold instead
+  set_max_delay -ignore_clock_latency $clk_period -from $fifo_gray -to $fifo_gray_first
+  set_false_path -hold -from $fifo_gray -to $fifo_gray_first
+  set_max_delay -ignore_clock_latency $clk_period -from $fifo_storage -to [get_clocks tck]
+  set_false_path -hold -from $fifo_storage -to [get_clocks tck]
 }
