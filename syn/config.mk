@@ -9,7 +9,14 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))ery.sdc
 # corners
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+# The hold buffers that the self-test unit needs at its outputs fall on its longest
+# paths, which the repair left with no setup slack and routing then took past the
+# clock, so its repair keeps 0.5 ns of setup slack in hand.
+ifeq ($(UNIT),ery_selftest)
+export SETUP_SLACK_MARGIN = 0.5
+else
 export SETUP_SLACK_MARGIN = 0.0
+endif
 
 # SRAM macros that the unit's netlist instantiates
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -29,7 +36,12 @@ export DIE_AREA = 0 0 200 200
 export CORE_AREA = 20 20 180 180
 export PLACE_DENSITY ?= 0.65
 else ifeq ($(UNIT_MACROS),)
+# The hold buffers at the outputs of the sweep unit add 40% to its cells.
+ifeq ($(UNIT),ery_sweep)
+export CORE_UTILIZATION ?= 30
+else
 export CORE_UTILIZATION ?= 45
+endif
 export PLACE_DENSITY ?= 0.65
 else
 # The twelve macros of the register file leave narrow channels along the core edge,
@@ -46,5 +58,12 @@ endif
 export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 export USE_FILL = 1
 export TNS_END_PERCENT = 100
+
+# Nearly every output of the sweep unit needs a hold buffer of about 1 ns at the fast
+# corner, more buffers than the stock repair inserts into so small a unit, so its
+# hold is repaired once more after the clock tree with no such cap.
+ifeq ($(UNIT),ery_sweep)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
+endif
 
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))unit_report.tcl
