@@ -170,7 +170,7 @@ $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/files.f $(filter rtl/%,$(SOURCE
 	@grep -E 'FLOW-04[02]' $(PNR_DIR)/$*/synth/synth.log
 
 # routed unit, with the reports of both corners
-$(PNR_DIR)/%/done: $(PNR_DIR)/%/synth/netlist.v syn/config.mk syn/pdn.tcl
+$(PNR_DIR)/%/done: $(PNR_DIR)/%/synth/netlist.v syn/config.mk syn/pdn.tcl syn/cts_hold.tcl
 	cd $(PNR_DIR)/$* && $(ORFS) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* UNIT=ery_$* \
 	  UNIT_NETLIST=$(CURDIR)/$< > flow.log 2>&1 || { tail -n 30 flow.log; exit 1; }
 	touch $@
