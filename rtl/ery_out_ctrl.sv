@@ -154,8 +154,9 @@ module ery_out_ctrl
   assign vote_done_o = vote_done_q;
 
   // The records follow the image that the outputs see, which a trip zeroes at once. The image
-  // register keeps its words, because they are still the readback basis of the last frame, so
-  // the groups zeroed by the trip are held as a mask until a pass stores them again.
+  // register keeps its words, because they are still the readback basis of the last frame sent
+  // whole without the trip flag, so the groups zeroed by the trip are held as a mask until a pass
+  // stores them again.
   logic [DemandWords-1:0] zeroed_q;
   logic [DemandWords-1:0] zeroed_d;
   logic [DemandWords-1:0] recorded_set;
@@ -509,6 +510,7 @@ module ery_out_ctrl
 
   // readback receiver
   logic rx_good;
+  logic rx_tripflag;
   logic rx_pulse_passed;
   logic [NumGroups-1:0] rx_mismatch;
   logic [31:0] rx_cycle;
@@ -537,6 +539,7 @@ module ery_out_ctrl
       .s_tdata_i        (s_tdata_i),
       .s_tlast_i        (s_tlast_i),
       .good_o           (rx_good),
+      .tripflag_o       (rx_tripflag),
       .pulse_passed_o   (rx_pulse_passed),
       .mismatch_o       (rx_mismatch),
       .cycle_o          (rx_cycle),
@@ -551,6 +554,10 @@ module ery_out_ctrl
 
   // pulse test of the per-cycle frame and the job pulse command
   logic frame_cut;
+  logic rx_image_good;
+
+  // A readback with the trip flag answers a frame without a pulse test, so it never settles one.
+  assign rx_image_good = rx_good && !rx_tripflag;
 
   assign frame_cut = gen_state == GEN_CUT && gen_state_q == GEN_CYCLE;
 
@@ -573,7 +580,7 @@ module ery_out_ctrl
       .frame_tripflag_i  (frame_tripflag_d),
       .frame_whole_i     (frame_whole),
       .frame_cut_i       (frame_cut),
-      .readback_good_i   (rx_good),
+      .readback_good_i   (rx_image_good),
       .readback_passed_i (rx_pulse_passed),
       .cycle_pulse_o     (cycle_pulse)
   );

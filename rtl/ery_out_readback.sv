@@ -23,6 +23,7 @@ module ery_out_readback
     input  logic          [  WordWidth-1:0]                s_tdata_i,
     input  logic                                           s_tlast_i,
     output logic                                           good_o,
+    output logic                                           tripflag_o,
     output logic                                           pulse_passed_o,
     output logic          [  NumGroups-1:0]                mismatch_o,
     output logic          [           31:0]                cycle_o,
@@ -47,6 +48,7 @@ module ery_out_readback
   localparam int unsigned RxIndexMax = (1 << BeatWidth) - 1;
 
   // payload word 0
+  localparam int unsigned FlagTrip = 0;
   localparam int unsigned FlagPulse = 1;
   localparam int unsigned FlagPassed = 2;
 
@@ -87,47 +89,59 @@ module ery_out_readback
   // a trip flag in the frame before leaves no energized output to compare
   assign unchanged = prev_tripflag_q ? '0 : ~changed_q;
 
-  // last frame sent whole
-  logic last_valid_q;
-  logic [31:0] last_cycle_q;
-  logic last_tripflag_q;
-  logic last_pulse_q;
-  logic [GroupWidth-1:0] last_group_q;
-  logic last_per_cycle_q;
-  logic last_standby_q;
-  logic [NumGroups-1:0] last_unchanged_q;
-  logic basis_stale_q;
-  logic basis_stale_d;
+  // Each value of the trip flag has its own basis, the last frame sent whole with that flag. Only
+  // a vote pass overwrites the image register, so the image basis (no trip flag) stays usable
+  // across trip frames. The zero basis (trip flag) has an all-zero image.
+  logic image_frame_whole;
+  logic zero_frame_whole;
+  logic image_valid_q;
+  logic [31:0] image_cycle_q;
+  logic image_pulse_q;
+  logic [GroupWidth-1:0] image_group_q;
+  logic image_standby_q;
+  logic [NumGroups-1:0] image_unchanged_q;
+  logic image_stale_q;
+  logic image_stale_d;
+  logic zero_valid_q;
+  logic [31:0] zero_cycle_q;
+  logic zero_per_cycle_q;
+
+  assign image_frame_whole = frame_whole_i && !frame_tripflag_i;
+  assign zero_frame_whole = frame_whole_i && frame_tripflag_i;
 
   always_comb begin
-    basis_stale_d = basis_stale_q || vote_start_i;
-    if (frame_whole_i) begin
-      basis_stale_d = frame_stale_i || vote_start_i;
+    image_stale_d = image_stale_q || vote_start_i;
+    if (image_frame_whole) begin
+      image_stale_d = frame_stale_i || vote_start_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q     <= 1'b0;
-      last_cycle_q     <= '0;
-      last_tripflag_q  <= 1'b0;
-      last_pulse_q     <= 1'b0;
-      last_group_q     <= '0;
-      last_per_cycle_q <= 1'b0;
-      last_standby_q   <= 1'b0;
-      last_unchanged_q <= '0;
-      basis_stale_q    <= 1'b1;
+      image_valid_q     <= 1'b0;
+      image_cycle_q     <= '0;
+      image_pulse_q     <= 1'b0;
+      image_group_q     <= '0;
+      image_standby_q   <= 1'b0;
+      image_unchanged_q <= '0;
+      image_stale_q     <= 1'b1;
+      zero_valid_q      <= 1'b0;
+      zero_cycle_q      <= '0;
+      zero_per_cycle_q  <= 1'b0;
     end else begin
-      basis_stale_q <= basis_stale_d;
-      if (frame_whole_i) begin
-        last_valid_q     <= 1'b1;
-        last_cycle_q     <= frame_cycle_i;
-        last_tripflag_q  <= frame_tripflag_i;
-        last_pulse_q     <= frame_pulse_i;
-        last_group_q     <= frame_group_i;
-        last_per_cycle_q <= frame_per_cycle_i;
-        last_standby_q   <= frame_standby_i;
-        last_unchanged_q <= unchanged;
+      image_stale_q <= image_stale_d;
+      if (image_frame_whole) begin
+        image_valid_q     <= 1'b1;
+        image_cycle_q     <= frame_cycle_i;
+        image_pulse_q     <= frame_pulse_i;
+        image_group_q     <= frame_group_i;
+        image_standby_q   <= frame_standby_i;
+        image_unchanged_q <= unchanged;
+      end
+      if (zero_frame_whole) begin
+        zero_valid_q     <= 1'b1;
+        zero_cycle_q     <= frame_cycle_i;
+        zero_per_cycle_q <= frame_per_cycle_i;
       end
     end
   end
@@ -143,10 +157,13 @@ module ery_out_readback
   word_t rx_fail_q;
   logic [NumGroups-1:0] rx_mismatch_q;
   logic [NumGroups-1:0] rx_dropped_q;
-  logic rx_basis_moved_q;
+  logic rx_image_moved_q;
+  logic rx_zero_moved_q;
   logic [31:0] rx_crc;
   logic [GroupWidth-1:0] rx_group;
+  logic rx_tripflag;
   logic rx_end;
+  logic rx_basis_ok;
   logic rx_good;
   word_t basis_word;
   logic [NumGroups-1:0] alarm_q;
@@ -156,13 +173,22 @@ module ery_out_readback
   assign rx_beat = s_tvalid_i && rx_ready_q;
   assign rx_end = rx_beat && s_tlast_i;
   assign rx_group = GroupWidth'(rx_index_q - BeatWidth'(BeatImage));
+  assign rx_tripflag = rx_flags_q[FlagTrip];
 
-  // image of the answered frame
-  assign basis_word = last_tripflag_q ? '0 : image_i[rx_group];
+  // image of the answered frame, chosen by the flag word that precedes the image words
+  assign basis_word = rx_tripflag ? '0 : image_i[rx_group];
+
+  always_comb begin
+    if (rx_tripflag) begin
+      rx_basis_ok = zero_valid_q && (rx_cycle_q == zero_cycle_q) && !rx_zero_moved_q;
+    end else begin
+      rx_basis_ok = image_valid_q && (rx_cycle_q == image_cycle_q) && !image_stale_q &&
+          !rx_image_moved_q;
+    end
+  end
 
   assign rx_good = rx_end && (rx_index_q == BeatWidth'(BeatCrc)) && (s_tdata_i == rx_crc) &&
-      rx_type_ok_q && rx_length_ok_q && last_valid_q && (rx_cycle_q == last_cycle_q) &&
-      (last_tripflag_q || !basis_stale_q) && !rx_basis_moved_q;
+      rx_type_ok_q && rx_length_ok_q && rx_basis_ok;
 
   ery_crc32c u_rx_crc (
       .clk_i  (clk_i),
@@ -184,7 +210,8 @@ module ery_out_readback
       rx_fail_q        <= '0;
       rx_mismatch_q    <= '0;
       rx_dropped_q     <= '0;
-      rx_basis_moved_q <= 1'b0;
+      rx_image_moved_q <= 1'b0;
+      rx_zero_moved_q  <= 1'b0;
     end else begin
       rx_ready_q <= 1'b1;
       if (rx_end) begin
@@ -193,11 +220,18 @@ module ery_out_readback
         rx_index_q <= rx_index_q + 1'b1;
       end
 
-      // A frame that completes during a reception moves the basis, so that readback is rejected.
+      // A frame that completes during a reception moves the basis of its trip flag, so a
+      // readback with that flag is rejected.
       if (rx_end) begin
-        rx_basis_moved_q <= 1'b0;
-      end else if (frame_whole_i && (rx_beat || rx_index_q != '0)) begin
-        rx_basis_moved_q <= 1'b1;
+        rx_image_moved_q <= 1'b0;
+        rx_zero_moved_q  <= 1'b0;
+      end else if (rx_beat || rx_index_q != '0) begin
+        if (image_frame_whole) begin
+          rx_image_moved_q <= 1'b1;
+        end
+        if (zero_frame_whole) begin
+          rx_zero_moved_q <= 1'b1;
+        end
       end
 
       if (rx_beat) begin
@@ -233,10 +267,10 @@ module ery_out_readback
     end else if (rx_end) begin
       if (rx_good) begin
         alarm_q <= rx_mismatch_q;
-        if (last_pulse_q && !last_standby_q) begin
+        if (!rx_tripflag && image_pulse_q && !image_standby_q) begin
           pulse_result_q.valid     <= rx_flags_q[FlagPulse];
           pulse_result_q.pass      <= rx_flags_q[FlagPassed];
-          pulse_result_q.group     <= last_group_q;
+          pulse_result_q.group     <= image_group_q;
           pulse_result_q.fail_mask <= rx_fail_q;
         end
       end else if (faults_q != '1) begin
@@ -245,7 +279,7 @@ module ery_out_readback
     end
   end
 
-  // pair readback check
+  // pair readback check, on the image basis alone
   logic pair_check;
   logic [NumGroups-1:0] pulsed_group;
   logic pair_good_q;
@@ -255,12 +289,12 @@ module ery_out_readback
 
   always_comb begin
     pulsed_group = '0;
-    if (last_pulse_q) begin
-      pulsed_group[last_group_q] = 1'b1;
+    if (image_pulse_q) begin
+      pulsed_group[image_group_q] = 1'b1;
     end
   end
 
-  assign pair_check = rx_good && last_per_cycle_q && last_standby_q && !last_tripflag_q;
+  assign pair_check = rx_good && !rx_tripflag && image_standby_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,9 +303,9 @@ module ery_out_readback
       pair_checked_q <= 1'b0;
       pair_fault_q   <= 1'b0;
     end else begin
-      pair_good_q    <= rx_good && last_per_cycle_q;
+      pair_good_q    <= rx_good && (!rx_tripflag || zero_per_cycle_q);
       pair_checked_q <= pair_check;
-      pair_fault_q   <= pair_check && (rx_dropped_q & last_unchanged_q & ~pulsed_group) != '0;
+      pair_fault_q   <= pair_check && (rx_dropped_q & image_unchanged_q & ~pulsed_group) != '0;
       if (rx_good) begin
         pair_cycle_q <= rx_cycle_q;
       end
@@ -280,6 +314,7 @@ module ery_out_readback
 
   assign s_tready_o = rx_ready_q;
   assign good_o = rx_good;
+  assign tripflag_o = rx_tripflag;
   assign pulse_passed_o = rx_flags_q[FlagPulse] && rx_flags_q[FlagPassed];
   assign mismatch_o = rx_mismatch_q;
   assign cycle_o = rx_cycle_q;
@@ -292,7 +327,10 @@ module ery_out_readback
   assign pair_fault_o = pair_fault_q;
 
   `ERY_ASSERT(RxReadyHeld_A, s_tready_o |=> s_tready_o, clk_i, rst_ni)
-  `ERY_ASSERT(GoodAtEnd_A, good_o |-> rx_end && last_valid_q, clk_i, rst_ni)
+  `ERY_ASSERT(GoodAtEnd_A, good_o |-> rx_end && (tripflag_o ? zero_valid_q : image_valid_q), clk_i,
+              rst_ni)
+  `ERY_ASSERT(TripFrameNoPulse_A, zero_frame_whole |-> !frame_pulse_i, clk_i, rst_ni)
+  `ERY_ASSERT(ImageFramePerCycle_A, image_frame_whole |-> frame_per_cycle_i, clk_i, rst_ni)
   `ERY_ASSERT(AlarmOnGood_A, !(rx_end && rx_good) |=> $stable(alarm_o), clk_i, rst_ni)
   `ERY_ASSERT(FaultsOnBad_A, !(rx_end && !rx_good) |=> $stable(faults_o), clk_i, rst_ni)
   `ERY_ASSERT(PairFaultChecked_A, pair_fault_o |-> pair_checked_o, clk_i, rst_ni)

@@ -246,25 +246,28 @@ module tb_out_ctrl;
   logic [15:0] seq_m;
 
   // last frame sent whole
-  bit last_valid;
-  logic [31:0] last_cycle;
-  bit last_flag;
-  bit last_pulse;
-  logic [GroupWidth-1:0] last_group;
-  logic [31:0] last_image[NumGroups];
   longint unsigned last_load_time;
-  longint unsigned last_done_time;
   logic [31:0] frames_m;
   bit accepted_m;
 
+  // Readback bases, indexed by trip flag: the last frame sent whole with that flag. Only the
+  // basis without the flag has an image, a pulse test and a pair check.
+  bit basis_valid[2];
+  logic [31:0] basis_cycle[2];
+  bit basis_per_cycle[2];
+  longint unsigned basis_load_time[2];
+  longint unsigned basis_done_time[2];
+  bit basis_pulse;
+  logic [GroupWidth-1:0] basis_group;
+  bit basis_standby;
+  logic [NumGroups-1:0] basis_unchanged;
+  logic [31:0] basis_image[NumGroups];
+
   // pairing: payload CRC, groups changed since the last per-cycle frame sent whole, and the
-  // pair readback check of the last frame
+  // pair readback check
   logic [31:0] payload_crc_m;
   logic [NumGroups-1:0] changed_m;
   bit prev_flag_m;
-  bit last_per_cycle;
-  bit last_standby;
-  logic [NumGroups-1:0] last_unchanged;
   bit pair_good_due;
   bit pair_checked_due;
   bit pair_fault_due;
@@ -301,9 +304,9 @@ module tb_out_ctrl;
 
   task automatic model_reset();
     for (int g = 0; g < NumGroups; g++) begin
-      image_m[g]    = '0;
-      recorded_m[g] = '0;
-      last_image[g] = '0;
+      image_m[g]     = '0;
+      recorded_m[g]  = '0;
+      basis_image[g] = '0;
     end
     trip_due_m      = '0;
     store_index     = NumGroups;
@@ -329,15 +332,15 @@ module tb_out_ctrl;
     beats.delete();
     cut_len            = 0;
     seq_m              = '0;
-    last_valid         = 1'b0;
+    basis_valid[0]     = 1'b0;
+    basis_valid[1]     = 1'b0;
     frames_m           = '0;
     accepted_m         = 1'b0;
     payload_crc_m      = '0;
     changed_m          = '0;
     prev_flag_m        = 1'b1;
-    last_per_cycle     = 1'b0;
-    last_standby       = 1'b0;
-    last_unchanged     = '0;
+    basis_standby      = 1'b0;
+    basis_unchanged    = '0;
     pair_good_due      = 1'b0;
     pair_checked_due   = 1'b0;
     pair_fault_due     = 1'b0;
@@ -431,29 +434,31 @@ module tb_out_ctrl;
       if (is_trip) begin
         trip_frames++;
       end
-      last_valid     = 1'b1;
-      last_cycle     = frame_cycle;
-      last_flag      = frame_flag;
-      last_pulse     = frame_pulse.valid;
-      last_group     = frame_pulse.group;
       last_frame_pulse.valid = beats[3][1];
       last_frame_pulse.group = beats[3][12:8];
       last_frame_pulse.mask  = beats[4];
-      last_per_cycle = !is_trip;
-      last_standby   = frame_role == ROLE_STANDBY;
+      last_load_time = frame_load_time;
+      basis_valid[frame_flag]     = 1'b1;
+      basis_cycle[frame_flag]     = frame_cycle;
+      basis_per_cycle[frame_flag] = !is_trip;
+      basis_load_time[frame_flag] = frame_load_time;
+      basis_done_time[frame_flag] = cycles;
+      if (!frame_flag) begin
+        basis_pulse     = frame_pulse.valid;
+        basis_group     = frame_pulse.group;
+        basis_standby   = frame_role == ROLE_STANDBY;
+        basis_unchanged = prev_flag_m ? '0 : ~changed_m;
+        for (int g = 0; g < NumGroups; g++) begin
+          basis_image[g] = beats[ImageBeat+g];
+        end
+      end
       if (!is_trip) begin
-        payload_crc_m  = crc_payload();
-        last_unchanged = prev_flag_m ? '0 : ~changed_m;
-        changed_m      = '0;
-        prev_flag_m    = frame_flag;
+        payload_crc_m = crc_payload();
+        changed_m     = '0;
+        prev_flag_m   = frame_flag;
       end
       if (frame_role == ROLE_STANDBY) begin
         standby_frames++;
-      end
-      last_load_time = frame_load_time;
-      last_done_time = cycles;
-      for (int g = 0; g < NumGroups; g++) begin
-        last_image[g] = beats[ImageBeat+g];
       end
       if (frames_m != '1) begin
         frames_m++;
@@ -469,9 +474,11 @@ module tb_out_ctrl;
     cut_len = 0;
   endtask
 
-  // readback frame ended on this clock, judged against the last frame sent whole
+  // readback frame ended on this clock, judged against the last frame sent whole that has its
+  // trip flag
   task automatic judge_readback();
     bit good;
+    bit flag;
     bit stale;
     bit moved;
     logic [NumGroups-1:0] mismatch;
@@ -483,11 +490,12 @@ module tb_out_ctrl;
     header = rx_words[0];
     length = (n > 2) ? rx_words[2] : '0;
     flags = (n > 3) ? rx_words[3] : '0;
-    stale = !last_flag && (last_vote_start > last_load_time);
-    moved = last_valid && (last_done_time >= rx_first_time);
+    flag = flags[0];
+    stale = !flag && (last_vote_start > basis_load_time[0]);
+    moved = basis_valid[flag] && (basis_done_time[flag] >= rx_first_time);
     good = (n == FrameLen) && (rx_words[n-1] == crc_frame(QReadback, n - 1)) &&
-        (header[31:24] == 8'h22) && (length[15:0] == 16'd34) && last_valid &&
-        (rx_words[1] == last_cycle) && !stale && !moved;
+        (header[31:24] == 8'h22) && (length[15:0] == 16'd34) && basis_valid[flag] &&
+        (rx_words[1] == basis_cycle[flag]) && !stale && !moved;
     if (!good) begin
       bad_readbacks++;
       if (faults_m != '1) begin
@@ -500,20 +508,20 @@ module tb_out_ctrl;
     rb_flags_now = flags;
     mismatch = '0;
     for (int g = 0; g < NumGroups; g++) begin
-      mismatch[g] = rx_words[ImageBeat+g] != (last_flag ? 32'h0 : last_image[g]);
+      mismatch[g] = rx_words[ImageBeat+g] != (flag ? 32'h0 : basis_image[g]);
     end
     alarm_m       = mismatch;
     rb_pending_m  = rb_pending_m | mismatch;
     rb_set_now    = mismatch;
     rb_cycle_m    = rx_words[1];
     pair_cycle_m  = rx_words[1];
-    pair_good_due = last_per_cycle;
-    if (last_per_cycle && last_standby && !last_flag) begin
+    pair_good_due = basis_per_cycle[flag];
+    if (!flag && basis_standby) begin
       pair_checked_due = 1'b1;
       pair_checks++;
       for (int g = 0; g < NumGroups; g++) begin
-        if (last_unchanged[g] && !(last_pulse && int'(last_group) == g) &&
-            (last_image[g] & ~rx_words[ImageBeat+g]) != '0) begin
+        if (basis_unchanged[g] && !(basis_pulse && int'(basis_group) == g) &&
+            (basis_image[g] & ~rx_words[ImageBeat+g]) != '0) begin
           pair_fault_due = 1'b1;
         end
       end
@@ -521,10 +529,10 @@ module tb_out_ctrl;
         pair_faults++;
       end
     end
-    if (last_pulse && !last_standby) begin
+    if (!flag && basis_pulse && !basis_standby) begin
       pulse_m.valid     = flags[1];
       pulse_m.pass      = flags[2];
-      pulse_m.group     = last_group;
+      pulse_m.group     = basis_group;
       pulse_m.fail_mask = rx_words[4];
     end
   endtask
@@ -751,7 +759,8 @@ module tb_out_ctrl;
         rx_words.push_back(s_tdata);
         if (s_tlast) begin
           judge_readback();
-          if (rb_good_now && job_state == JOB_READBACK) begin
+          // only a readback without the trip flag can answer the pulse frame
+          if (rb_good_now && !rb_flags_now[0] && job_state == JOB_READBACK) begin
             job_state     = JOB_IDLE;
             job_done_next = 1'b1;
             if (rb_flags_now[1] && rb_flags_now[2]) job_result_next = JR_PASS;
@@ -1269,29 +1278,29 @@ module tb_out_ctrl;
     release_trip();
   endtask
 
-  // a group of the last frame that meets the given check, with a nonzero word and not pulsed,
-  // or -1
+  // a group of the last frame without the trip flag that meets the given check, with a nonzero
+  // word and not pulsed, or -1
   function automatic int pick_group(bit unchanged);
     for (int g = 0; g < NumGroups; g++) begin
-      if (last_unchanged[g] == unchanged && last_image[g] != '0 &&
-          !(last_pulse && int'(last_group) == g)) begin
+      if (basis_unchanged[g] == unchanged && basis_image[g] != '0 &&
+          !(basis_pulse && int'(basis_group) == g)) begin
         return g;
       end
     end
     return -1;
   endfunction
 
-  // readback of the last frame with the lowest set bit of a group cleared, or its lowest clear
-  // bit set
+  // readback of the last frame without the trip flag, with the lowest set bit of a group
+  // cleared, or its lowest clear bit set
   task automatic answer_changed(int group, bit clear);
     logic [NumGroups*32-1:0] image;
     logic [31:0] word;
     for (int g = 0; g < NumGroups; g++) begin
-      image[32*g+:32] = last_image[g];
+      image[32*g+:32] = basis_image[g];
     end
-    word = clear ? last_image[group] : ~last_image[group];
+    word = clear ? basis_image[group] : ~basis_image[group];
     image[32*group+:32] ^= word & -word;
-    build_readback(last_cycle, {last_pulse, last_flag}, image, 0);
+    build_readback(basis_cycle[0], {basis_pulse, 1'b0}, image, 0);
     send_readback(0);
     clock(2);
   endtask
@@ -1307,6 +1316,142 @@ module tb_out_ctrl;
            faults
            ));
     end
+  endtask
+
+  // Alarm interrupt source as the register file forms it, a rise of any alarm bit. The rises
+  // are counted from the readback port alone.
+  logic [NumGroups-1:0] alarm_prev = '0;
+  int alarm_rises = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alarm_prev <= '0;
+    end else begin
+      if ((readback_alarm & ~alarm_prev) != '0) alarm_rises++;
+      alarm_prev <= readback_alarm;
+    end
+  end
+
+  task automatic expect_alarm(string what, logic [NumGroups-1:0] alarm, int rises,
+                              logic [15:0] faults);
+    if (readback_alarm != alarm || alarm_rises != rises || readback_faults != faults) begin
+      fail($sformatf(
+           "%s: alarm %08x, %0d rises, %0d faults, expected %08x, %0d, %0d",
+           what,
+           readback_alarm,
+           alarm_rises,
+           readback_faults,
+           alarm,
+           rises,
+           faults
+           ));
+    end
+  endtask
+
+  // Per-cycle frame k with a one in every group is sent whole, a trip 3 clocks after its last
+  // beat sends the trip frame of cycle k whole, and then the module answers frame k and the trip
+  // frame in that order. Each readback is compared with the last frame sent whole that has its
+  // trip flag.
+  task automatic readback_after_trip();
+    logic [NumGroups*32-1:0] image;
+    logic [NumGroups*32-1:0] changed;
+    logic [31:0] cycle;
+    logic [15:0] faults;
+    int frames;
+    int rises;
+    longint unsigned frame_done;
+    answer_rate = 100;
+    fault_rate  = 0;
+    flip_rate   = 0;
+    ready_mode  = 0;
+    vote_pass();
+    wait_idle();
+    while (answer_busy || answer_cycle.size() != 0) clock();
+    clock(20);
+    if (readback_alarm != '0) begin
+      fail($sformatf("alarm %08x before the trip readback test", readback_alarm));
+    end
+    answering = 1'b0;
+
+    // frame k, then the trip
+    frames = whole_frames;
+    cycle = next_cycle;
+    vote_pass(0, 0, 1'b1);
+    while (whole_frames == frames) clock();
+    frame_done = cycles - 1;
+    if (frame_flag || is_trip || frame_cycle != cycle) begin
+      fail("frame k is not a per-cycle frame of its cycle");
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      image[32*g+:32] = energize_last[g];
+      if (!energize_last[g][0] || basis_image[g] != energize_last[g]) begin
+        fail($sformatf("frame k group %0d sent as %08x", g, basis_image[g]));
+      end
+    end
+    clock(2);
+    trip();
+    while (!trip_frame_accepted) clock();
+    if (!basis_valid[1] || basis_cycle[1] != cycle || basis_done_time[1] <= frame_done) begin
+      fail("trip frame of cycle k not sent whole after frame k");
+    end
+    clock(300 - int'(cycles - frame_done));
+    faults = readback_faults;
+    rises = alarm_rises;
+
+    // readback of frame k, then of the trip frame
+    build_readback(cycle, 2'b00, image, 0);
+    send_readback(0);
+    clock(2);
+    expect_alarm("readback of frame k after the trip frame", '0, rises, faults);
+    build_readback(cycle, 2'b01, '0, 0);
+    send_readback(0);
+    clock(2);
+    expect_alarm("readback of the trip frame", '0, rises, faults);
+
+    // a readback of frame k that differs in group 13 alone
+    changed = image;
+    changed[32*13+5] = !changed[32*13+5];
+    build_readback(cycle, 2'b00, changed, 0);
+    send_readback(0);
+    clock(2);
+    expect_alarm("readback of frame k with group 13 changed", 32'h0000_2000, rises + 1, faults);
+
+    answer_cycle.delete();
+    answer_flags.delete();
+    answer_image.delete();
+    release_trip();
+    answering   = 1'b1;
+    answer_rate = 85;
+    fault_rate  = 15;
+    flip_rate   = 20;
+    clock(100);
+  endtask
+
+  // After a reset, with the reset's trip frame held on the link, there is no basis for either
+  // trip flag. Once the trip frame is sent whole, a readback with the trip flag is compared with
+  // it, and one without the flag still has no basis.
+  task automatic reset_readbacks();
+    logic [NumGroups*32-1:0] ones;
+    int rises;
+    ones      = '1;
+    rises     = alarm_rises;
+    flip_rate = 0;
+    clock(5);
+    build_readback(eval_cycle, 2'b01, '0, 0);
+    send_readback(0);
+    clock(2);
+    expect_alarm("trip flag before the trip frame", '0, rises, 16'd1);
+    ready_hold = 1'b0;
+    while (!trip_frame_accepted) clock();
+    build_readback(eval_cycle, 2'b00, '0, 0);
+    send_readback(0);
+    clock(2);
+    expect_alarm("no trip flag before a per-cycle frame", '0, rises, 16'd2);
+    build_readback(eval_cycle, 2'b01, ones, 0);
+    send_readback(0);
+    clock(2);
+    expect_alarm("trip frame after reset", '1, rises + 1, 16'd2);
+    flip_rate = 20;
   endtask
 
   // bus holds in clocks for the trip frame timing, up to the longest that still meets it
@@ -1363,6 +1508,8 @@ module tb_out_ctrl;
     end
     ready_mode = 0;
     wait_idle();
+
+    readback_after_trip();
 
     // trip frame offered in time with the bus held at several lengths
     begin
@@ -1633,9 +1780,9 @@ module tb_out_ctrl;
     ready_hold = 1'b1;
     fork
       begin
-        build_readback(last_cycle, 2'b01, '1, 0);
+        build_readback(basis_cycle[1], 2'b01, '1, 0);
         send_readback(0);
-        build_readback(last_cycle, 2'b01, {{(NumGroups - 1) * 32{1'b0}}, 32'h1}, 0);
+        build_readback(basis_cycle[1], 2'b01, {{(NumGroups - 1) * 32{1'b0}}, 32'h1}, 0);
         send_readback(0);
       end
       begin
@@ -1851,7 +1998,9 @@ module tb_out_ctrl;
     clock(100);
     answering = 1'b0;
     while (answer_busy) clock();
+    ready_hold = 1'b1;
     reset_dut();
+    reset_readbacks();
     wait_idle();
     trip();
     while (!(open && is_trip && beats.size() > 6)) clock();
