@@ -94,9 +94,10 @@ Units
      - output image, output and trip frames, ``ery_out_pulse``, which
        chooses the pulse test of each per-cycle frame and runs the pulse
        command of a diagnostics job, ``ery_out_readback``, which holds
-       the last frame sent whole and compares the readback frames with
-       it, and ``ery_out_events``, which queues the output-change and
-       readback records
+       the last frame sent whole with the trip flag and the last one
+       without it and compares each readback frame with the one that
+       has its trip flag, and ``ery_out_events``, which queues the
+       output-change and readback records
    * - ``ery_safe_state``
      - 1
      - trip latch, watchdog, acknowledge, maintenance, enable pair
@@ -757,16 +758,17 @@ at the match point.
        reported as not run.
        ``payload_crc_o`` is taken when the end beat of a per-cycle frame
        is generated, so a cut frame leaves it unchanged.
-       ``ery_out_readback`` keeps with the last frame sent whole whether
-       it was marked STANDBY, its unchanged group mask and its pulsed
-       group. A group counts as changed when a vote pass since the last
-       per-cycle frame sent whole stored a different word in it, and no
-       group counts as unchanged after a frame with the trip flag. On the
-       clock after the last beat of a good readback of a per-cycle frame,
-       ``readback_good_o`` pulses and ``readback_cycle_o`` takes its
-       cycle. ``readback_checked_o`` pulses with it when the pair check
-       applies, and ``readback_fault_o`` when the check fails. The pulse
-       results in the readback of a frame marked STANDBY are not taken.
+       ``ery_out_readback`` keeps with the last frame sent whole without
+       the trip flag whether it was marked STANDBY, its unchanged group
+       mask and its pulsed group. A group counts as changed when a vote
+       pass since the last per-cycle frame sent whole stored a different
+       word in it, and no group counts as unchanged after a frame with
+       the trip flag. On the clock after the last beat of a good readback
+       of a per-cycle frame, ``readback_good_o`` pulses and
+       ``readback_cycle_o`` takes its cycle. ``readback_checked_o`` pulses
+       with it when the pair check applies, and ``readback_fault_o`` when
+       the check fails. The pulse results in the readback of a frame
+       marked STANDBY are not taken.
    * - ``ery_chan_tx`` (4)
      - takes ``role_i``, ``side_i`` and ``epoch_i`` on the clock on
        which a frame's header is built, puts role and side into header
