@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/formal/run.sh [proof...], every dv/formal/*.sby without an argument
+# usage: dv/formal/run.sh [proof...], every dv/formal/*.sby and *.ys without an argument
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -8,12 +8,46 @@ out=build/formal
 mkdir -p "$out"
 
 if [ $# -eq 0 ]; then
-  set -- $(ls dv/formal/*.sby | xargs -n1 basename | sed 's/\.sby$//')
+  set -- $(ls dv/formal/*.sby dv/formal/*.ys | xargs -n1 basename | sed 's/\.\(sby\|ys\)$//')
 fi
+
+# one netlist check: its verdict line, then the error and the nets it found
+check() {
+  proof=$1
+  start=$(date +%s)
+  timeout "$limit" yosys -s "dv/formal/$proof.ys" > "$out/$proof.log" 2>&1
+  rc=$?
+  seconds=$(($(date +%s) - start))
+
+  # The script counts the cells it checks, and a check of none would pass anything.
+  checked=$(awk '/^[0-9]+ objects\.$/ { print $1; exit }' "$out/$proof.log")
+  if [ "$rc" -eq 124 ]; then
+    result=TIMEOUT
+  elif [ "${checked:-0}" -eq 0 ]; then
+    result=NOASSERT
+  elif [ "$rc" -eq 0 ]; then
+    result=PASS
+  else
+    result=FAIL
+  fi
+
+  reason=$(awk -v t="formal_$proof" '$1 == t { $1 = ""; sub(/^ /, ""); print }' \
+    dv/known_issues.txt 2>/dev/null)
+  [ -n "$reason" ] && result=KNOWN-$result
+
+  echo "$result formal_$proof (netlist check, ${checked:-0} cells checked, $seconds s)${reason:+: $reason}"
+  if [ "$result" != PASS ] && [ "$result" != KNOWN-PASS ]; then
+    grep -E '^ERROR|^[A-Za-z_0-9]+/[^ ]*$' "$out/$proof.log" | head -n 16
+  fi
+}
 
 # one proof: its verdict line, then any error lines of a proof that did not pass
 prove() {
   proof=$1
+  if [ -f "dv/formal/$proof.ys" ]; then
+    check "$proof"
+    return
+  fi
   script=dv/formal/$proof.sby
   if [ ! -f "$script" ]; then
     echo "FAIL formal_$proof: no $script"
@@ -62,7 +96,7 @@ prove() {
     grep -E 'failed assertion|ERROR|error:' "$out/$proof.log" | head -n 5
   fi
 }
-export -f prove
+export -f check prove
 export out limit
 
 # The proofs run side by side, longest first as listed in proof_order.txt, and their verdicts
