@@ -3201,6 +3201,12 @@ invalid until GETIV has shown the new IV. Entering Test-Logic-Reset
 through TMS ends the session and draws a new IV, but does not touch an
 access already passed on.
 
+Handshake crossings. The access request, the drop toggle and the stale
+flag leave ``tck_i`` flops, and the acknowledge and the IV valid flag
+leave ``clk_i`` flops, each into a two-flop synchronizer. The reset
+levels of the TCK side reach their ``clk_i`` synchronizers straight
+from the reset synchronizers. No decoded signal enters a synchronizer.
+
 Flush crossing. The flush is a ``clk_i`` register. It reaches the TCK
 domain at one place only, the asynchronous clear of the reset
 synchronizer of the keystream side, which also takes the reset of the

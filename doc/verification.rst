@@ -2283,6 +2283,21 @@ one run each, and prints the verdicts in the order of the files. A
 proof that fails, times out (600 s each), ends without an answer or
 holds no assertion fails the target.
 
+Two netlist checks in ``dv/formal`` run with the proofs, one Yosys
+script each. The synchronizers (``ery_sync_bit``,
+``ery_sync_bit_free``) and reset synchronizers are kept as cells, and
+a check fails when the first stage of a synchronizer is fed by a logic
+cell rather than by a flop, a reset synchronizer's output or a pin,
+because a glitch of that logic could be taken as a pulse.
+``sync_inputs`` reads the whole of ``ery_top`` as elaborated (15
+synchronizers), and ``sync_inputs_port`` synthesizes ``ery_diag_port``
+to gates (14 synchronizers). The output of a reset synchronizer is
+allowed, because its gate combines the last stage with that stage's own
+asynchronous clear and so shows no pulse the flop could not. The
+asynchronous clears of the reset synchronizers, which combine resets
+for assertion, are not checked. A check that finds no synchronizer
+fails.
+
 Each proof starts from reset and leaves every other input free, except
 for the assumptions listed below. Unbounded proofs use ``abc pdr`` or
 k-induction. A bounded proof checks every trace up to its depth in

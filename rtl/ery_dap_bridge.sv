@@ -77,6 +77,9 @@ module ery_dap_bridge
   endfunction
 
   // TCK side levels
+  logic tap_rst_sync_n;
+  logic tck_rst_sync_n;
+  logic ks_rst_sync_n;
   logic tap_in_reset;
   logic tap_in_reset_q;
   logic tck_in_reset;
@@ -99,32 +102,32 @@ module ery_dap_bridge
       .rst_no(trst_caught_n)
   );
 
-  ery_sync_bit #(
-      .ResetValue(1'b1)
-  ) u_trst_sync (
+  // The reset levels enter their synchronizers as they leave the reset synchronizers, with no
+  // gate between, and are inverted behind them.
+  ery_sync_bit u_trst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (!trst_caught_n),
-      .q_o   (tap_in_reset)
+      .d_i   (trst_caught_n),
+      .q_o   (tap_rst_sync_n)
   );
 
-  ery_sync_bit #(
-      .ResetValue(1'b1)
-  ) u_tck_rst_sync (
+  ery_sync_bit u_tck_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (!tck_rst_ni),
-      .q_o   (tck_in_reset)
+      .d_i   (tck_rst_ni),
+      .q_o   (tck_rst_sync_n)
   );
 
-  ery_sync_bit #(
-      .ResetValue(1'b1)
-  ) u_ks_rst_sync (
+  ery_sync_bit u_ks_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (!ks_rst_ni),
-      .q_o   (ks_in_reset)
+      .d_i   (ks_rst_ni),
+      .q_o   (ks_rst_sync_n)
   );
+
+  assign tap_in_reset = !tap_rst_sync_n;
+  assign tck_in_reset = !tck_rst_sync_n;
+  assign ks_in_reset  = !ks_rst_sync_n;
 
   ery_sync_bit u_stale_sync (
       .clk_i (clk_i),
@@ -188,6 +191,8 @@ module ery_dap_bridge
   logic [$clog2(TrngWords)-1:0] word_index_q;
   logic [IvWidth-1:0] draw_q;
   logic [IvWidth-1:0] iv_q;
+  logic iv_valid_q;
+  logic iv_valid;
   logic renew;
   logic flush_done;
   logic trng_take;
@@ -248,11 +253,13 @@ module ery_dap_bridge
     if (!rst_ni) begin
       iv_state_q   <= IV_FLUSH;
       flush_q      <= 1'b1;
+      iv_valid_q   <= 1'b0;
       flush_age_q  <= '0;
       word_index_q <= '0;
     end else begin
       iv_state_q <= iv_state_d;
       flush_q    <= (iv_state_d == IV_FLUSH);
+      iv_valid_q <= (iv_state_d == IV_READY);
       if (iv_state_q != IV_FLUSH) begin
         flush_age_q <= '0;
       end else if (flush_age_q != 2'(FlushWait)) begin
@@ -285,10 +292,15 @@ module ery_dap_bridge
   assign triv_clear_o = (iv_state_q != IV_READY || !otp_key_valid_i) && !load;
   assign ks_flush_o   = flush_q;
   assign iv_o         = iv_q;
-  assign iv_valid_o   = (iv_state_q == IV_READY) && otp_key_valid_i;
+  assign iv_valid     = iv_valid_q && otp_key_valid_i;
+
+  // The TCK side takes the valid flag from a flop, so it stays high for the clock on which
+  // the key is withdrawn. The flush that follows on the next edge clears that side anyway.
+  assign iv_valid_o   = iv_valid_q;
 
   // access on the register file
   acc_state_e acc_state_q;
+  logic acc_ack_q;
   logic dap_we_q;
   logic [15:0] dap_addr_q;
   logic [WordWidth-1:0] dap_wdata_q;
@@ -307,6 +319,7 @@ module ery_dap_bridge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_state_q   <= ACC_IDLE;
+      acc_ack_q     <= 1'b0;
       dap_we_q      <= 1'b0;
       dap_addr_q    <= '0;
       dap_wdata_q   <= '0;
@@ -331,6 +344,7 @@ module ery_dap_bridge
         ACC_IDLE: begin
           if (req_sync && !tck_in_reset) begin
             acc_state_q <= ACC_REQ;
+            acc_ack_q   <= 1'b1;
             dap_we_q    <= acc_we_i;
             dap_addr_q  <= acc_addr_i;
             dap_wdata_q <= acc_wdata_i;
@@ -353,16 +367,21 @@ module ery_dap_bridge
         ACC_DONE: begin
           if (!req_sync || tck_in_reset) begin
             acc_state_q <= ACC_IDLE;
+            acc_ack_q   <= 1'b0;
           end
         end
-        default: acc_state_q <= ACC_IDLE;
+        default: begin
+          acc_state_q <= ACC_IDLE;
+          acc_ack_q   <= 1'b0;
+        end
       endcase
     end
   end
 
   // The acknowledge covers the whole access, so the TCK side sees it pending while the
-  // result registers can change.
-  assign acc_ack_o     = (acc_state_q != ACC_IDLE);
+  // result registers can change. It is a flop of its own and not decoded from the state,
+  // because the grant changes both state bits on one edge and a decode could glitch.
+  assign acc_ack_o     = acc_ack_q;
   assign dap_req_o     = (acc_state_q == ACC_REQ);
   assign dap_we_o      = dap_we_q;
   assign dap_addr_o    = dap_addr_q;
@@ -413,7 +432,7 @@ module ery_dap_bridge
     unique case (win_req_i.index)
       IdxStatus:
       window_word = WordWidth'({
-        tck_in_reset, flowing, trng_health_ok_i, otp_key_valid_i, iv_valid_o
+        tck_in_reset, flowing, trng_health_ok_i, otp_key_valid_i, iv_valid
       });
       IdxCount: window_word = {refused_q, accesses_q};
       IdxIv: window_word = {drawn_q, invalid_q};
@@ -438,10 +457,12 @@ module ery_dap_bridge
   `ERY_ASSERT_KNOWN(StateKnown_A, {iv_state_q, acc_state_q, flush_q}, clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(TrngValidKnown_A, trng_valid_i, clk_i, rst_ni)
   `ERY_ASSERT(TrngReadyOnlyDrawing_A, trng_ready_o |-> iv_state_q == IV_DRAW, clk_i, rst_ni)
-  `ERY_ASSERT(IvValidNeedsKey_A, iv_valid_o |-> otp_key_valid_i, clk_i, rst_ni)
+  `ERY_ASSERT(IvValidNeedsKey_A, iv_valid |-> otp_key_valid_i, clk_i, rst_ni)
+  `ERY_ASSERT(IvValidRegistered_A, iv_valid_o == (iv_state_q == IV_READY), clk_i, rst_ni)
   `ERY_ASSERT(IvStableWhileValid_A, iv_valid_o |=> $stable(iv_q), clk_i, rst_ni)
   `ERY_ASSERT(IvChangeHidden_A, !$stable(iv_q) |-> $past(!iv_valid_o), clk_i, rst_ni)
   `ERY_ASSERT(LoadNotFlushing_A, triv_load_o |-> !ks_flush_o, clk_i, rst_ni)
+  `ERY_ASSERT(AckWholeAccess_A, acc_ack_o == (acc_state_q != ACC_IDLE), clk_i, rst_ni)
   `ERY_ASSERT(DapHeld_A, dap_req_o && !dap_gnt_i |=> dap_req_o, clk_i, rst_ni)
   `ERY_ASSERT(DapStable_A, dap_req_o |=> $stable({dap_we_o, dap_addr_o, dap_wdata_o}), clk_i,
               rst_ni)

@@ -266,7 +266,19 @@ module ery_tap
     end
   end
 
-  assign stale_o = (ks_state_q == KS_STALE);
+  // The stale flag for the clk_i side is a flop of its own, because a decode of the state
+  // could glitch on the step from KS_ACTIVE to KS_DEAD, where both bits change.
+  logic stale_q;
+
+  always_ff @(posedge tck_i or negedge ks_rst_n) begin
+    if (!ks_rst_n) begin
+      stale_q <= 1'b0;
+    end else if (reset_entry) begin
+      stale_q <= 1'b1;
+    end
+  end
+
+  assign stale_o = stale_q;
 
   // access handshake towards clk_i
   logic ack_sync;
@@ -483,6 +495,7 @@ module ery_tap
   `ERY_ASSERT(TmsKnown_A, tap_rst_n === 1'b1 |-> !$isunknown(tms_i), tck_i, tap_rst_n)
   `ERY_ASSERT(KeyedOnlyInSession_A, key_use |-> ks_state_q == KS_ACTIVE && ks_left_q != '0, tck_i,
               ks_rst_n)
+  `ERY_ASSERT(StaleFlagRegistered_A, stale_q == (ks_state_q == KS_STALE), tck_i, ks_rst_n)
   `ERY_ASSERT(PopOnlyLive_A, pop |-> ks_state_q inside {KS_WAIT, KS_ACTIVE}, tck_i, ks_rst_n)
   `ERY_ASSERT(NoMarkInSession_A, pop && ks_state_q == KS_ACTIVE |-> !ks_first_i, tck_i, ks_rst_n)
   `ERY_ASSERT(WordKnown_A, ks_valid_i |-> !$isunknown({ks_data_i, ks_first_i}), tck_i, ks_rst_n)

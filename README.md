@@ -101,7 +101,7 @@ not yet for use.
 | `make regress` | every unit bench, every seed of every top-level list and the long campaign (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, from the runs of the last `make regress` |
 | `make coverage-ci` | the same from the runs of the last `make test`, against the CI set's thresholds in `doc/verification.rst` |
-| `make formal` | SymbiYosys proofs of the properties in `dv/formal`, after a simulator run of them on the unit benches |
+| `make formal` | SymbiYosys proofs of the properties in `dv/formal` and Yosys netlist checks of the synchronizer inputs, after a simulator run of the properties on the unit benches |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets, and reads that can pass the end of an array |
 | `make mutants-ci` | planted-fault runs of the units listed in `dv/mutants/ci_units.txt` |
