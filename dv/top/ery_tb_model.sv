@@ -187,6 +187,7 @@ module ery_tb_model
   int unsigned sync_tag[CycleRing];
   bit sync_valid[CycleRing];
   int unsigned next_tick;
+  int unsigned next_eval;
   logic [31:0] sync_frame[NumChan][RxMaxWords];
   int unsigned sync_size[NumChan];
   longint unsigned sync_first[NumChan];
@@ -266,6 +267,14 @@ module ery_tb_model
   logic [31:0] rb_words[ReadbackWords];
   int unsigned rb_size;
   int unsigned last_whole_cycle;
+
+  // readback compare basis, the last frame sent whole with each trip flag
+  logic [NumOutputs-1:0] rb_basis_image[2];
+  int unsigned rb_basis_cycle[2];
+  bit rb_basis_valid[2];
+  logic [31:0] rb_alarm;
+  int unsigned rb_faults;
+  int unsigned rb_compares;
 
   // resync engine, driven by the link traffic and the decisions
   typedef enum int {
@@ -745,6 +754,7 @@ module ery_tb_model
     end
     last_checked_cycle = 0;
     next_tick = 1;
+    next_eval = 1;
     om_size = 0;
     om_valid_seen = 1'b0;
     om_cut_seen = 1'b0;
@@ -826,6 +836,10 @@ module ery_tb_model
     foreach (cycle_alone[i]) cycle_alone[i] = 1'b0;
     rb_size = 0;
     last_whole_cycle = 0;
+    foreach (rb_basis_valid[f]) rb_basis_valid[f] = 1'b0;
+    rb_alarm = '0;
+    rb_faults = 0;
+    rb_compares = 0;
   endfunction
 
   function automatic void role_push(longint unsigned from, longint unsigned sure);
@@ -931,14 +945,32 @@ module ery_tb_model
     return 1'b1;
   endfunction
 
-  // a good readback of a frame of the claim's first vote pass or later settles the claim
+  // A readback is compared with the last frame sent whole that has its trip flag, and a good
+  // readback of a frame of the claim's first vote pass or later settles the claim.
   function automatic void readback_done();
     logic [31:0] crc;
-    if (rb_size != ReadbackWords) return;
-    crc = '1;
-    for (int i = 0; i < ReadbackWords - 1; i++) crc = crc32c_next(crc, rb_words[i]);
-    if (~crc != rb_words[ReadbackWords-1] || rb_words[0][31:24] != FT_READBACK) return;
-    if (rb_words[2][15:0] != OutPayloadWords || rb_words[1] != last_whole_cycle) return;
+    logic [31:0] alarm;
+    bit flag;
+    bit good;
+    good = rb_size == ReadbackWords;
+    if (good) begin
+      crc = '1;
+      for (int i = 0; i < ReadbackWords - 1; i++) crc = crc32c_next(crc, rb_words[i]);
+      good = ~crc == rb_words[ReadbackWords-1] && rb_words[0][31:24] == FT_READBACK &&
+             rb_words[2][15:0] == OutPayloadWords;
+    end
+    flag = good && rb_words[HeaderWords][0];
+    if (!good || !rb_basis_valid[flag] || rb_words[1] != rb_basis_cycle[flag]) begin
+      rb_faults++;
+    end else begin
+      alarm = '0;
+      for (int g = 0; g < NumGroups; g++) begin
+        alarm[g] = rb_words[HeaderWords+2+g] != rb_basis_image[flag][32*g+:32];
+      end
+      rb_alarm = alarm;
+      rb_compares++;
+    end
+    if (!good || rb_words[1] != last_whole_cycle) return;
     if (pair_role == ROLE_PRIMARY && settled_at == 0 && rb_words[1] >= settle_cycle) begin
       settled_at = clk_count + 1;
     end
@@ -1479,6 +1511,7 @@ module ery_tb_model
     bit exact = 1'b1;
     bit crc_last = 1'b0;
     bit any_fault;
+    longint unsigned previous_start;
     fault_t fault;
     for (int c = 0; c < NumChan; c++) begin
       if (win_cycle[c] != cycle) win_ended[c] = 1'b0;
@@ -1492,8 +1525,13 @@ module ery_tb_model
       end
       if (!(win_ended[c] && win_ok[c])) exact = 1'b0;
     end
+    previous_start = eval_start;
     eval_start = all_ended ? latest + 1 : close_clock + 1;
     eval_start_exact = exact && all_ended && !crc_last;
+
+    // A start that falls before the boundary of the previous evaluation waits for it, and that
+    // boundary is known only to a range.
+    if (eval_cycle != 0 && eval_start <= previous_start + BoundaryLatest) eval_start_exact = 1'b0;
 
     // Every fault before the verdict clock fails the cycle, also one of a STATE or LOOPBACK
     // frame and the end of an earlier late frame, whose bit alone is left open.
@@ -1522,6 +1560,18 @@ module ery_tb_model
       if (!frame_ok[c]) exp_rx_mask[c][2] = 1'b0;
     end
   endtask
+
+  // Every expected frame of the cycle has ended two clocks ago. A window that reaches the next
+  // tick is evaluated from here, so that the decision comes before that tick as on the hub.
+  function automatic bit frames_ended(int unsigned cycle);
+    bit any = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      if (!(is_voting(state[c]) || state[c] == CH_PROBATION)) continue;
+      if (win_cycle[c] != cycle || !win_ended[c] || win_end[c] + 2 > clk_count) return 1'b0;
+      any = 1'b1;
+    end
+    return any;
+  endfunction
 
   // one whole evaluation of a cycle
   task automatic evaluate(input int unsigned cycle);
@@ -2021,6 +2071,11 @@ module ery_tb_model
     cycle = om_frame[1];
     slot = cycle % CycleRing;
     last_whole_cycle = cycle;
+    for (int w = 0; w < DemandWords; w++) begin
+      rb_basis_image[om_frame[HeaderWords][0]][32*w+:32] = om_frame[HeaderWords+2+w];
+    end
+    rb_basis_cycle[om_frame[HeaderWords][0]] = cycle;
+    rb_basis_valid[om_frame[HeaderWords][0]] = 1'b1;
     if (om_frame[HeaderWords][0]) last_trip_frame_end = last;
     if (om_frame[HeaderWords][0] && last > last_cause_time) trip_frame_accepted = 1'b1;
 
@@ -2201,8 +2256,10 @@ module ery_tb_model
         take_tick(next_tick);
         next_tick++;
       end
-      if (next_tick > 1 && clk_count == tick_clock(next_tick - 1) + cfg_win_close + 2) begin
-        evaluate(next_tick - 1);
+      if (next_eval < next_tick && (clk_count >= tick_clock(next_eval) + cfg_win_close + 2 ||
+                                    (cfg_win_close + 2 >= cfg_period && frames_ended(next_eval)))) begin
+        evaluate(next_eval);
+        next_eval++;
         drain_outputs();
       end
 

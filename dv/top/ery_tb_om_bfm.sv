@@ -38,6 +38,7 @@ module ery_tb_om_bfm
   bit reset_frame_whole;
   int unsigned frame_beats;
   bit frame_trip;
+  int unsigned readbacks_sent;
 
   // readback frames waiting to be sent, a ring of whole frames
   logic [31:0] readback_words[ReadbackFrames][ReadbackFrameWords];
@@ -164,6 +165,10 @@ module ery_tb_om_bfm
     forever begin
       @(posedge clk_i);
       if (readback_head == readback_tail || hub_in_reset) continue;
+      if (readback_gate) begin
+        if (readback_release == 0) continue;
+        readback_release--;
+      end
       slot = readback_head % ReadbackFrames;
       for (int i = 0; i < ReadbackFrameWords; i++) begin
         rx_tvalid_o <= 1'b1;
@@ -172,6 +177,7 @@ module ery_tb_om_bfm
         do @(posedge clk_i); while (!rx_tready_i);
       end
       readback_head++;
+      readbacks_sent++;
       rx_tvalid_o <= 1'b0;
       rx_tlast_o <= 1'b0;
     end

@@ -332,6 +332,10 @@ package ery_tb_pkg;
   logic [NumOutputs-1:0] readback_flip;
   logic [31:0] pulse_fail_mask;
 
+  // with the gate set, readback frames wait and readback_release lets that many go
+  bit readback_gate;
+  int unsigned readback_release;
+
   // check codes, bit-serial and reflected, one word at a time from an all-ones start; the
   // caller inverts the result
   function automatic logic [31:0] crc32c_next(logic [31:0] crc, logic [31:0] word);
