@@ -334,6 +334,8 @@
     om_ready_pct = 80;
     om_hold = 1'b0;
     readback_flip = '0;
+    readback_gate = 1'b0;
+    readback_release = 0;
     pulse_fail_mask = '0;
   endfunction
 
@@ -1088,6 +1090,181 @@
     run_cycles(1);
   endtask
 
+  // one output frame followed on the link from its header to its last beat
+  task automatic follow_output_frame(output logic [31:0] words[OutFrameWords],
+                                     output longint unsigned first, output longint unsigned last,
+                                     output bit whole);
+    int unsigned beats;
+    beats = 0;
+    first = 0;
+    whole = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!(om_tx_tvalid && om_tx_tready)) continue;
+      if (beats == 0) first = clk_count;
+      if (beats < OutFrameWords) words[beats] = om_tx_tdata;
+      beats++;
+      if (om_tx_tlast) break;
+    end
+    last = clk_count;
+    whole = beats == OutFrameWords && words[0][31:24] == FT_OUTPUT;
+  endtask
+
+  // Frame k leaves whole with a one in every group, software trips 3 clocks after its last beat
+  // and the trip frame leaves whole at once. The readback of frame k is held until 300 clocks
+  // after frame k, so that it arrives after the trip frame and before that frame's readback.
+  // With a group, the readback of frame k shows a wrong output in it.
+  task automatic readback_across_trip(int group);
+    int unsigned cycle;
+    int unsigned sent;
+    logic [31:0] frame[OutFrameWords];
+    logic [31:0] trip[OutFrameWords];
+    logic [31:0] alarm;
+    logic [31:0] irq_bits;
+    logic [31:0] faults;
+    int unsigned compares;
+    int unsigned rejected;
+    longint unsigned first;
+    longint unsigned frame_end;
+    longint unsigned trip_first;
+    longint unsigned trip_end;
+    longint unsigned answer_end;
+    bit whole;
+    string label;
+    label = (group < 0) ? "matching readback" : $sformatf("readback wrong in group %0d", group);
+
+    for (int c = 0; c < NumChan; c++) begin
+      for (int w = 0; w < DemandWords; w++) demand_force_one[c][w] = 32'h0000_0001;
+    end
+    next_cycle(cycle);
+    if (!out_enable) tb_fail({label, ": outputs not energized"});
+    reg_write(RegIrqStatus, 32'h0000_0040);
+    reg_check({label, ": READBACK_ALARM before"}, RegReadbackAlarm, 32'h0);
+    reg_read(RegReadbackFaults, faults);
+    compares = u_model.rb_compares;
+    rejected = u_model.rb_faults;
+
+    // frame k and the trip
+    readback_gate = 1'b1;
+    readback_release = 0;
+    sent = u_om.readbacks_sent;
+    if (group >= 0) readback_flip[32*group+9] = 1'b1;
+    do follow_output_frame(frame, first, frame_end, whole);
+    while (!whole || frame[HeaderWords][0]);
+
+    // the module answers on the last beat, so the wrong output is taken off a clock later
+    fork
+      begin
+        @(posedge clk);
+        readback_flip = '0;
+      end
+    join_none
+    software_trip();
+    $display("%s: frame of cycle %0d from %0d to %0d, SW_TRIP written at %0d", label, frame[1],
+             first, frame_end, u_apb.last_done);
+    if (u_apb.last_done > frame_end + 4) begin
+      tb_fail($sformatf("%s: SW_TRIP at %0d, more than 4 clocks after %0d", label,
+                        u_apb.last_done, frame_end));
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      if (frame[HeaderWords+2+g] == 0) tb_fail($sformatf("%s: group %0d all zero in frame %0d",
+                                                          label, g, frame[1]));
+    end
+    follow_output_frame(trip, trip_first, trip_end, whole);
+    $display("%s: trip frame of cycle %0d from %0d to %0d", label, trip[1], trip_first, trip_end);
+    if (!whole || !trip[HeaderWords][0] || trip[1] != frame[1]) begin
+      tb_fail($sformatf("%s: frame after the trip is not a whole trip frame of cycle %0d", label,
+                        frame[1]));
+    end
+    if (u_om.readbacks_sent != sent) tb_fail({label, ": readback sent while held"});
+
+    // readback of frame k, after the trip frame
+    wait_until(frame_end + 300);
+    readback_release = 1;
+    while (u_om.readbacks_sent == sent) @(posedge clk);
+    answer_end = clk_count;
+    wait_clocks(4);
+    reg_read(RegReadbackAlarm, alarm);
+    reg_read(RegIrqStatus, irq_bits);
+    $display("%s: readback of frame %0d ended at %0d, READBACK_ALARM %08h, IRQ_STATUS %08h", label,
+             frame[1], answer_end, alarm, irq_bits);
+    expect_equal({label, ": READBACK_ALARM after the readback of frame k"}, alarm,
+                 (group < 0) ? 32'h0 : 32'h1 << group);
+    expect_equal({label, ": READBACK_ALARM against the model"}, alarm, u_model.rb_alarm);
+    expect_equal({label, ": IRQ_STATUS readback alarm"}, irq_bits, {25'b0, group >= 0, 6'b0},
+                 32'h0000_0040);
+    reg_check({label, ": READBACK_FAULTS"}, RegReadbackFaults, faults);
+
+    // readback of the trip frame, compared with its zero image
+    readback_release = 1;
+    while (u_om.readbacks_sent == sent + 1) @(posedge clk);
+    answer_end = clk_count;
+    wait_clocks(4);
+    reg_read(RegReadbackAlarm, alarm);
+    $display("%s: readback of the trip frame ended at %0d, READBACK_ALARM %08h", label, answer_end,
+             alarm);
+    expect_equal({label, ": READBACK_ALARM after the trip frame's readback"}, alarm, 32'h0);
+    expect_equal({label, ": READBACK_ALARM against the model"}, alarm, u_model.rb_alarm);
+    reg_check({label, ": READBACK_FAULTS after both"}, RegReadbackFaults, faults);
+    if (u_model.rb_compares != compares + 2 || u_model.rb_faults != rejected) begin
+      tb_fail($sformatf("%s: model compared %0d and rejected %0d of the two readbacks", label,
+                        u_model.rb_compares - compares, u_model.rb_faults - rejected));
+    end
+    reg_check({label, ": IRQ_STATUS after both"}, RegIrqStatus, {25'b0, group >= 0, 6'b0},
+              32'h0000_0040);
+    readback_gate = 1'b0;
+
+    // release and energize again, once the model has evaluated cycle k, whose trip state it
+    // takes from the latest trip only
+    for (int c = 0; c < NumChan; c++) begin
+      for (int w = 0; w < DemandWords; w++) demand_force_one[c][w] = '0;
+    end
+    next_cycle(cycle);
+    if (cycle != frame[1]) tb_fail($sformatf("%s: evaluation %0d, expected %0d", label, cycle,
+                                             frame[1]));
+    acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail({label, ": outputs not enabled after the acknowledge"});
+  endtask
+
+  task automatic test_readback_trip_basis();
+    om_ready_pct = 100;
+    bring_up();
+    readback_across_trip(-1);
+    readback_across_trip(int'((seed * 7 + 3) % NumGroups));
+  endtask
+
+  // every refused confirm sets IRQ_STATUS bit 7, also when STATUS bits 11:9 already show its reasons
+  task automatic test_ack_refuse_irq();
+    logic [31:0] data;
+    longint unsigned confirm;
+    int refusal;
+    reg_write(RegIrqEnable, 32'h0000_0080);
+    wait_clocks(200);
+    for (int i = 0; i < 3; i++) begin
+      reg_read(RegIrqStatus, data);
+      if (data[7] || irq) tb_fail($sformatf("confirm %0d: IRQ_STATUS %08h, irq_o %0b before it", i,
+                                            data, irq));
+      reg_write(RegAckConfirm, AckConfirmKey);
+      confirm = u_apb.last_done;
+      refusal = u_model.do_ack_confirm(confirm);
+      if (refusal != 3) tb_fail($sformatf("confirm %0d: model refusal %0d, expected 3", i, refusal));
+      reg_check($sformatf("confirm %0d: STATUS", i), RegStatus,
+                {20'b0, u_model.ack_status, 7'b0, u_model.tripped()}, 32'h0000_0F01);
+      reg_check($sformatf("confirm %0d: STATUS ack bits", i), RegStatus, 32'h0000_0A00,
+                32'h0000_0F00);
+      reg_read(RegIrqStatus, data);
+      $display("confirm %0d refused at %0d: IRQ_STATUS %08h read at %0d", i, confirm, data,
+               u_apb.last_done);
+      if (!data[7]) tb_fail($sformatf("confirm %0d refused, IRQ_STATUS bit 7 clear", i));
+      if (!irq) tb_fail($sformatf("confirm %0d refused, irq_o low with bit 7 enabled", i));
+      reg_write(RegIrqStatus, 32'h0000_0080);
+      reg_read(RegIrqStatus, data);
+      if (data[7]) tb_fail($sformatf("confirm %0d: IRQ_STATUS bit 7 not cleared", i));
+    end
+    run_cycles(1);
+  endtask
+
   // campaign figures, printed as the campaign runs so that a stopped run still gives them
   int unsigned campaign_first_cycle;
   int unsigned campaign_faults[6];
@@ -1312,6 +1489,8 @@
   `ERY_TB_TEST("r4_agreed_after_decision", test_r4_agreed_after_decision())
   `ERY_TB_TEST("perf", test_perf())
   `ERY_TB_TEST("readback", test_readback())
+  `ERY_TB_TEST("readback_trip_basis", test_readback_trip_basis())
+  `ERY_TB_TEST("ack_refuse_irq", test_ack_refuse_irq())
   `ERY_TB_TEST("campaign", begin cycle_limit = campaign_cycles + 80; test_campaign(campaign_cycles); end)
   `ERY_TB_TEST("campaign_long", begin
     cycle_limit = LongCampaignCycles + 120;
