@@ -1403,6 +1403,127 @@
     run_cycles(1);
   endtask
 
+  // Jobs below OverrunJobs check the core bank every second cycle and pass. The others check it
+  // every cycle with a budget of one clock, so they overrun, never pass and are overdue from
+  // twice their interval after the commit on. Weights 1 to 3 give a plan weight of 255.
+  localparam int unsigned OverrunJobs = 120;
+  localparam int unsigned SweepPairs = 4;
+
+  // addresses of the compare, agreed and vote passes, one a clock, before any boundary
+  localparam int unsigned PassAddresses = 226 + 192 + 32;
+
+  task automatic load_sweep_jobs();
+    u_rec.clear_jobs();
+    for (int j = 0; j < NumJobs; j++) begin
+      if (j < OverrunJobs) set_job(j, JOB_CFG_CRC, 0, 0, 2, 200, 1 + j % 3);
+      else set_job(j, JOB_CFG_CRC, 0, 0, 1, 1, 1 + j % 3);
+      write_job(j, u_rec.job_word(2 * j), u_rec.job_word(2 * j + 1));
+    end
+    commit_jobs();
+  endtask
+
+  // tracker results of the latest sweep, and the record formed from it, for a sweep of cycle
+  // about the one given
+  task automatic check_sweep(string label, int unsigned cycle);
+    logic [31:0] data;
+    logic [31:0] record[ProofRecordWords];
+    logic [31:0] overdue[4];
+    logic [31:0] crc;
+    job_entry_t entry;
+    int unsigned covered;
+    int unsigned late;
+    covered = 0;
+    late = 0;
+    foreach (overdue[w]) overdue[w] = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      entry = u_rec.jobs[j];
+      if (j < OverrunJobs) covered += entry.weight;
+      else begin
+        overdue[j/32][j%32] = 1'b1;
+        late++;
+      end
+    end
+    reg_read(RegProofCover, data);
+    $display("%s: PROOF_COVER %08h at %0d, plan %0d and covered %0d expected", label, data,
+             u_apb.last_done, u_rec.plan_weight(), covered);
+    expect_equal({label, ": PROOF_COVER"}, data, {16'(u_rec.plan_weight()), 16'(covered)});
+    for (int w = 0; w < 4; w++) begin
+      reg_check($sformatf("%s: PROOF_OVERDUE%0d", label, w), RegProofOverdue + 16'(4 * w),
+                overdue[w]);
+    end
+    reg_check({label, ": PROOF_STATUS"}, RegProofStatus, 32'h6, 32'h6);
+    reg_write(RegProofCtrl, 32'h1);
+    reg_check({label, ": PROOF_STATUS record"}, RegProofStatus, 32'h7, 32'h7);
+    for (int w = 0; w < ProofRecordWords; w++) reg_read(RegProofRecord + 16'(4 * w), record[w]);
+    crc = '1;
+    for (int w = 0; w < ProofRecordWords - 1; w++) crc = crc32c_next(crc, record[w]);
+    expect_equal({label, ": proof record crc"}, record[10], ~crc);
+    if (record[0] + 1 < cycle || record[0] > cycle + 1) begin
+      tb_fail($sformatf("%s: proof record of cycle %0d, sweep of cycle %0d expected", label,
+                        record[0], cycle));
+    end
+    expect_equal({label, ": proof record covered"}, record[1], covered);
+    expect_equal({label, ": proof record plan"}, record[2], u_rec.plan_weight());
+    expect_equal({label, ": proof record overdue count"}, record[3], late);
+    for (int w = 0; w < 4; w++) expect_equal({label, ": proof record overdue set"}, record[4+w],
+                                             overdue[w]);
+  endtask
+
+  // Two configuration boundaries about 476 clocks apart: the frames of cycle k end on the
+  // window-close clock, those of cycle k+1 start right after the tick and end before the
+  // boundary of k, so evaluation k+1 waits for it. The pair comes every second cycle.
+  task automatic test_proof_sweep_pairs();
+    int unsigned cycle;
+    int unsigned first;
+    int unsigned pair;
+    load_sweep_jobs();
+    write_core(CoreWinOpen, 0);
+    write_core(CoreWinClose, 63_999);
+    write_core(CoreWdogMin, 64);
+    write_core(CoreWdogMax, 200_000);
+    commit_core();
+    run_cycles(6);
+    for (int i = 0; i < 2; i++) begin
+      next_cycle(cycle);
+      wait_clocks(3000);
+      check_sweep($sformatf("sweep of cycle %0d", cycle), cycle);
+    end
+
+    send_offset_random = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      send_offset[c] = 60;
+      tx_gap_pct[c] = 0;
+      sync_ready_pct[c] = 100;
+    end
+    first = u_model.eval_cycle + 2;
+    for (int c = 0; c < NumChan; c++) inject(c, INJ_CLOSE_BEAT, first);
+    for (int p = 0; p < SweepPairs; p++) begin
+      pair = first + 2 * p;
+      wait_until(tick_clock(pair) + 5000);
+      if (p + 1 < SweepPairs) for (int c = 0; c < NumChan; c++) inject(c, INJ_CLOSE_BEAT, pair + 2);
+      wait_until(tick_clock(pair + 2) + 20000);
+      if (u_model.eval_cycle < pair + 1) tb_fail($sformatf("cycle %0d not evaluated", pair + 1));
+      $display("pair %0d: tick %0d, evaluation %0d from %0d, evaluation %0d from %0d at the earliest",
+               p, tick_clock(pair + 1), pair, u_model.eval_start_of(pair), pair + 1,
+               u_model.eval_start_of(pair + 1));
+      if (u_model.eval_start_of(pair) != tick_clock(pair + 1)) begin
+        tb_fail($sformatf("evaluation %0d not started on tick %0d", pair, pair + 1));
+      end
+      if (u_model.eval_start_of(pair + 1) > tick_clock(pair + 1) + PassAddresses) begin
+        tb_fail($sformatf("frames of cycle %0d ended after %0d, the earliest boundary of cycle %0d",
+                          pair + 1, tick_clock(pair + 1) + PassAddresses, pair));
+      end
+      check_sweep($sformatf("sweeps of cycles %0d and %0d", pair, pair + 1), pair + 1);
+    end
+
+    send_offset_random = 1'b1;
+    for (int c = 0; c < NumChan; c++) begin
+      tx_gap_pct[c] = 10;
+      sync_ready_pct[c] = 80;
+    end
+    run_cycles(2);
+  endtask
+
   function automatic int unsigned jobs_interval(int unsigned job);
     job_entry_t entry;
     entry = u_rec.jobs[job];
@@ -1425,3 +1546,4 @@
   `ERY_TB_TEST("soe_ring", begin u_port.tck_move(1'b0); test_soe_ring(); end)
   `ERY_TB_TEST("soe_freeze_queued", begin u_port.tck_move(1'b0); test_soe_freeze_queued(); end)
   `ERY_TB_TEST("proof_tracker", begin u_port.tck_move(1'b0); test_proof_tracker(); end)
+  `ERY_TB_TEST("proof_sweep_pairs", test_proof_sweep_pairs())
