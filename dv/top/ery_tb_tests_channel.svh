@@ -1145,6 +1145,73 @@
     expect_no_trip("after the acknowledge");
   endtask
 
+  // A core commit changing one word, in the cycle after the latest evaluation. Back-to-back
+  // reads of the active word bracket the configuration boundary at which it is swapped in: the
+  // last read with the old value samples before it, the first with the new value at or after
+  // it, each on one of the last three clocks of its access. The idle clocks of DIAG_STATUS,
+  // from that boundary to the opening of the next window with the WIN_OPEN then in use, are
+  // checked once the table sweep is over.
+  task automatic idle_after_commit(string label, int unsigned index, logic [31:0] value);
+    int unsigned cycle;
+    logic [31:0] data;
+    logic [31:0] old_value;
+    longint unsigned old_done;
+    longint unsigned new_done;
+    longint unsigned opening;
+    longint unsigned deadline;
+    int unsigned low;
+    int unsigned high;
+    int unsigned idle;
+    cycle = u_model.eval_cycle + 1;
+    old_value = u_model.core_active[index];
+    write_core(index, value);
+    commit_core();
+    wait_until(tick_clock(cycle));
+    deadline = tick_clock(cycle) + cfg_win_close + OutputLatencyMax + 2000;
+    old_done = 0;
+    new_done = 0;
+    while (new_done == 0 && clk_count < deadline) begin
+      reg_read(RegCoreActive + 16'(4 * index), data);
+      if (data == value) new_done = u_apb.last_done;
+      else if (data == old_value) old_done = u_apb.last_done;
+      else tb_fail($sformatf("%s: active word %0d reads %0d", label, index, data));
+    end
+    if (new_done == 0 || old_done == 0) begin
+      tb_fail($sformatf("%s: no swap seen in cycle %0d", label, cycle));
+      return;
+    end
+
+    // window k+1 opens at its tick plus the WIN_OPEN of the bank now active
+    opening = tick_clock(cycle + 1) + ((index == CoreWinOpen) ? value : cfg_win_open);
+    low = int'(opening - new_done);
+    high = int'(opening - (old_done - 2));
+    if (low > 65_535) low = 65_535;
+    if (high > 65_535) high = 65_535;
+    wait_until(new_done + 400);
+    reg_read(RegDiagStatus, data);
+    idle = data[23:8];
+    $display("%s: boundary of cycle %0d from %0d to %0d, window %0d opens at %0d, DIAG_STATUS idle %0d, expected %0d to %0d",
+             label, cycle, old_done - 2, new_done, cycle + 1, opening, idle, low, high);
+    if (idle < low || idle > high) begin
+      tb_fail($sformatf("%s: DIAG_STATUS idle clocks %0d, expected %0d to %0d", label, idle, low,
+                        high));
+    end
+    next_cycle(cycle);
+  endtask
+
+  // WIN_OPEN 2,000 to 6,000 and back, each beside a commit that leaves the timing alone
+  task automatic test_diag_idle_win_open();
+    int unsigned cycle;
+    send_offset_random = 1'b0;
+    for (int c = 0; c < NumChan; c++) send_offset[c] = 3000 + 100 * c;
+    run_cycles(2);
+    idle_after_commit("DEGRADED_CYCLES with WIN_OPEN 2,000", CoreDegradedCycles, 999);
+    idle_after_commit("WIN_OPEN 2,000 to 6,000", CoreWinOpen, 6000);
+    idle_after_commit("DEGRADED_CYCLES with WIN_OPEN 6,000", CoreDegradedCycles, 1000);
+    idle_after_commit("WIN_OPEN 6,000 to 2,000", CoreWinOpen, 2000);
+    run_cycles(1);
+  endtask
+
   // output latency with a full job table and full-rate links
   task automatic test_perf_jobs();
     for (int c = 0; c < NumChan; c++) begin
@@ -1401,3 +1468,4 @@
   `ERY_TB_TEST("trip_dup", test_trip_dup())
   `ERY_TB_TEST("trip_cfg_crc", test_trip_cfg_crc())
   `ERY_TB_TEST("suspect_paths", begin cycle_limit = 90; test_suspect_paths(); end)
+  `ERY_TB_TEST("diag_idle_win_open", test_diag_idle_win_open())
