@@ -61,8 +61,9 @@ export TNS_END_PERCENT = 100
 
 # Nearly every output of the sweep unit needs a hold buffer of about 1 ns at the fast
 # corner, more buffers than the stock repair inserts into so small a unit, so its
-# hold is repaired once more after the clock tree with no such cap.
-ifeq ($(UNIT),ery_sweep)
+# hold is repaired once more after the clock tree with no such cap. The diagnostic
+# port reaches the same cap and misses hold by 0.03 ns without it.
+ifneq ($(filter $(UNIT),ery_sweep ery_diag_port),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 endif
 
