@@ -533,6 +533,7 @@ module ery_diag_sched
   job_index_t fail_job_q;
   logic [CountWidth-1:0] not_run_q;
   logic [15:0] sweep_idle_q;
+  logic [1:0] idle_wait_q;
   job_index_t status_job_q;
   logic skip_pulse_q;
   logic skip_loopback_q;
@@ -551,6 +552,7 @@ module ery_diag_sched
       fail_job_q      <= '0;
       not_run_q       <= '0;
       sweep_idle_q    <= '0;
+      idle_wait_q     <= '0;
       status_job_q    <= '0;
       skip_pulse_q    <= 1'b0;
       skip_loopback_q <= 1'b0;
@@ -605,8 +607,24 @@ module ery_diag_sched
           runs_q <= runs_q + 1'b1;
         end
       end
+
+      // A WIN_OPEN swapped at the boundary reaches the idle count two clocks later, so the
+      // count is taken then and the two clocks are added back. A window that opens first ends
+      // the idle time there.
+      idle_wait_q <= '0;
       if (cfg_boundary_i) begin
-        sweep_idle_q <= !idle_i ? '0 : (idle_left_i > 32'hFFFF) ? 16'hFFFF : idle_left_i[15:0];
+        idle_wait_q <= {1'b0, idle_i};
+        if (!idle_i) begin
+          sweep_idle_q <= '0;
+        end
+      end else if (idle_wait_q != '0) begin
+        if (!idle_i) begin
+          sweep_idle_q <= 16'(idle_wait_q);
+        end else if (idle_wait_q == 2'd2) begin
+          sweep_idle_q <= (idle_left_i > 32'hFFFD) ? 16'hFFFF : idle_left_i[15:0] + 16'd2;
+        end else begin
+          idle_wait_q <= 2'd2;
+        end
       end
     end
   end

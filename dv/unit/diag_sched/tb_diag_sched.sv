@@ -200,6 +200,10 @@ module tb_diag_sched;
   int last_dispatch_m = 0;
   logic [15:0] sweep_idle_m = '0;
 
+  // A WIN_OPEN swapped at a boundary reaches the idle count two clocks later, so DIAG_STATUS is
+  // compared from then on.
+  int unsigned sweep_idle_at = 0;
+
   // coverage
   int fit_not_run = 0;
   int busy_not_run = 0;
@@ -242,6 +246,12 @@ module tb_diag_sched;
   int gap_min = 3000;
   bit commit_next = 1'b0;
   int unsigned commit_at = 0;
+
+  // WIN_OPEN committed at the next boundary less the one in use. The cycle sequencer forms the
+  // count of the boundary clock and of the clock after it with the old value, because the core
+  // bank swaps on the clock after the boundary.
+  int open_shift = 0;
+  int boundary_shift = 0;
   int uncorr_rate = 0;
 
   // With pair_gap set, boundaries come in pairs: the first with no idle time, the second
@@ -488,7 +498,8 @@ module tb_diag_sched;
         sweep_boundary_at = now;
         sweep_fixed       = 1'b1;
         sweep_started     = 1'b0;
-        sweep_idle_m      = !idle ? 16'h0 : (idle_left > 32'hFFFF) ? 16'hFFFF : idle_left[15:0];
+        sweep_idle_m      = !idle ? 16'h0 : sat16(open_at - now);
+        sweep_idle_at     = now + 2;
         sweeps++;
       end
 
@@ -817,6 +828,7 @@ module tb_diag_sched;
           idle_len = int'($urandom_range(idle_hi, idle_lo));
           if (pair_gap != 0 && !pair_second) idle_len = 0;
           open_at = t + idle_len;
+          boundary_shift = open_shift;
           next_boundary = t + ((idle_len + 900 > gap_min) ? idle_len + 900 : gap_min) +
               $urandom_range(0, 200);
           if (pair_gap != 0 && !pair_second) next_boundary = t + pair_gap;
@@ -831,6 +843,9 @@ module tb_diag_sched;
         if (t >= boundary_at && t < open_at) begin
           idle      <= 1'b1;
           idle_left <= 32'(open_at - t);
+          if (t < boundary_at + 2) begin
+            idle_left <= 32'(int'(open_at - t) - boundary_shift);
+          end
         end else begin
           idle      <= 1'b0;
           idle_left <= $urandom;
@@ -965,7 +980,9 @@ module tb_diag_sched;
   endfunction
 
   task automatic check_registers();
-    while (due_queue.size() != 0 || exec_running || job_report.valid) clock();
+    while (due_queue.size() != 0 || exec_running || job_report.valid || now < sweep_idle_at) begin
+      clock();
+    end
     read_register(0, {8'h0, sweep_idle_m, 7'(last_dispatch_m), 1'b0}, 1'b1);
     read_register(1, runs_m, 1'b1);
     read_register(2, {9'h0, 7'(overrun_job_m), sat16(overrun_m)}, 1'b1);
@@ -1169,6 +1186,56 @@ module tb_diag_sched;
                        flush_not_run - flushed_before, 3 * NumJobs));
       end
       check_registers();
+    end
+
+    // WIN_OPEN from 2,000 to 6,000 and back at a boundary before the tick: DIAG_STATUS bits 23:8
+    // give the clocks from the boundary to the opening at the new value, and a job of 3,000
+    // clocks runs only where the new value leaves room for it; then windows that open one and
+    // two clocks after the boundary
+    begin
+      int shifts[8];
+      int lengths[8];
+      int unsigned runs_before;
+      int fit_before;
+      bit expect_run;
+      logic [15:0] expected;
+      shifts  = '{4000, -4000, 4000, -4000, 4000, -4000, 0, 0};
+      lengths = '{24_000, 20_000, 66_891, 62_891, 5_000, 1_000, 1, 2};
+      for (int j = 0; j < NumJobs; j++) table_next[j] = '0;
+      table_next[6] = job_entry(4'd1, 12'd3000, 16'd1, 16'h0, 8'd0, 4'h0, JOB_SELFTEST);
+      commit_table();
+      wait_cycles(2);
+      while (!plan_done) clock();
+      check_registers();
+      for (int i = 0; i < 8; i++) begin
+        idle_lo = lengths[i];
+        idle_hi = lengths[i];
+        open_shift = shifts[i];
+        runs_before = runs_m;
+        fit_before = fit_not_run;
+        wait_cycles(1);
+        open_shift = 0;
+        expected = sat16(open_at - boundary_at);
+        clock(2);
+        win_req       = '0;
+        win_req.valid = 1'b1;
+        win_req.index = 6'd0;
+        #1;
+        if (win_rsp.rdata[23:8] != expected) begin
+          fail($sformatf("WIN_OPEN shifted by %0d: DIAG_STATUS idle clocks %0d, expected %0d",
+                         shifts[i], win_rsp.rdata[23:8], expected));
+        end
+        clock();
+        win_req = '0;
+        while (!plan_done) clock();
+        check_registers();
+        expect_run = lengths[i] > 3200;
+        if (runs_m - runs_before != (expect_run ? 1 : 0) ||
+            (!expect_run && lengths[i] > 2 && fit_not_run - fit_before != 1)) begin
+          fail($sformatf("idle time %0d: %0d runs and %0d not run for the budget",
+                         lengths[i], runs_m - runs_before, fit_not_run - fit_before));
+        end
+      end
     end
 
     $display("%0d sweeps, %0d commits, %0d dispatched, %0d pulse and %0d loopback answers", sweeps,
