@@ -1012,7 +1012,8 @@ used by a confirm and not expired), bit 9 last confirm refused for a
 present cause, bit 10 refused because the trip frame was not accepted,
 bit 11 refused because the arm was missing or had expired. A refused
 confirm sets the bit of every reason that holds at its clock. Bits 11:9
-clear at the next arm. Both writes are accepted from APB alone; the
+clear at the next arm. Every refused confirm sets ``IRQ_STATUS`` bit 7, also when its
+reasons were already shown. Both writes are accepted from APB alone; the
 diagnostic port is refused on both. On release the latched causes are
 cleared, and the outputs are enabled at the end of the first per-cycle
 output frame without the trip flag that the output module accepts after

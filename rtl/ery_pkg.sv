@@ -389,6 +389,7 @@ package ery_pkg;
   localparam int unsigned WindowWaitMax = 8;
 
   // interrupt bits raised by the units
+  localparam int unsigned IrqAckRefused = 7;
   localparam int unsigned IrqResync = 8;
   localparam int unsigned IrqOverrun = 9;
   localparam int unsigned IrqJobFail = 10;

@@ -82,8 +82,7 @@ module ery_regfile_regs
   localparam int unsigned IrqCommitDone = 4;
   localparam int unsigned IrqCommitRejected = 5;
   localparam int unsigned IrqReadback = 6;
-  localparam int unsigned IrqAckRefused = 7;
-  localparam int unsigned NumLocalIrq = 8;
+  localparam int unsigned NumLocalIrq = 7;
   localparam int unsigned IrqPair = NumIrq;
   localparam int unsigned IrqWidth = NumIrq + 1;
 
@@ -158,7 +157,6 @@ module ery_regfile_regs
   sys_mode_e prev_mode_q;
   chan_state_e [NumChan-1:0] prev_state_q;
   logic [NumGroups-1:0] prev_alarm_q;
-  logic [3:1] prev_refused_q;
 
   always_comb begin
     irq_event                       = '0;
@@ -167,7 +165,6 @@ module ery_regfile_regs
     irq_event[IrqMode]              = status_i.health.mode != prev_mode_q;
     irq_event[IrqChanState]         = status_i.health.state != prev_state_q;
     irq_event[IrqReadback]          = (status_i.readback_alarm & ~prev_alarm_q) != '0;
-    irq_event[IrqAckRefused]        = (status_i.ack_status[3:1] & ~prev_refused_q) != '0;
     irq_event                       = prev_valid_q ? irq_event : '0;
     irq_event[IrqCommitDone]        = commit_done_i;
     irq_event[IrqCommitRejected]    = commit_rejected_i;
@@ -208,7 +205,6 @@ module ery_regfile_regs
       prev_mode_q       <= MODE_NONE;
       prev_state_q      <= '0;
       prev_alarm_q      <= '0;
-      prev_refused_q    <= '0;
     end else begin
       cmd_q           <= cmd_d;
       irq_status_q    <= irq_status_d;
@@ -246,7 +242,6 @@ module ery_regfile_regs
       prev_mode_q    <= status_i.health.mode;
       prev_state_q   <= status_i.health.state;
       prev_alarm_q   <= status_i.readback_alarm;
-      prev_refused_q <= status_i.ack_status[3:1];
     end
   end
 

@@ -25,6 +25,7 @@ module ery_safe_state
     output logic       [NumTripCauses-1:0] trip_present_o,
     output logic                           maintenance_o,
     output logic       [              3:0] ack_status_o,
+    output logic                           ack_refused_o,
     output logic                           event_valid_o,
     output event_req_t                     event_o
 );
@@ -112,6 +113,7 @@ module ery_safe_state
   logic [AckRefusedArm:AckRefusedCause] refused_d;
   logic [AckRefusedArm:AckRefusedCause] refusal;
   logic refuse_ack;
+  logic ack_refused_q;
 
   always_comb begin
     refusal                  = '0;
@@ -145,13 +147,15 @@ module ery_safe_state
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_armed_q <= 1'b0;
-      ack_timer_q <= '0;
-      refused_q   <= '0;
+      ack_armed_q   <= 1'b0;
+      ack_timer_q   <= '0;
+      refused_q     <= '0;
+      ack_refused_q <= 1'b0;
     end else begin
-      ack_armed_q <= ack_armed_d;
-      ack_timer_q <= ack_timer_d;
-      refused_q   <= refused_d;
+      ack_armed_q   <= ack_armed_d;
+      ack_timer_q   <= ack_timer_d;
+      refused_q     <= refused_d;
+      ack_refused_q <= refuse_ack;
     end
   end
 
@@ -295,6 +299,7 @@ module ery_safe_state
   assign trip_latched_o = latched_q;
   assign trip_present_o = present;
   assign maintenance_o  = maint_q;
+  assign ack_refused_o  = ack_refused_q;
   assign event_valid_o  = event_valid_q;
   assign event_o        = event_q;
 
@@ -308,7 +313,10 @@ module ery_safe_state
   `ERY_ASSERT(OneAckStep_A, !(ack_arm_i && ack_confirm_i), clk_i, rst_ni)
   `ERY_ASSERT(OneMaintStep_A, !(maint_arm_i && maint_confirm_i), clk_i, rst_ni)
   `ERY_ASSERT(NewTripLatched_A, trip_new_o |-> tripped_o, clk_i, rst_ni)
+  `ERY_ASSERT(RefusalShown_A, ack_refused_o |-> ack_status_o[AckRefusedArm:AckRefusedCause] != '0,
+              clk_i, rst_ni)
   `ERY_ASSERT_KNOWN(OutputsKnown_A, {tripped_o, trip_new_o, out_enable_o, out_enable_n_o,
-                                     trip_latched_o, maintenance_o, event_valid_o}, clk_i, rst_ni)
+                                     trip_latched_o, maintenance_o, ack_refused_o, event_valid_o},
+                    clk_i, rst_ni)
 
 endmodule

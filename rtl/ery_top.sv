@@ -274,6 +274,7 @@ module ery_top
   logic [NumTripCauses-1:0] trip_present;
   logic maintenance;
   logic [3:0] ack_status;
+  logic ack_refused;
   logic frame_end;
   logic frame_end_tripflag;
   logic trip_frame_accepted;
@@ -1246,6 +1247,7 @@ module ery_top
     .trip_present_o        (trip_present),
     .maintenance_o         (maintenance),
     .ack_status_o          (ack_status),
+    .ack_refused_o         (ack_refused),
     .event_valid_o         (safe_event_valid),
     .event_o               (safe_event)
   );
@@ -1285,12 +1287,13 @@ module ery_top
   logic proof_irq_overdue;
 
   always_comb begin
-    unit_irq               = diag_irq;
-    unit_irq[IrqResync]    = resync_irq;
-    unit_irq[IrqOverdue]   = proof_irq_overdue;
-    unit_irq[IrqSoeFrozen] = soe_irq_frozen;
-    unit_irq[IrqSoeLost]   = soe_irq_lost;
-    unit_irq[IrqPeer]      = peer_state_change;
+    unit_irq                = diag_irq;
+    unit_irq[IrqAckRefused] = ack_refused;
+    unit_irq[IrqResync]     = resync_irq;
+    unit_irq[IrqOverdue]    = proof_irq_overdue;
+    unit_irq[IrqSoeFrozen]  = soe_irq_frozen;
+    unit_irq[IrqSoeLost]    = soe_irq_lost;
+    unit_irq[IrqPeer]       = peer_state_change;
   end
 
   ery_regfile u_regfile (

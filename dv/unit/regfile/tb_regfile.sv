@@ -35,6 +35,7 @@ module tb_regfile;
   localparam logic [15:0] RegPeerCmd = 16'h0904;
   localparam logic [15:0] RegPairCmd = 16'h0A04;
   localparam int unsigned UnitIrqBits = 7;
+  localparam int unsigned IrqBitAckRefused = 7;
 
   localparam logic [31:0] KeyAckArm = 32'hA5A5_5A5A;
   localparam logic [31:0] KeyAckConfirm = 32'h5A5A_A5A5;
@@ -712,7 +713,7 @@ module tb_regfile;
       logic [15:0] events;
       logic [31:0] mask;
       events = '0;
-      events[14:8] = unit_irq[14:8];
+      events[14:7] = unit_irq[14:7];
       events[15] = pair_irq;
       if (prev_valid) begin
         events[0] = (status.trip_latched & ~prev.trip_latched) != '0;
@@ -720,7 +721,6 @@ module tb_regfile;
         events[2] = status.health.mode != prev.health.mode;
         events[3] = status.health.state != prev.health.state;
         events[6] = (status.readback_alarm & ~prev.readback_alarm) != '0;
-        events[7] = (status.ack_status[3:1] & ~prev.ack_status[3:1]) != '0;
       end
       if (events != '0) irq_edges++;
 
@@ -1178,6 +1178,30 @@ module tb_regfile;
     if (irq != ((irq_m & irq_enable_m) != '0)) begin
       fail($sformatf("irq %0b with status %02x enable %02x", irq, irq_m, irq_enable_m));
     end
+  endtask
+
+  task automatic irq_read(output logic [31:0] value);
+    bit err;
+    int waits;
+    apb(1'b0, RegIrqStatus, '0, '0, 3'b000, value, err, waits);
+  endtask
+
+  // The bench stands in for the safe state: a confirm without arm and with a cause present is
+  // refused, the refusal bits read 0xA from the clock after it and the refusal strobe comes with
+  // them.
+  task automatic refused_confirm();
+    fork
+      wr(RegAckConfirm, KeyAckConfirm);
+      begin
+        do clock(); while (!ack_confirm);
+        clock();
+        status.ack_status <= 4'hA;
+        unit_irq[IrqBitAckRefused] <= 1'b1;
+        clock();
+        unit_irq[IrqBitAckRefused] <= 1'b0;
+      end
+    join
+    clock(2);
   endtask
 
   task automatic check_cmd();
@@ -1901,6 +1925,32 @@ module tb_regfile;
       fail("mode event lost to its clear");
     end
 
+    // every refused confirm sets IRQ_STATUS bit 7, also when the refusal bits were already set
+    status.tripped <= 1'b1;
+    status.trip_latched <= NumTripCauses'(1) << TC_RESET;
+    status.ack_status <= 4'h0;
+    clock();
+    wr(RegIrqStatus, 32'hFFFF);
+    refused_confirm();
+    rd(RegStatus);
+    irq_read(rdata);
+    if (!rdata[IrqBitAckRefused]) begin
+      fail($sformatf("first refused confirm: IRQ_STATUS %08x, bit 7 clear", rdata));
+    end
+    wr(RegIrqStatus, 32'h80);
+    irq_read(rdata);
+    if (rdata[IrqBitAckRefused]) begin
+      fail($sformatf("IRQ_STATUS %08x after writing 0x80, bit 7 still set", rdata));
+    end
+    refused_confirm();
+    rd(RegStatus);
+    irq_read(rdata);
+    if (!rdata[IrqBitAckRefused]) begin
+      fail($sformatf("second refused confirm: IRQ_STATUS %08x, bit 7 clear", rdata));
+    end
+    check_irq();
+    check_pulses();
+
     // core bank: commit, wrong CRC, every rule
     status.tripped <= 1'b0;
     status.maintenance <= 1'b0;
@@ -2142,8 +2192,8 @@ module tb_regfile;
     end
     contended = 1'b0;
 
-    // interrupts of the units, bits 8 to 14 only
-    wr(RegIrqEnable, 32'h7F00);
+    // interrupts of the units, bits 7 to 14 only
+    wr(RegIrqEnable, 32'h7F80);
     wr(RegIrqStatus, 32'h7FFF);
     check_irq();
     for (int i = 0; i < 40; i++) begin

@@ -30,6 +30,7 @@ module tb_safe_state;
   logic [NumTripCauses-1:0] trip_present;
   logic maintenance;
   logic [3:0] ack_status;
+  logic ack_refused;
   logic event_valid;
   event_req_t event_out;
 
@@ -56,6 +57,7 @@ module tb_safe_state;
       .trip_present_o       (trip_present),
       .maintenance_o        (maintenance),
       .ack_status_o         (ack_status),
+      .ack_refused_o        (ack_refused),
       .event_valid_o        (event_valid),
       .event_o              (event_out)
   );
@@ -91,6 +93,7 @@ module tb_safe_state;
   longint unsigned arm_time;
   longint unsigned arm_window;
   logic [3:1] refused_m;
+  bit refuse_m;
   bit maint_m;
   bit maint_armed;
   longint unsigned maint_time;
@@ -104,6 +107,7 @@ module tb_safe_state;
   event_req_t ev_m;
   int releases;
   int refusals[4];
+  int repeated_refusals;
   int watchdog_trips;
   int toggles;
   int enables;
@@ -121,6 +125,7 @@ module tb_safe_state;
     wd_pulse            = 1'b0;
     armed_m             = 1'b0;
     refused_m           = '0;
+    refuse_m            = 1'b0;
     maint_m             = 1'b0;
     maint_armed         = 1'b0;
     ev_trip             = 1'b1;
@@ -170,6 +175,9 @@ module tb_safe_state;
       if (ack_status != {refused_m, armed_m}) begin
         fail($sformatf("ack_status %04b, expected %04b", ack_status, {refused_m, armed_m}));
       end
+      if (ack_refused != refuse_m) begin
+        fail($sformatf("ack_refused %0b, expected %0b", ack_refused, refuse_m));
+      end
       if (event_valid != ev_valid_m || (ev_valid_m && event_out != ev_m)) begin
         fail($sformatf("event %0b %p, expected %0b %p", event_valid, event_out, ev_valid_m, ev_m));
       end
@@ -206,6 +214,10 @@ module tb_safe_state;
           refusals[b]++;
         end
       end
+      if (refuse_now && !ack_arm && (refused_m | refusal) == refused_m) begin
+        repeated_refusals++;
+      end
+      refuse_m = refuse_now;
 
       // trip latch
       new_trip = (present & ~latched_m) != '0;
@@ -673,19 +685,22 @@ module tb_safe_state;
     clock(10);
 
     if (releases < 20 || refusals[1] < 10 || refusals[2] < 10 || refusals[3] < 10 ||
-        watchdog_trips < 5 || toggles < 8 || enables < 15) begin
+        repeated_refusals < 5 || watchdog_trips < 5 || toggles < 8 || enables < 15) begin
       fail($sformatf(
-           "coverage short: %0d releases, %0d/%0d/%0d refusals, %0d watchdog, %0d toggles",
+           {"coverage short: %0d releases, %0d/%0d/%0d refusals, %0d repeated, ",
+            "%0d watchdog, %0d toggles"},
            releases,
            refusals[1],
            refusals[2],
            refusals[3],
+           repeated_refusals,
            watchdog_trips,
            toggles
            ));
     end
-    $display("releases %0d, refusals cause %0d frame %0d arm %0d, watchdog %0d, toggles %0d",
-             releases, refusals[1], refusals[2], refusals[3], watchdog_trips, toggles);
+    $display({"releases %0d, refusals cause %0d frame %0d arm %0d, %0d repeated, ",
+              "watchdog %0d, toggles %0d"}, releases, refusals[1], refusals[2], refusals[3],
+             repeated_refusals, watchdog_trips, toggles);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
