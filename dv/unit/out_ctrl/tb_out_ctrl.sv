@@ -413,6 +413,7 @@ module tb_out_ctrl;
   endtask
 
   task automatic close_frame();
+    logic [31:0] flags;
     if (reset_frame_due) begin
       reset_frame_due = 1'b0;
       reset_frames++;
@@ -434,8 +435,9 @@ module tb_out_ctrl;
       if (is_trip) begin
         trip_frames++;
       end
-      last_frame_pulse.valid = beats[3][1];
-      last_frame_pulse.group = beats[3][12:8];
+      flags = beats[3];
+      last_frame_pulse.valid = flags[1];
+      last_frame_pulse.group = flags[12:8];
       last_frame_pulse.mask  = beats[4];
       last_load_time = frame_load_time;
       basis_valid[frame_flag]     = 1'b1;
