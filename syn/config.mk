@@ -45,9 +45,11 @@ endif
 export PLACE_DENSITY ?= 0.65
 else
 # The twelve macros of the register file leave narrow channels along the core edge,
-# which global routing overfilled at 30%.
+# which global routing overfilled at 30%, and again at a density of 0.60 once its
+# outputs had their hold buffers.
 ifeq ($(UNIT),ery_regfile)
 export CORE_UTILIZATION ?= 22
+export PLACE_DENSITY ?= 0.50
 else
 export CORE_UTILIZATION ?= 30
 endif
