@@ -2909,24 +2909,12 @@ units, the cycle sequencer's M022 and M023 included.
 Layout and gate level
 ---------------------
 
-The block synthesizes to 279,026 cells (46,489 registers) and meets
-the 64 MHz clock with 0.32 ns to spare by the estimate of synthesis
-(``make synth``, on this tree at ``37b39fb``), the latest path running
-from the read data of the proof-test tracker's entry RAM into its work
-register (``u_proof_track.work_q[27]``). With the pairing units wired in,
-before the output pulse-test module, the register file without its
-period and active CRC copies and the resync stop at a leave of PRIMARY,
-it gave 278,606 cells (46,374 registers) and 0.42 ns on the same path.
-On the tree before the pairing units it gave
-237,923 cells (39,812 registers) and 0.35 ns, the latest path running
-from ``om_tx_tready_i`` into the output frame CRC. With the peer link,
-before the health manager's exchange and the safety layer units, it gave
-238,543 cells (40,294 registers) and 0.38 ns, the latest path running
-from the read data of the proof-test tracker's entry RAM into its work
-register. Before the peer link it gave 228,849 cells
-(38,673 registers) and 0.49 ns on the same path. On the release 1.0
-tree it gave 226,079 cells and 0.25 ns, with the latest path from
-``om_tx_tready_i`` into the output frame CRC. That is
+The block synthesizes to 279,773 cells (46,693 registers) and meets
+the 64 MHz clock with 0.45 ns to spare by the estimate of synthesis
+(``make synth``, on this tree at ``7b31d47``), the latest path running
+from the active core bank of the register file's commit unit
+(``u_regfile.u_cfg.u_commit.active_q[576]``) into the sequence number
+of the pair link transmitter (``u_pair_ctrl.u_tx.seq_q[31]``). That is
 past the 40,000 cells up to which the block may
 be laid out whole, so it is placed and routed unit by unit. Every unit
 instantiated by ``ery_top`` is synthesized alone and taken through the
@@ -2980,37 +2968,33 @@ with their default parameters.
 the reports. It fails on a missing report, an unparsed line or a unit
 that does not pass.
 
-Every unit of ``PNR_UNITS`` was laid out on this tree at ``37b39fb`` in
+Every unit of ``PNR_UNITS`` was laid out with the constraints above in
 one build folder, and ``make pnr-table`` prints the table below from
 those reports and passes. The units were run as ``make pnr/<unit>
-PNR_THREADS=3``, pinned to six cores of a shared machine with up to two
-at a time, and each took 48 s (``proof_track``, ``diag_sched``) to 510 s
-(``regfile``) from synthesis to the end of its proof. All 26 pass at both
-corners and are proved equal to their RTL. Three units changed since the
-layout of the tree with the pairing units wired in. ``out_ctrl`` takes
-its pulse-test choice from the new ``ery_out_pulse`` inside it and gives
-it on a new output port (``cycle_pulse_o``), ``regfile`` lost its period
-and active CRC output ports, and ``resync`` stops a transfer at a leave
-of PRIMARY and closes it with ``FT_ABORT``.
-The other 23 units give exactly the rows of that layout.
+PNR_THREADS=3``, up to two at a time on a shared machine, and each took
+42 s to 199 s from synthesis to the end of its proof. All 26 pass at both
+corners and are proved equal to their RTL. ``regfile``,
+``safe_state``, ``diag_sched`` and ``cycle_seq`` were laid out from the
+sources of this tree at ``7b31d47``. ``proof_track``, ``out_ctrl`` and
+``diag_port`` were laid out from their mended sources before one
+interrupt constant was added to the package, which they do not read,
+and the other 19 units from the tree at ``8e31ef1``, whose sources for
+them differ from this tree by that constant alone.
 
-``pair_ctrl`` is laid out for the first time, with ``ery_pair_role``,
-``ery_pair_track`` and ``ery_pair_regs`` inside it. It synthesizes alone
-to 28,555 cells (5,661 registers) with 0.17 ns to spare by the estimate
-(``make pnr/pair_ctrl``), and its layout holds 40,798 cells, most of the
-difference being buffers of the flow: 6,608 for hold after clock tree
-synthesis and 2,086 at the ports. It is laid out at its full size. Of
-the units changed for the pairing, ``soe`` grew most, from 34,946 to
-39,997 cells at its reduced size, with the pairing event source and its
-16-bank intake FIFO, and ``regfile`` grew from 31,614 to 36,098 cells.
-Without its period and active CRC copies ``regfile`` holds 35,202 cells.
+The output minimum delay asks every unit to hold its outputs for 5 %
+of the period, and most units meet it with hold buffers at their
+outputs. Three units need settings of their own in ``syn/config.mk``
+for that. ``sweep`` and ``diag_port`` repair hold once more after the
+clock tree without the flow's cap on inserted buffers, ``sweep`` with a
+utilization of 30 %, ``selftest`` keeps 0.5 ns of setup slack through
+its repair, and ``regfile`` is placed at a density of 0.50. The bounds
+on the keystream FIFO crossings are within the worst setup slack of
+``diag_port``.
 
-The worst setup slack of the table is 0.510 ns, in ``regfile`` at the
-slow corner, on the path from ``core_index_q`` to ``result_q`` of its
-commit unit (``u_cfg.u_commit``). It was 0.805 ns before the copies were
-dropped. The worst hold slack is 0.134 ns, in ``agreed_store`` at the
-fast corner. Of the three units laid out again for their changes,
-``out_ctrl`` has the least hold slack (0.177 ns, fast corner).
+The worst setup slack of the table is 0.002 ns, in ``health`` at the
+slow corner, whose hold buffers fall on its longest paths. The worst
+hold slack is 0.091 ns, in ``proof_track`` at the slow corner, and
+0.138 ns at the fast corner, in ``pair_ctrl``.
 
 Cells count every instance but fill cells, including taps and the
 buffers added by the flow, and the area is that of these cells and the
@@ -3032,314 +3016,314 @@ macros. Slack is the worst of each corner in ns after routing.
      - Unrouted
      - Equivalent
    * - ``dup_cmp``
-     - 1,331
+     - 1,335
      - 0
-     - 13,073
+     - 13,136
      - 0.53
-     - 8.472
-     - 0.796
-     - 9.798
-     - 0.194
+     - 7.573
+     - 0.818
+     - 9.386
+     - 0.245
      - 0
      - 0
      - yes
    * - ``sweep``
-     - 1,416
+     - 2,005
      - 0
-     - 22,168
-     - 0.66
-     - 8.854
-     - 0.438
-     - 9.908
-     - 0.197
+     - 31,708
+     - 0.62
+     - 7.343
+     - 0.427
+     - 9.278
+     - 0.210
      - 0
      - 0
      - yes
    * - ``safe_state``
-     - 1,290
+     - 1,451
      - 0
-     - 18,580
-     - 0.60
-     - 5.601
-     - 0.475
-     - 5.832
-     - 0.209
+     - 20,953
+     - 0.67
+     - 3.726
+     - 0.414
+     - 5.037
+     - 0.201
      - 0
      - 0
      - yes
    * - ``cfg_crc``
-     - 895
+     - 954
      - 0
-     - 12,209
-     - 0.57
-     - 2.386
-     - 0.556
-     - 5.166
-     - 0.213
+     - 13,167
+     - 0.62
+     - 1.616
+     - 0.811
+     - 4.191
+     - 0.214
      - 0
      - 0
      - yes
    * - ``voter``
-     - 1,565
+     - 1,773
      - 0
-     - 24,082
-     - 0.64
-     - 9.320
-     - 0.413
-     - 10.109
-     - 0.190
+     - 27,615
+     - 0.73
+     - 7.362
+     - 0.414
+     - 9.290
+     - 0.205
      - 0
      - 0
      - yes
    * - ``image_store``
-     - 1,775
+     - 1,835
      - 2
-     - 159,167
-     - 0.31
-     - 2.044
-     - 0.228
-     - 5.793
-     - 0.199
+     - 160,096
+     - 0.32
+     - 1.789
+     - 0.216
+     - 5.047
+     - 0.225
      - 0
      - 0
      - yes
    * - ``chan_rx``
-     - 1,932
+     - 2,213
      - 0
-     - 29,633
-     - 0.58
-     - 3.512
-     - 0.326
-     - 7.663
-     - 0.199
+     - 34,446
+     - 0.68
+     - 3.531
+     - 0.317
+     - 7.683
+     - 0.206
      - 0
      - 0
      - yes
    * - ``cycle_seq``
-     - 3,676
+     - 4,263
      - 0
-     - 52,424
-     - 0.59
-     - 2.287
-     - 0.411
-     - 7.355
-     - 0.190
+     - 63,050
+     - 0.71
+     - 0.528
+     - 0.390
+     - 7.332
+     - 0.171
      - 0
      - 0
      - yes
    * - ``chan_tx``
-     - 3,154
+     - 3,327
      - 0
-     - 47,242
-     - 0.59
-     - 3.259
-     - 0.359
-     - 5.440
-     - 0.179
+     - 50,157
+     - 0.63
+     - 2.923
+     - 0.365
+     - 4.848
+     - 0.183
      - 0
      - 0
      - yes
    * - ``selftest``
-     - 14,688
+     - 15,023
      - 0
-     - 127,238
-     - 0.48
-     - 1.335
-     - 0.799
-     - 5.686
-     - 0.194
+     - 132,243
+     - 0.50
+     - 0.376
+     - 0.775
+     - 4.689
+     - 0.193
      - 0
      - 0
      - yes
    * - ``agreed_store``
-     - 4,354
+     - 4,544
      - 2
-     - 481,232
+     - 483,988
      - 0.31
-     - 0.680
-     - 0.337
-     - 5.468
-     - 0.134
+     - 0.653
+     - 0.331
+     - 4.964
+     - 0.158
      - 0
      - 0
      - yes
    * - ``health``
-     - 5,515
+     - 6,380
      - 0
-     - 74,915
-     - 0.61
-     - 1.095
-     - 0.427
-     - 3.957
-     - 0.184
+     - 88,675
+     - 0.73
+     - 0.002
+     - 0.404
+     - 3.517
+     - 0.193
      - 0
      - 0
      - yes
    * - ``march``
-     - 4,415
+     - 4,627
      - 0
-     - 52,745
-     - 0.62
-     - 6.738
-     - 0.572
-     - 9.012
-     - 0.202
+     - 56,508
+     - 0.66
+     - 5.637
+     - 0.493
+     - 8.554
+     - 0.201
      - 0
      - 0
      - yes
    * - ``loopback``
-     - 4,478
+     - 5,399
      - 0
-     - 65,277
-     - 0.58
-     - 8.224
-     - 0.338
-     - 9.647
-     - 0.180
+     - 80,202
+     - 0.72
+     - 4.415
+     - 0.322
+     - 8.041
+     - 0.199
      - 0
      - 0
      - yes
    * - ``compare``
-     - 4,367
+     - 4,463
      - 0
-     - 54,670
-     - 0.53
-     - 9.091
-     - 0.447
-     - 10.028
-     - 0.195
+     - 56,088
+     - 0.55
+     - 7.318
+     - 0.463
+     - 9.272
+     - 0.198
      - 0
      - 0
      - yes
    * - ``diag_port``
-     - 6,922
+     - 7,371
      - 0
-     - 114,928
-     - 0.67
-     - 3.334
-     - 0.411
-     - 5.382
-     - 0.191
+     - 121,329
+     - 0.71
+     - 2.467
+     - 0.384
+     - 4.502
+     - 0.195
      - 0
      - 0
      - yes
    * - ``analog_sel``
-     - 12,156
+     - 13,323
      - 2
-     - 379,895
-     - 0.34
-     - 2.992
-     - 0.298
-     - 5.336
-     - 0.154
+     - 397,142
+     - 0.35
+     - 2.087
+     - 0.262
+     - 5.204
+     - 0.171
      - 0
      - 0
      - yes
    * - ``resync``
-     - 13,120
+     - 13,717
      - 2
-     - 398,832
+     - 406,185
      - 0.34
-     - 0.873
+     - 0.695
      - 0.302
-     - 4.949
-     - 0.182
+     - 4.837
+     - 0.146
      - 0
      - 0
      - yes
    * - ``out_ctrl``
-     - 15,527
+     - 16,674
      - 0
-     - 239,005
-     - 0.55
-     - 2.581
-     - 0.298
-     - 5.074
-     - 0.177
+     - 253,477
+     - 0.58
+     - 2.043
+     - 0.281
+     - 4.337
+     - 0.180
      - 0
      - 0
      - yes
    * - ``proof_track``
-     - 14,934
+     - 15,722
      - 2
-     - 410,688
-     - 0.34
-     - 1.767
-     - 0.235
-     - 4.569
-     - 0.169
+     - 432,537
+     - 0.35
+     - 1.927
+     - 0.091
+     - 4.314
+     - 0.191
      - 0
      - 0
      - yes
    * - ``diag_sched``
-     - 18,305
+     - 19,089
      - 0
-     - 292,198
-     - 0.57
-     - 3.908
-     - 0.317
-     - 5.161
-     - 0.178
+     - 301,599
+     - 0.58
+     - 1.867
+     - 0.274
+     - 4.262
+     - 0.174
      - 0
      - 0
      - yes
    * - ``regfile``
-     - 35,202
+     - 35,280
      - 12
-     - 1,120,660
-     - 0.24
-     - 0.510
-     - 0.300
-     - 4.433
-     - 0.189
+     - 1,127,860
+     - 0.25
+     - 0.675
+     - 0.248
+     - 4.257
+     - 0.153
      - 0
      - 0
      - yes
    * - ``soe``
-     - 39,997
+     - 40,370
      - 3
-     - 1,704,280
-     - 0.32
-     - 0.704
-     - 0.190
-     - 4.481
+     - 1,708,280
+     - 0.33
+     - 0.508
+     - 0.201
+     - 3.714
      - 0.200
      - 0
      - 0
      - yes
    * - ``xcheck``
-     - 37,657
+     - 37,983
      - 0
-     - 623,883
+     - 629,856
      - 0.56
-     - 5.143
-     - 0.303
-     - 5.758
-     - 0.180
+     - 4.852
+     - 0.292
+     - 5.506
+     - 0.186
      - 0
      - 0
      - yes
    * - ``peer_link``
-     - 9,500
+     - 10,433
      - 0
-     - 144,686
-     - 0.58
-     - 2.204
-     - 0.286
-     - 4.452
-     - 0.187
+     - 159,105
+     - 0.64
+     - 0.573
+     - 0.214
+     - 3.732
+     - 0.185
      - 0
      - 0
      - yes
    * - ``pair_ctrl``
-     - 40,798
+     - 42,932
      - 0
-     - 633,422
-     - 0.58
-     - 1.983
-     - 0.232
-     - 4.383
-     - 0.191
+     - 661,908
+     - 0.61
+     - 0.794
+     - 0.288
+     - 3.883
+     - 0.138
      - 0
      - 0
      - yes
@@ -3347,8 +3331,7 @@ macros. Slack is the worst of each corner in ns after routing.
 ``xcheck`` and ``soe`` are laid out at the reduced size given above.
 Payload registers that cross between ``clk_i`` and ``tck_i`` under a
 handshake are not false paths. They are timed at the closest edges of
-the two clocks and meet them in ``diag_port`` (11.25 ns of setup slack
-into ``tck_i``, 13.99 ns into ``clk_i``). The glue logic of ``ery_top``
+the two clocks and are within the worst slack of ``diag_port``. The glue logic of ``ery_top``
 and its reset synchronizer belong to no unit and are not laid out, and no
 KLayout DRC, LVS or antenna sign-off beyond the router's own checks was
 run.
