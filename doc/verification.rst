@@ -3353,13 +3353,12 @@ if an enable, ``tready``, ``tvalid``, ``pready``, ``tdo_oe_o``,
 reported and does not fail the target.
 
 The runs are from one ``make synth`` and one whole ``make gls`` on this
-tree at ``37b39fb`` (279,026 cells, 0.32 ns slack), one run at a time on
-a shared machine while units were laid out beside them. The first run of
-each start includes the build of its image. The first ``make gls`` on the
-tree with the pairing units failed to build at ``pair_alone``, which
-waits on the role output of ``ery_pair_ctrl`` through the RTL hierarchy. That test now fails at once
-at gate level, as the configuration force of ``trip_cfg_crc`` does, and
-``make gls`` does not run it. Pairing stays off in the four tests, as it
+tree at ``7b31d47`` (279,773 cells, 0.45 ns slack), one run at a time on
+a shared machine. The first run of each start includes the build of its
+image. ``pair_alone`` waits on the role output of ``ery_pair_ctrl``
+through the RTL hierarchy and fails at once at gate level, as the
+configuration force of ``trip_cfg_crc`` does, so ``make gls`` does not
+run either. Pairing stays off in the four tests, as it
 is after reset, so no run covers a paired hub at gate level.
 
 .. list-table::
@@ -3376,25 +3375,25 @@ is after reset, so no run covers a paired hub at gate level.
      - ``smoke``
      - 1, 2, 3
      - random
-     - pass (107, 93, 73 s)
+     - pass (72, 405, 50 s)
      - known
    * - ``gls_power_up``
      - ``port_power_up``
      - 1, 2, 3
      - random
-     - pass (10, 9, 11 s)
+     - pass (7, 8, 9 s)
      - known
    * - ``gls_x_smoke``
      - ``smoke``
      - 1
      - all unknown
-     - test passed (1,045 s)
+     - test passed (55 s)
      - ``trng_ready_o`` unknown
    * - ``gls_x_trip_software``
      - ``trip_software``
      - 0
      - all unknown
-     - test passed (89 s)
+     - test passed (63 s)
      - ``trng_ready_o`` unknown
 
 From the random start every control output is known in every run,
