@@ -306,9 +306,9 @@ ending last) are left out of the latency figure. Each run prints the
 number of cycles measured and the cycle of the worst case.
 
 The short campaign runs 60 cycles in CI. The long campaign
-(``make test-long``, outside CI) runs ``campaign_long`` with the eight
+(``make test-long``, outside CI) runs ``campaign_long`` with the ten
 seeds of ``dv/top/long_tests.list``, 250 safety cycles each at the 1 ms
-cycle, 2,000 in all. A seed counts the cycles evaluated since its
+cycle, 2,500 in all. A seed counts the cycles evaluated since its
 campaign began, so a restart and a persistent fault count every cycle
 they take. It sets ``AUTO_RESYNC`` for every channel, so an
 isolated channel rejoins through a resync and 16 probation cycles, and
@@ -1357,7 +1357,24 @@ rotates the channel assignment so that every channel takes every fault.
      - 60 cycles of random CRC, sequence, late, hash and persistent
        faults
    * - ``campaign_long``
-     - the same over 2,000 cycles
+     - the same over 250 cycles a seed, ten seeds
+   * - ``readback_trip_basis``
+     - the readback of a per-cycle frame released after the trip frame
+       that follows it, then the trip frame's readback, and the same
+       with one output of group 10 wrong: ``READBACK_ALARM`` and
+       ``IRQ_STATUS`` bit 6 against the basis of each readback's trip flag
+   * - ``ack_refuse_irq``
+     - three confirms refused after reset with bit 7 of ``IRQ_STATUS``
+       cleared between them, each setting it again
+   * - ``diag_idle_win_open``
+     - ``WIN_OPEN`` committed from 2,000 to 6,000 and back, and two
+       commits that leave it alone: ``DIAG_STATUS`` idle clocks against
+       the count from the boundary to the opening of the next window
+   * - ``proof_sweep_pairs``
+     - a full-cycle window with four pairs of configuration boundaries
+       brought close by frames ending on the close clock: plan weight,
+       covered weight, overdue set and proof-test record after every
+       sweep
 
 Resync, diagnostics and records
 -------------------------------
