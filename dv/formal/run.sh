@@ -11,6 +11,11 @@ if [ $# -eq 0 ]; then
   set -- $(ls dv/formal/*.sby dv/formal/*.ys | xargs -n1 basename | sed 's/\.\(sby\|ys\)$//')
 fi
 
+# the reason given in the known issues, if the proof is listed there
+known_reason() {
+  awk -v t="formal_$1" '$1 == t { $1 = ""; sub(/^ /, ""); print }' dv/known_issues.txt 2>/dev/null
+}
+
 # one netlist check: its verdict line, then the error and the nets it found
 check() {
   proof=$1
@@ -31,8 +36,7 @@ check() {
     result=FAIL
   fi
 
-  reason=$(awk -v t="formal_$proof" '$1 == t { $1 = ""; sub(/^ /, ""); print }' \
-    dv/known_issues.txt 2>/dev/null)
+  reason=$(known_reason "$proof")
   [ -n "$reason" ] && result=KNOWN-$result
 
   echo "$result formal_$proof (netlist check, ${checked:-0} cells checked, $seconds s)${reason:+: $reason}"
@@ -87,8 +91,7 @@ prove() {
     result=FAIL
   fi
 
-  reason=$(awk -v t="formal_$proof" '$1 == t { $1 = ""; sub(/^ /, ""); print }' \
-    dv/known_issues.txt 2>/dev/null)
+  reason=$(known_reason "$proof")
   [ -n "$reason" ] && result=KNOWN-$result
 
   echo "$result formal_$proof ($scope, ${asserts:-0} $label, $seconds s)${reason:+: $reason}"
@@ -96,7 +99,7 @@ prove() {
     grep -E 'failed assertion|ERROR|error:' "$out/$proof.log" | head -n 5
   fi
 }
-export -f check prove
+export -f known_reason check prove
 export out limit
 
 # The proofs run side by side, longest first as listed in proof_order.txt, and their verdicts
