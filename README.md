@@ -154,11 +154,11 @@ hold and port buffers of the flow take its layout to 42,932
 | layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass, laid out in one build folder with outputs held for 5% of the period and the keystream FIFO crossings bounded to one clock period, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; worst setup slack 0.002 ns (`ery_health`, slow corner), worst hold slack 0.091 ns (`ery_proof_track`, slow corner) and 0.138 ns at the fast corner (`ery_pair_ctrl`); `ery_xcheck` and `ery_soe` at the reduced sizes above; the seven units changed by the mends laid out from their mended sources, the other 19 from the tree at `8e31ef1`, whose sources for them differ by one unused package constant (`doc/verification.rst`) | `make pnr/<unit>`, `make pnr-table` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree at `7b31d47` (pairing off, as after reset) | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree at `7b31d47`; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
-| formal proofs | every proof passes | all 14 pass in the eight-core CI run of the tree at `5964998` (three of them cover runs), the resync proof with a transfer stopped at a leave of PRIMARY and closed by `FT_ABORT`, and the regfile proof with every core bank word held; the eight unit benches with the properties bound pass in the simulator | `make formal` |
-| planted faults | every row killed, at most two waived | 66 killed, 0 survived, 2 waived, 4 proved equivalent, 0 not run over the 72 rows, the six rows of the pairing control unit included, in the eight-core CI run of the tree at `5964998`; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci` |
+| formal proofs | every proof passes | all 14 proofs and the two netlist checks of the synchronizer inputs pass in the eight-core CI run of the tree at `7b31d47` (three of the proofs are cover runs); the eight unit benches with the properties bound pass in the simulator | `make formal` |
+| planted faults | every row killed, at most two waived | 66 killed, 0 survived, 2 waived, 4 proved equivalent, 0 not run over the 72 rows, in the eight-core CI run of the tree at `7b31d47`; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci` |
 | Icarus Verilog | every bench and four top tests | `pair_ctrl` and `pair_smoke` pass on this tree (seed 1), and `safety`, `peer_link` and `cycle_seq` passed on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
-| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 21 min 12 s on eight cores for the tree at `5964998`, with 145 minutes of processor time; 77 min 20 s for the tree at `b44a947` pinned to two cores while the other six were busy, with 142 minutes of processor time; the two-core time of `5964998` was **not measured**; no paired run is in the CI set yet (known issue `pair_bench_build`) | `./.ci/run` and `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
-| tests | all pass | the CI set passes on the tree at `5964998`: 107 runs passed, 0 failed (`make test`), with 98.8% of lines and 98.4% of branches of `rtl/` (`make coverage-ci`); 15 top-level tests whose CI runs hit no line, branch or cover point of their own run in `make regress` only (`dv/top/regress_only.txt`); `make regress` was not run to its end on this tree; the paired bench runs are given above and in `doc/verification.rst`, each on the tree of its own tests, and the paired bench with all of them merged has not been built (known issue) | `make test`, `make coverage-ci`, `make regress` |
+| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 28 min 48 s on eight cores for the tree at `7b31d47`, with 172 minutes of processor time, while five seeds of the long campaign ran beside it; 77 min 20 s for the tree at `b44a947` pinned to two cores while the other six were busy, with 142 minutes of processor time; the two-core time of this tree was **not measured**; no paired run is in the CI set yet (known issue `pair_bench_build`) | `./.ci/run` and `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
+| tests | all pass | the CI set passes on the tree at `7b31d47`: 107 runs passed, 0 failed (`make test`), with 98.8% of lines (7,463 of 7,556) and 98.4% of branches (1,880 of 1,910) of `rtl/` (`make coverage-ci`); top-level tests whose CI runs hit no line, branch or cover point of their own run in `make regress` only (`dv/top/regress_only.txt`); `make regress` was not run to its end on this tree (`doc/verification.rst` gives the runs that were), and the paired runs were left out of it; the paired bench runs are given above and in `doc/verification.rst`, each on the tree of its own tests, and the paired bench with all of them merged has not been built (known issue) | `make test`, `make coverage-ci`, `make regress` |
 
 The known issues, with the targets missed and the checks not yet run,
 are listed in `doc/verification.rst`.
