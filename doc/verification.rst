@@ -1044,8 +1044,7 @@ list) and every run passed, and the CI set covered 6,297 of 6,373 lines
 (98.8%) and 1,535 of 1,556 branches (98.7%) of ``rtl/`` (``make
 coverage-ci``).
 
-``make regress`` was run on this tree, pinned to six cores while the
-two-core CI run above used the other two: 184 runs (31 unit benches and
+``make regress`` was run on an earlier tree, pinned to six cores while the two-core CI run above used the other two: 184 runs (31 unit benches and
 153 top-level runs, every seed of every list with the eight seeds of the
 long campaign), every one passing, in 56 min 46 s. ``make coverage`` over
 these runs gives 6,418 of 6,492 lines (98.9%) and 1,569 of 1,590
@@ -1084,18 +1083,20 @@ listed below.
        ``default`` arm of its state machine, saturation of the frame
        count
 
-The eight seeds of the long campaign passed on this tree, as part of
-``make regress``. Together they evaluated 2,002 safety cycles and
-injected 180 faults, with no isolation miss, no voted output mismatch
-and no independent output mismatch in any seed, and no restart. Every
-faulty channel left the vote at the decision of the cycle of its fault,
-or within eight cycles for a persistent disagreement, and every output
-of the non-trip cycles equalled the vote of the fault-free demands. The
-campaign prints no count of aborts, so the five resyncs started and not
-committed were either still running when their seed ended or aborted,
-and in both cases the channel states followed the reference model.
+The ten seeds of the long campaign passed on this tree at ``0492af7``,
+whose RTL and top-level bench are those of ``7b31d47``, run as part of
+``make regress`` five seeds at a time. Together they evaluated 2,502
+safety cycles and injected 225 faults, with no isolation miss, no voted
+output mismatch and no independent output mismatch in any seed, and no
+restart. Every faulty channel left the vote at the decision of the cycle
+of its fault, or within eight cycles for a persistent disagreement, and
+every output of the non-trip cycles equalled the vote of the fault-free
+demands. The campaign prints no count of aborts, so the six resyncs
+started and not committed were either still running when their seed
+ended or aborted, and in both cases the channel states followed the
+reference model.
 
-.. list-table:: Long campaign (``make regress``, six cores shared with the other runs)
+.. list-table:: Long campaign (``make regress``, tree at ``0492af7``)
    :header-rows: 1
    :widths: 10 12 40 18 20
 
@@ -1103,60 +1104,65 @@ and in both cases the channel states followed the reference model.
      - Cycles
      - Faults (CRC, sequence, late, state hash, demand, input)
      - Resyncs started, committed
-     - Wall time of the run
+     - Processor time of the run
    * - 1
      - 250
      - 21 (3, 6, 0, 0, 5, 7)
      - 21, 21
-     - 668 s
+     - 804 s
    * - 2
      - 250
      - 22 (2, 3, 5, 6, 2, 4)
      - 22, 22
-     - 674 s
+     - 811 s
+   * - 3
+     - 250
+     - 23 (4, 5, 4, 5, 2, 3)
+     - 23, 23
+     - 808 s
    * - 4
      - 250
      - 24 (8, 6, 4, 2, 3, 1)
      - 26, 23
-     - 699 s
+     - 820 s
    * - 5
      - 250
      - 23 (4, 2, 0, 10, 3, 4)
      - 23, 23
-     - 695 s
+     - 821 s
+   * - 6
+     - 250
+     - 22 (3, 4, 1, 5, 5, 4)
+     - 23, 22
+     - 725 s
    * - 7
      - 250
      - 22 (6, 4, 4, 3, 4, 1)
      - 24, 22
-     - 705 s
+     - 786 s
    * - 8
      - 250
      - 22 (5, 0, 7, 4, 3, 3)
      - 22, 22
-     - 700 s
+     - 761 s
    * - 9
      - 250
      - 23 (5, 3, 4, 5, 3, 3)
      - 23, 23
-     - 648 s
+     - 752 s
    * - 10
      - 252
      - 23 (3, 3, 4, 4, 3, 6)
      - 22, 22
-     - 633 s
+     - 779 s
    * - all
-     - 2,002
-     - 180 (36, 27, 28, 34, 26, 29)
-     - 183, 178
-     - see below
+     - 2,502
+     - 225 (43, 36, 33, 44, 33, 36)
+     - 229, 223
+     - 725 to 821 s a seed
 
-``make test-long -j4`` on the tree before the health manager's exchange
-and the safety layer units, which the campaign does not reach (it runs
-no self-test job and no peer link), gave the same counts in every seed.
-It ran four seeds at a time on an otherwise lightly loaded machine, each
-seed taking 561 to 651 s, and the eight took 20 min 50 s from the
-command to the last result, within the hour that the campaign should
-take.
+Five seeds at a time on a machine shared with the CI run took 33
+minutes for the first five and 13 minutes for the second five.
 
 The self-test patterns reach the stuck-at target of 90% in every copy
 of both units (``make stuck-at``). Each exchange pair of a health job

@@ -106,7 +106,7 @@ not yet for use.
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets, and reads that can pass the end of an array |
 | `make mutants-ci` | planted-fault runs of the units listed in `dv/mutants/ci_units.txt` |
 | `make mutants-prove` | equivalence proofs of surviving planted faults (outside CI) |
-| `make test-long` | the 2,000-cycle fault campaign (outside CI) |
+| `make test-long` | the long fault campaign, ten seeds of 250 cycles (outside CI) |
 | `make test-icarus` | every unit bench and `resync_full`, `smoke`, `trip_software` and `two_faults` (seed 0) under Icarus Verilog, without the concurrent assertions and with each top-level run cut after five cycles, or run to its end with `ICARUS_CYCLE_CAP=0` (outside CI), see the Icarus Verilog results in `doc/verification.rst` |
 | `make test-icarus-top` | the four top-level tests of `make test-icarus`, each run to its end under Icarus Verilog (outside CI) |
 | `make run-times` | records the run times of the last `make test` in `dv/top/run_times.txt`, which orders the top-level runs |
@@ -143,7 +143,7 @@ hold and port buffers of the flow take its layout to 42,932
 | takeover time of a paired hub, as the output-module model sees it | at most 446,054 clocks (the bound of the specification with the reset values) | 320,032 to 320,033 clocks after the loss of a ready primary (stopped clock, reset held), 128,002 to 128,014 clocks for a handover, 271,843 clocks for a takeover tripped by the readback | `make regress`, paired tests `pair_primary_stop`, `pair_loss_ready`, `pair_handover`, `pair_takeover_readback` |
 | tick error of the standby with clocks 100 ppm apart | within `PAIR_LOCK` (256 clocks) | -7 to -6 clocks over 48 cycles, the mean correction -6.40 clocks a cycle | `make regress`, paired test `pair_tick_error` seed 1 |
 | cause to both enables inactive | 64 clocks | 1 clock after the write takes effect, also with the output link held, and on a hub without a partner once PRIMARY | `make test`, tests `trip_software`, `trip_hold`, `pair_alone_ack` |
-| faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses over 2,002 cycles of eight seeds, all passed, with 180 faults (36 CRC, 27 sequence, 28 late, 34 state hash, 26 persistent demand, 29 persistent input disagreements), 183 resyncs started and 178 committed, no restart; about 22 minutes with four seeds at a time, each seed 561 to 651 s | `make test-long -j4`, and again within `make regress` |
+| faulty channel out of the vote in its cycle | every fault, 2,000 cycles | 0 misses over 2,502 cycles of ten seeds, all passed, with 225 faults (43 CRC, 36 sequence, 33 late, 44 state hash, 33 persistent demand, 36 persistent input disagreements), 229 resyncs started and 223 committed, no restart; 725 to 821 s of processor time a seed | `make test-long`, run within `make regress` on the tree at `0492af7` (RTL of `7b31d47`) |
 | voted outputs against the fault-free vote | none changed | none changed in the same runs (0 voted and 0 independent output mismatches) | `make test-long` |
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
 | safety peer link faults at the top level | each transport fault detected, DR-23 to DR-27 shown | all 26 runs of the 18 peer tests pass on this tree within `make regress` (corruption, misrouting both ways, repetition, deletion, insertion, reordering, a delaying queue, short and long telegrams, babbling across a trip, mutual mapping with trip and acknowledge on each side, a one-peer-cycle demand, a silent peer, a cut, sequence wrap, commits, reset, a waiting telegram replaced); under the delaying queue the oldest applied telegram was at most 85,910, 188,656 and 1,350,481 clocks old (seeds 1, 2, 3) against bounds of 281,600, 419,968 and 2,815,744 | `make test`, `make run/top/<test>:<seed>` for the list `dv/top/tests_peer.list` |
