@@ -3453,6 +3453,20 @@ measured, the checks not yet run and the weaknesses found so far.
 
    * - Item
      - Reason
+   * - waiting tracker sweeps
+     - ``ery_proof_track`` holds at most one table sweep waiting behind
+       the sum pass of the one before, which holds because configuration
+       boundaries come close only in pairs; no assertion or proof checks
+       that bound
+   * - close sweeps at the top level
+     - the channel model begins a cycle frame only after its SYNC frame,
+       about 200 clocks after the tick, so ``proof_sweep_pairs`` cannot
+       start the frames 60 clocks after it; the unit bench brings two
+       sweeps exactly 476 clocks apart
+   * - scope of the synchronizer input checks
+     - the checks accept a reset synchronizer's output and do not look at
+       the asynchronous clears of the reset synchronizers, and only
+       ``ery_diag_port`` is checked at gate level
    * - peer tests under Icarus Verilog
      - the peer tests were not run under Icarus Verilog, where the peer
        files build
