@@ -960,6 +960,23 @@ unknown, and they do not fail the run.
 Results
 ~~~~~~~
 
+The tree at ``7b31d47`` passed all six steps of ``.ci/run`` on a clean
+clone with an empty home folder, on eight cores shared with five seeds
+of the long campaign, in 28 min 48 s with 172 minutes of processor
+time: 107 runs passed and none failed, the CI set covered 7,463 of
+7,556 lines (98.8%) and 1,880 of 1,910 branches (98.4%) of ``rtl/``,
+the 14 proofs and two netlist checks passed, and the planted faults
+gave 66 killed, 2 waived and 4 proved equivalent over the 72 rows. Its
+two-core time was not measured. ``make regress`` without the paired
+runs was run on the tree at ``0492af7``, whose RTL and top-level bench
+are those of ``7b31d47``, and stopped when the work was handed in after
+90 runs: every one of the 33 unit benches and 57 of the 161 top-level
+runs, the ten seeds of the long campaign and ``readback_trip_basis``,
+``ack_refuse_irq`` and ``diag_idle_win_open`` among them, all passed.
+The other 104 top-level runs were not run on this tree.
+``proof_sweep_pairs`` passed on the tree with the tracker and readback
+mends, before the last two mends, which it does not reach.
+
 The tree of the health manager's exchange (commit ``a361c0c``) was run
 on a clean clone with an empty home folder, pinned to two cores on an
 otherwise idle machine (``taskset -c 0,1 ./.ci/run``). All six steps
