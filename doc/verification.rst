@@ -974,8 +974,7 @@ are those of ``7b31d47``, and stopped when the work was handed in after
 runs, the ten seeds of the long campaign and ``readback_trip_basis``,
 ``ack_refuse_irq`` and ``diag_idle_win_open`` among them, all passed.
 The other 104 top-level runs were not run on this tree.
-``proof_sweep_pairs`` passed on the tree with the tracker and readback
-mends, before the last two mends, which it does not reach.
+``proof_sweep_pairs`` passed on this tree as a run of its own.
 
 The tree of the health manager's exchange (commit ``a361c0c``) was run
 on a clean clone with an empty home folder, pinned to two cores on an
