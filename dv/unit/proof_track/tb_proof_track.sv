@@ -360,10 +360,8 @@ module tb_proof_track;
     end
   endfunction
 
-  // the scheduler's plan stream, one job per clock or every other clock
-  task automatic sweep(bit dense);
-    int unsigned irq_before;
-    irq_before = irq_seen;
+  // the scheduler's plan stream alone, one job per clock or every other clock, then done
+  task automatic plan_stream(bit dense = 1'b1);
     for (int j = 0; j < NumJobs; j++) begin
       next_clock();
       job_plan.valid = 1'b1;
@@ -376,6 +374,13 @@ module tb_proof_track;
     end
     next_clock();
     plan_done = 1'b1;
+  endtask
+
+  // a whole sweep with its model and the tracker's sum pass
+  task automatic sweep(bit dense);
+    int unsigned irq_before;
+    irq_before = irq_seen;
+    plan_stream(dense);
     model_sweep();
     idle(Entries + 40);
     checks++;
@@ -473,20 +478,6 @@ module tb_proof_track;
     check_entry(4 * 9 + 3);
   endtask
 
-  // the scheduler's plan stream alone, one job per clock, then done
-  task automatic plan_stream();
-    for (int j = 0; j < NumJobs; j++) begin
-      next_clock();
-      job_plan.valid = 1'b1;
-      job_plan.job = 7'(j);
-      job_plan.planned = plan_planned[j];
-      job_plan.weight = plan_weight[j];
-      job_plan.interval = plan_interval[j];
-      job_plan.home = plan_home[j];
-    end
-    next_clock();
-    plan_done = 1'b1;
-  endtask
 
   // waits for PROOF_COVER to leave a value, as a new sweep is published
   task automatic await_cover_change(string where, logic [31:0] previous, int unsigned limit);
