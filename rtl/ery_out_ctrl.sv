@@ -153,10 +153,9 @@ module ery_out_ctrl
 
   assign vote_done_o = vote_done_q;
 
-  // The records follow the image that the outputs see, which a trip zeroes at once. The image
-  // register keeps its words, because they are still the readback basis of the last frame sent
-  // whole without the trip flag, so the groups zeroed by the trip are held as a mask until a pass
-  // stores them again.
+  // The records follow the image that the outputs see, which a trip zeroes at once. A trip
+  // leaves the words of the image register as they are, so the groups zeroed by the trip are
+  // held as a mask until a pass stores them again.
   logic [DemandWords-1:0] zeroed_q;
   logic [DemandWords-1:0] zeroed_d;
   logic [DemandWords-1:0] recorded_set;
@@ -216,8 +215,6 @@ module ery_out_ctrl
   pair_role_e frame_role_q;
   logic frame_side_q;
   logic [PairEpochWidth-1:0] frame_epoch_q;
-  logic frame_stale_q;
-  logic frame_stale_d;
   logic can_load;
   logic can_start;
   logic reset_hold_q;
@@ -225,6 +222,7 @@ module ery_out_ctrl
   logic load_last;
   logic load_end;
   logic load_crc_data;
+  logic cycle_frame_built;
   logic start_cycle;
   logic start_trip;
   word_t load_data;
@@ -375,17 +373,6 @@ module ery_out_ctrl
     endcase
   end
 
-  // Image words are overwritten by the next pass, so a readback can be compared against the
-  // image register only while no pass has begun since the frame it answers.
-  always_comb begin
-    frame_stale_d = frame_stale_q;
-    if (start_cycle) begin
-      frame_stale_d = 1'b0;
-    end else if (vote_start_i) begin
-      frame_stale_d = 1'b1;
-    end
-  end
-
   ery_crc32c u_frame_crc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -406,10 +393,12 @@ module ery_out_ctrl
   );
 
   // The end beat of a generated frame is never cut, so the CRC is taken when it is loaded.
+  assign cycle_frame_built = load_end && gen_state_q == GEN_CYCLE;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       payload_crc_q <= '0;
-    end else if (load_end && gen_state_q == GEN_CYCLE) begin
+    end else if (cycle_frame_built) begin
       payload_crc_q <= payload_crc;
     end
   end
@@ -430,7 +419,6 @@ module ery_out_ctrl
       frame_role_q     <= ROLE_ALONE;
       frame_side_q     <= 1'b0;
       frame_epoch_q    <= '0;
-      frame_stale_q    <= 1'b1;
       frame_start_q    <= 1'b0;
       reset_hold_q     <= 1'b1;
     end else begin
@@ -442,7 +430,6 @@ module ery_out_ctrl
       frame_cycle_q    <= frame_cycle_d;
       frame_tripflag_q <= frame_tripflag_d;
       frame_pulse_q    <= frame_pulse_d;
-      frame_stale_q    <= frame_stale_d;
       frame_start_q    <= start_cycle;
       reset_hold_q     <= 1'b0;
       if (vote_start_i) begin
@@ -521,10 +508,9 @@ module ery_out_ctrl
   ery_out_readback u_readback (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .vote_start_i     (vote_start_i),
       .image_i          (image_q),
+      .frame_built_i    (cycle_frame_built),
       .frame_whole_i    (frame_whole),
-      .frame_stale_i    (frame_stale_q),
       .frame_cycle_i    (frame_cycle_q),
       .frame_tripflag_i (frame_tripflag_q),
       .frame_pulse_i    (frame_pulse_q.valid),

@@ -116,17 +116,17 @@ module ery_out_pulse
         end
       end
 
-      // A pass that starts as the frame ends leaves it no readback basis.
+      // A pass that starts before the frame is sent whole starts before its readback too.
       JP_FRAME: begin
-        if (frame_whole_i && vote_start_i) begin
+        if (frame_cut_i) begin
+          job_state_d = JP_IDLE;
+          job_done_d  = 1'b1;
+        end else if (vote_start_i) begin
           job_state_d  = JP_IDLE;
           job_done_d   = 1'b1;
           job_result_d = JR_FAIL;
         end else if (frame_whole_i) begin
           job_state_d = JP_READBACK;
-        end else if (frame_cut_i) begin
-          job_state_d = JP_IDLE;
-          job_done_d  = 1'b1;
         end
       end
 

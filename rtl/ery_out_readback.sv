@@ -5,10 +5,9 @@ module ery_out_readback
 (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
-    input  logic                                           vote_start_i,
     input  logic          [DemandWords-1:0][WordWidth-1:0] image_i,
+    input  logic                                           frame_built_i,
     input  logic                                           frame_whole_i,
-    input  logic                                           frame_stale_i,
     input  logic          [           31:0]                frame_cycle_i,
     input  logic                                           frame_tripflag_i,
     input  logic                                           frame_pulse_i,
@@ -54,19 +53,18 @@ module ery_out_readback
 
   typedef logic [WordWidth-1:0] word_t;
 
-  // Groups whose word a vote pass changed since the last per-cycle frame sent whole. A word
+  // Groups whose word a vote pass changed since the end beat of the last per-cycle frame was
+  // generated. A frame whose end beat is generated is always sent whole, and the pass of the
+  // next frame stores no word before that clock, so the mask of each frame is taken then. A word
   // that changes and changes back counts as changed, which leaves it out of the pair check.
   logic [NumGroups-1:0] changed_q;
   logic [NumGroups-1:0] changed_d;
   logic [NumGroups-1:0] unchanged;
   logic prev_tripflag_q;
-  logic cycle_frame_whole;
-
-  assign cycle_frame_whole = frame_whole_i && frame_per_cycle_i;
 
   always_comb begin
     changed_d = changed_q;
-    if (cycle_frame_whole) begin
+    if (frame_built_i) begin
       changed_d = '0;
     end
     if (store_valid_i && store_word_i != image_i[store_group_i]) begin
@@ -80,7 +78,7 @@ module ery_out_readback
       prev_tripflag_q <= 1'b1;
     end else begin
       changed_q <= changed_d;
-      if (cycle_frame_whole) begin
+      if (frame_built_i) begin
         prev_tripflag_q <= frame_tripflag_i;
       end
     end
@@ -89,9 +87,36 @@ module ery_out_readback
   // a trip flag in the frame before leaves no energized output to compare
   assign unchanged = prev_tripflag_q ? '0 : ~changed_q;
 
-  // Each value of the trip flag has its own basis, the last frame sent whole with that flag. Only
-  // a vote pass overwrites the image register, so the image basis (no trip flag) stays usable
-  // across trip frames. The zero basis (trip flag) has an all-zero image.
+  // The next vote pass can overwrite the image register before the end beat of a frame has been
+  // taken, so the image and mask of a frame without the trip flag are copied when its end beat
+  // is generated, and become the image basis when it is sent whole.
+  logic image_built;
+  logic built_pending_q;
+  logic [DemandWords-1:0][WordWidth-1:0] built_image_q;
+  logic [NumGroups-1:0] built_unchanged_q;
+
+  assign image_built = frame_built_i && !frame_tripflag_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      built_pending_q   <= 1'b0;
+      built_image_q     <= '0;
+      built_unchanged_q <= '0;
+    end else begin
+      if (frame_built_i) begin
+        built_pending_q <= 1'b1;
+      end else if (frame_whole_i && frame_per_cycle_i) begin
+        built_pending_q <= 1'b0;
+      end
+      if (image_built) begin
+        built_image_q     <= image_i;
+        built_unchanged_q <= unchanged;
+      end
+    end
+  end
+
+  // Each value of the trip flag has its own basis, the last frame sent whole with that flag. The
+  // zero basis (trip flag) has an all-zero image.
   logic image_frame_whole;
   logic zero_frame_whole;
   logic image_valid_q;
@@ -100,21 +125,13 @@ module ery_out_readback
   logic [GroupWidth-1:0] image_group_q;
   logic image_standby_q;
   logic [NumGroups-1:0] image_unchanged_q;
-  logic image_stale_q;
-  logic image_stale_d;
+  logic [DemandWords-1:0][WordWidth-1:0] image_basis_q;
   logic zero_valid_q;
   logic [31:0] zero_cycle_q;
   logic zero_per_cycle_q;
 
   assign image_frame_whole = frame_whole_i && !frame_tripflag_i;
-  assign zero_frame_whole = frame_whole_i && frame_tripflag_i;
-
-  always_comb begin
-    image_stale_d = image_stale_q || vote_start_i;
-    if (image_frame_whole) begin
-      image_stale_d = frame_stale_i || vote_start_i;
-    end
-  end
+  assign zero_frame_whole  = frame_whole_i && frame_tripflag_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,19 +141,19 @@ module ery_out_readback
       image_group_q     <= '0;
       image_standby_q   <= 1'b0;
       image_unchanged_q <= '0;
-      image_stale_q     <= 1'b1;
+      image_basis_q     <= '0;
       zero_valid_q      <= 1'b0;
       zero_cycle_q      <= '0;
       zero_per_cycle_q  <= 1'b0;
     end else begin
-      image_stale_q <= image_stale_d;
       if (image_frame_whole) begin
         image_valid_q     <= 1'b1;
         image_cycle_q     <= frame_cycle_i;
         image_pulse_q     <= frame_pulse_i;
         image_group_q     <= frame_group_i;
         image_standby_q   <= frame_standby_i;
-        image_unchanged_q <= unchanged;
+        image_unchanged_q <= built_unchanged_q;
+        image_basis_q     <= built_image_q;
       end
       if (zero_frame_whole) begin
         zero_valid_q     <= 1'b1;
@@ -158,7 +175,6 @@ module ery_out_readback
   logic [NumGroups-1:0] rx_mismatch_q;
   logic [NumGroups-1:0] rx_dropped_q;
   logic rx_image_moved_q;
-  logic rx_zero_moved_q;
   logic [31:0] rx_crc;
   logic [GroupWidth-1:0] rx_group;
   logic rx_tripflag;
@@ -176,14 +192,16 @@ module ery_out_readback
   assign rx_tripflag = rx_flags_q[FlagTrip];
 
   // image of the answered frame, chosen by the flag word that precedes the image words
-  assign basis_word = rx_tripflag ? '0 : image_i[rx_group];
+  assign basis_word = rx_tripflag ? '0 : image_basis_q[rx_group];
 
+  // The zero basis is the same image for every cycle, so a trip frame sent whole during a
+  // reception leaves the compare valid. An image frame sent whole then has already replaced
+  // the words that the beats before it were compared with.
   always_comb begin
     if (rx_tripflag) begin
-      rx_basis_ok = zero_valid_q && (rx_cycle_q == zero_cycle_q) && !rx_zero_moved_q;
+      rx_basis_ok = zero_valid_q && (rx_cycle_q == zero_cycle_q);
     end else begin
-      rx_basis_ok = image_valid_q && (rx_cycle_q == image_cycle_q) && !image_stale_q &&
-          !rx_image_moved_q;
+      rx_basis_ok = image_valid_q && (rx_cycle_q == image_cycle_q) && !rx_image_moved_q;
     end
   end
 
@@ -211,7 +229,6 @@ module ery_out_readback
       rx_mismatch_q    <= '0;
       rx_dropped_q     <= '0;
       rx_image_moved_q <= 1'b0;
-      rx_zero_moved_q  <= 1'b0;
     end else begin
       rx_ready_q <= 1'b1;
       if (rx_end) begin
@@ -220,18 +237,11 @@ module ery_out_readback
         rx_index_q <= rx_index_q + 1'b1;
       end
 
-      // A frame that completes during a reception moves the basis of its trip flag, so a
-      // readback with that flag is rejected.
+      // image basis moved during a reception
       if (rx_end) begin
         rx_image_moved_q <= 1'b0;
-        rx_zero_moved_q  <= 1'b0;
-      end else if (rx_beat || rx_index_q != '0) begin
-        if (image_frame_whole) begin
-          rx_image_moved_q <= 1'b1;
-        end
-        if (zero_frame_whole) begin
-          rx_zero_moved_q <= 1'b1;
-        end
+      end else if ((rx_beat || rx_index_q != '0) && image_frame_whole) begin
+        rx_image_moved_q <= 1'b1;
       end
 
       if (rx_beat) begin
@@ -331,6 +341,10 @@ module ery_out_readback
               rst_ni)
   `ERY_ASSERT(TripFrameNoPulse_A, zero_frame_whole |-> !frame_pulse_i, clk_i, rst_ni)
   `ERY_ASSERT(ImageFramePerCycle_A, image_frame_whole |-> frame_per_cycle_i, clk_i, rst_ni)
+  `ERY_ASSERT(BuiltBeforeWhole_A, frame_whole_i && frame_per_cycle_i |-> built_pending_q, clk_i,
+              rst_ni)
+  `ERY_ASSERT(BuiltOneAtATime_A, frame_built_i |-> !built_pending_q && !frame_whole_i, clk_i,
+              rst_ni)
   `ERY_ASSERT(AlarmOnGood_A, !(rx_end && rx_good) |=> $stable(alarm_o), clk_i, rst_ni)
   `ERY_ASSERT(FaultsOnBad_A, !(rx_end && !rx_good) |=> $stable(faults_o), clk_i, rst_ni)
   `ERY_ASSERT(PairFaultChecked_A, pair_fault_o |-> pair_checked_o, clk_i, rst_ni)
