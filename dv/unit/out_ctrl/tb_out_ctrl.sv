@@ -251,11 +251,11 @@ module tb_out_ctrl;
   bit accepted_m;
 
   // Readback bases, indexed by trip flag: the last frame sent whole with that flag. Only the
-  // basis without the flag has an image, a pulse test and a pair check.
+  // basis without the flag has an image, a pulse test and a pair check, and its image is the one
+  // that frame carried.
   bit basis_valid[2];
   logic [31:0] basis_cycle[2];
   bit basis_per_cycle[2];
-  longint unsigned basis_load_time[2];
   longint unsigned basis_done_time[2];
   bit basis_pulse;
   logic [GroupWidth-1:0] basis_group;
@@ -263,11 +263,13 @@ module tb_out_ctrl;
   logic [NumGroups-1:0] basis_unchanged;
   logic [31:0] basis_image[NumGroups];
 
-  // pairing: payload CRC, groups changed since the last per-cycle frame sent whole, and the
-  // pair readback check
+  // pairing: payload CRC, groups changed since the end beat of the last per-cycle frame was
+  // generated, the unchanged groups of the frame whose end beat is on the bus, and the pair
+  // readback check
   logic [31:0] payload_crc_m;
   logic [NumGroups-1:0] changed_m;
   bit prev_flag_m;
+  logic [NumGroups-1:0] built_unchanged_m;
   bit pair_good_due;
   bit pair_checked_due;
   bit pair_fault_due;
@@ -339,6 +341,7 @@ module tb_out_ctrl;
     payload_crc_m      = '0;
     changed_m          = '0;
     prev_flag_m        = 1'b1;
+    built_unchanged_m  = '0;
     basis_standby      = 1'b0;
     basis_unchanged    = '0;
     pair_good_due      = 1'b0;
@@ -443,21 +446,18 @@ module tb_out_ctrl;
       basis_valid[frame_flag]     = 1'b1;
       basis_cycle[frame_flag]     = frame_cycle;
       basis_per_cycle[frame_flag] = !is_trip;
-      basis_load_time[frame_flag] = frame_load_time;
       basis_done_time[frame_flag] = cycles;
       if (!frame_flag) begin
         basis_pulse     = frame_pulse.valid;
         basis_group     = frame_pulse.group;
         basis_standby   = frame_role == ROLE_STANDBY;
-        basis_unchanged = prev_flag_m ? '0 : ~changed_m;
+        basis_unchanged = built_unchanged_m;
         for (int g = 0; g < NumGroups; g++) begin
           basis_image[g] = beats[ImageBeat+g];
         end
       end
       if (!is_trip) begin
         payload_crc_m = crc_payload();
-        changed_m     = '0;
-        prev_flag_m   = frame_flag;
       end
       if (frame_role == ROLE_STANDBY) begin
         standby_frames++;
@@ -481,7 +481,6 @@ module tb_out_ctrl;
   task automatic judge_readback();
     bit good;
     bit flag;
-    bit stale;
     bit moved;
     logic [NumGroups-1:0] mismatch;
     logic [31:0] header;
@@ -493,11 +492,13 @@ module tb_out_ctrl;
     length = (n > 2) ? rx_words[2] : '0;
     flags = (n > 3) ? rx_words[3] : '0;
     flag = flags[0];
-    stale = !flag && (last_vote_start > basis_load_time[0]);
-    moved = basis_valid[flag] && (basis_done_time[flag] >= rx_first_time);
+
+    // The zero image is the same for every cycle, so only a frame without the trip flag sent
+    // whole during the reception moves its basis.
+    moved = !flag && basis_valid[0] && (basis_done_time[0] >= rx_first_time);
     good = (n == FrameLen) && (rx_words[n-1] == crc_frame(QReadback, n - 1)) &&
         (header[31:24] == 8'h22) && (length[15:0] == 16'd34) && basis_valid[flag] &&
-        (rx_words[1] == basis_cycle[flag]) && !stale && !moved;
+        (rx_words[1] == basis_cycle[flag]) && !moved;
     if (!good) begin
       bad_readbacks++;
       if (faults_m != '1) begin
@@ -749,6 +750,16 @@ module tb_out_ctrl;
         if (m_tlast) begin
           last_shown = 1'b1;
         end
+
+        // The end beat of a per-cycle frame shows on the bus the clock after it is generated,
+        // and the clear comes ahead of the store of this clock. A store on the clock of the
+        // generation can only follow a frame with the trip flag, which leaves the next frame no
+        // unchanged group anyway.
+        if (m_tlast && cut_len == 0 && !is_trip) begin
+          built_unchanged_m = prev_flag_m ? '0 : ~changed_m;
+          changed_m         = '0;
+          prev_flag_m       = frame_flag;
+        end
         presented++;
       end
 
@@ -859,7 +870,9 @@ module tb_out_ctrl;
         pass_tripped    = tripped;
         last_vote_start = cycles;
       end
-      if (vote_start && job_state == JOB_READBACK && !job_done_next) begin
+      // a pass that starts before the job's frame is sent whole and does not cut it also fails
+      if (vote_start && (job_state == JOB_FRAME || job_state == JOB_READBACK) && !job_done_next)
+          begin
         job_state       = JOB_IDLE;
         job_done_next   = 1'b1;
         job_result_next = JR_FAIL;
@@ -1751,7 +1764,8 @@ module tb_out_ctrl;
     release_trip();
     clock(100);
 
-    // a pass begun while the end beat of a frame is held leaves that frame no readback basis
+    // a pass begun while the end beat of a frame is held, whose readback is still compared with
+    // the image that frame carried
     answer_rate = 100;
     fault_rate  = 0;
     flip_rate   = 0;
