@@ -298,6 +298,10 @@ module tb_out_ctrl;
   int out_change_events;
   int trip_change_events;
   int readback_events;
+  int rb_event_group;
+  logic [31:0] rb_event_cycle;
+  longint unsigned job_seen_time;
+  job_result_e job_seen_result;
 
   // whole frames for the output module model, one entry per frame in each queue
   logic [31:0] answer_cycle[$];
@@ -624,6 +628,8 @@ module tb_out_ctrl;
             rb_pending_m[event_out.aux[GroupWidth-1:0]] = 1'b0;
           end
           readback_events++;
+          rb_event_group = int'(event_out.aux);
+          rb_event_cycle = event_out.data;
         end else begin
           fail($sformatf("unexpected event type %0d", event_out.etype));
         end
@@ -727,6 +733,10 @@ module tb_out_ctrl;
       end
       if (job_done_now) begin
         job_results[int'(job_result_now)]++;
+      end
+      if (job_pulse_done) begin
+        job_seen_time   = cycles;
+        job_seen_result = result_seen;
       end
       if (pulse_cmd_taken != exp_taken) begin
         fail($sformatf("pulse_cmd_taken %0b, expected %0b", pulse_cmd_taken, exp_taken));
@@ -1100,7 +1110,8 @@ module tb_out_ctrl;
 
   // Words follow the start by two clocks and come one per clock. A late start or gaps make
   // the frame catch up with the words.
-  task automatic vote_pass(int late = 0, int gap_rate = 0, bit fresh = 1'b0);
+  task automatic vote_pass(int late = 0, int gap_rate = 0, bit fresh = 1'b0,
+                           logic [NumGroups-1:0] keep = '0);
     vote_out_t a;
     vote_out_t b;
     int draw;
@@ -1120,7 +1131,8 @@ module tb_out_ctrl;
       end
       a.group = GroupWidth'(g);
       a.last = (g == NumGroups - 1);
-      a.energize = ($urandom_range(1) == 1 && !fresh) ? energize_last[g] : ($urandom | 32'h1);
+      if (keep[g]) a.energize = energize_last[g];
+      else a.energize = ($urandom_range(1) == 1 && !fresh) ? energize_last[g] : ($urandom | 32'h1);
       energize_last[g] = a.energize;
       b = ~a;
       if ($urandom_range(99) < disagree_rate) begin
@@ -1469,6 +1481,368 @@ module tb_out_ctrl;
     flip_rate = 20;
   endtask
 
+  // image of the last pass, while the copies agree and nothing trips
+  function automatic logic [NumGroups*32-1:0] driven_image();
+    logic [NumGroups*32-1:0] image;
+    for (int g = 0; g < NumGroups; g++) begin
+      image[32*g+:32] = energize_last[g];
+    end
+    return image;
+  endfunction
+
+  // readback with the given flags, fail mask and image, and no fault
+  task automatic build_answer(logic [31:0] cycle, logic [2:0] flags, logic [31:0] fail_mask,
+                              logic [NumGroups*32-1:0] image);
+    rb_words.delete();
+    rb_words.push_back({8'h22, 8'h00, cycle[15:0]});
+    rb_words.push_back(cycle);
+    rb_words.push_back(32'd34);
+    rb_words.push_back({29'h0, flags});
+    rb_words.push_back(fail_mask);
+    for (int g = 0; g < NumGroups; g++) begin
+      rb_words.push_back(image[32*g+:32]);
+    end
+    rb_words.push_back(crc_frame(QAnswer, rb_words.size()));
+  endtask
+
+  // the image with the lowest clear bit of a group set, or its lowest set bit cleared
+  function automatic logic [NumGroups*32-1:0] flip_lowest(logic [NumGroups*32-1:0] image,
+                                                          int group, bit clear);
+    logic [31:0] word;
+    word = clear ? image[32*group+:32] : ~image[32*group+:32];
+    image[32*group+:32] ^= word & -word;
+    return image;
+  endfunction
+
+  // exactly one readback event since the count was taken, for the given group and cycle
+  task automatic expect_readback_event(string what, int count, int group, logic [31:0] cycle);
+    int n;
+    n = 0;
+    while (readback_events == count && n < 500) begin
+      clock();
+      n++;
+    end
+    clock(5);
+    if (readback_events != count + 1 || rb_event_group != group || rb_event_cycle != cycle) begin
+      fail($sformatf(
+           "%s: %0d readback events, the last for group %0d cycle %0d, expected 1 for %0d and %0d",
+           what,
+           readback_events - count,
+           rb_event_group,
+           rb_event_cycle,
+           group,
+           cycle
+           ));
+    end
+  endtask
+
+  task automatic answer_off();
+    answering = 1'b0;
+    while (answer_busy) clock();
+    flip_rate  = 0;
+    ready_mode = 0;
+    wait_idle();
+    answer_cycle.delete();
+    answer_flags.delete();
+    answer_image.delete();
+  endtask
+
+  task automatic answer_on();
+    answer_cycle.delete();
+    answer_flags.delete();
+    answer_image.delete();
+    answering   = 1'b1;
+    answer_rate = 85;
+    fault_rate  = 15;
+    flip_rate   = 20;
+  endtask
+
+  // Frame k carries a software pulse test and is answered only after pass k+1 has started,
+  // either while the link holds the first beat of frame k+1 or, with the link free, while the
+  // late words of pass k+1 keep frame k+1 open. The readback is compared with the image of
+  // frame k, so one inverted bit of group 5 sets alarm bit 5 alone.
+  task automatic late_readback(bit held);
+    logic [NumGroups*32-1:0] image;
+    logic [31:0] cycle;
+    logic [31:0] fail_mask;
+    logic [15:0] faults;
+    pulse_result_t expected;
+    int group;
+    int rises;
+    int events;
+    string what;
+    what = held ? "late readback, link held" : "late readback, link free";
+    answer_off();
+    group     = held ? 9 : 14;
+    fail_mask = held ? 32'h0000_0300 : 32'h0004_0000;
+
+    // frame k-1, answered as sent, so that the alarm starts clear
+    faults = readback_faults;
+    rises  = alarm_rises;
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    build_answer(next_cycle - 1, 3'b000, '0, driven_image());
+    send_readback(0);
+    clock(2);
+    expect_alarm({what, ", frame k-1"}, '0, rises, faults);
+
+    // frame k with the pulse test
+    arm_pulse(group, 32'h0000_0F00 << (held ? 0 : 8));
+    cycle = next_cycle;
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    image = driven_image();
+    if (basis_cycle[0] != cycle || !basis_pulse || int'(basis_group) != group) begin
+      fail($sformatf("%s: frame k not sent whole with its pulse test", what));
+    end
+    clock(20);
+    faults = readback_faults;
+    rises  = alarm_rises;
+    events = readback_events;
+
+    // pass k+1, then the readback of frame k
+    if (held) begin
+      ready_hold = 1'b1;
+      clock(2);
+      vote_pass();
+      clock(20);
+    end else begin
+      fork
+        vote_pass(20);
+      join_none
+      clock(3);
+    end
+    image[32*5+17] = !image[32*5+17];
+    build_answer(cycle, 3'b010, fail_mask, image);
+    send_readback(0);
+    if (rx_first_time <= last_vote_start || last_vote_start <= basis_done_time[0] ||
+        basis_cycle[0] != cycle || !open) begin
+      fail($sformatf("%s: readback not between the start of pass k+1 and frame k+1", what));
+    end
+    clock(2);
+    expect_alarm(what, 32'h0000_0020, rises + 1, faults);
+    expected.valid     = 1'b1;
+    expected.pass      = 1'b0;
+    expected.group     = GroupWidth'(group);
+    expected.fail_mask = fail_mask;
+    if (pulse_result != expected) begin
+      fail($sformatf("%s: pulse result %p, expected %p", what, pulse_result, expected));
+    end
+    expect_readback_event(what, events, 5, cycle);
+    ready_hold = 1'b0;
+    wait fork;
+    wait_idle();
+    answer_on();
+    clock(100);
+  endtask
+
+  // The end beat of frame k is held until pass k+1 has stored its words. A readback of frame k-1
+  // meanwhile, and one of frame k once it is sent whole, are compared with the image that their
+  // frame carried, and the job pulse of frame k fails on the clock after pass k+1 starts. As
+  // STANDBY, the groups that pass k+1 changed are left out of the pair check of frame k+1.
+  task automatic held_end_beat();
+    localparam int JobGroup = 20;
+    localparam int ChangedGroup = 17;
+    localparam int KeptGroup = 2;
+    logic [NumGroups*32-1:0] image_before;
+    logic [NumGroups*32-1:0] image_held;
+    logic [NumGroups*32-1:0] image_after;
+    logic [31:0] cycle;
+    logic [15:0] faults;
+    pulse_result_t result_before;
+    int rises;
+    int checks;
+    int dropped;
+    answer_off();
+    out_role <= ROLE_STANDBY;
+    clock();
+
+    // frame k-1, answered as sent
+    faults = readback_faults;
+    rises  = alarm_rises;
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    image_before = driven_image();
+    build_answer(next_cycle - 1, 3'b000, '0, image_before);
+    send_readback(0);
+    clock(2);
+    expect_alarm("held end beat, frame k-1", '0, rises, faults);
+
+    // frame k with a job pulse, held on its end beat
+    arm_job(JobGroup, 1'b0, 16'h00FF);
+    cycle = next_cycle;
+    fork
+      vote_pass(0, 0, 1'b1);
+    join_none
+    while (!(open && presented == FrameLen - 1)) clock();
+    ready_hold = 1'b1;
+    wait fork;
+    image_held = driven_image();
+    clock(5);
+    if (!open || !last_shown || frame_cycle != cycle || !frame_job || job_state != JOB_FRAME) begin
+      fail("held end beat: frame k with the job pulse not held on its end beat");
+    end
+
+    // pass k+1 keeps the lower half of the groups
+    vote_pass(0, 0, 1'b1, 32'h0000_FFFF);
+    image_after = driven_image();
+    if (job_seen_time != last_vote_start + 1 || job_seen_result != JR_FAIL) begin
+      fail($sformatf(
+           "held end beat: job pulse answered %s at clock %0d, expected JR_FAIL at %0d",
+           job_seen_result.name(),
+           job_seen_time,
+           last_vote_start + 1
+           ));
+    end
+    if (image_after[32*ChangedGroup+:32] == image_held[32*ChangedGroup+:32] ||
+        image_after[32*KeptGroup+:32] != image_held[32*KeptGroup+:32]) begin
+      fail("held end beat: pass k+1 did not change and keep the chosen groups");
+    end
+    clock(10);
+    faults        = readback_faults;
+    rises         = alarm_rises;
+    checks        = dut_checks;
+    dropped       = dut_faults;
+    result_before = pulse_result;
+
+    // frame k-1 answered while frame k is held, with an output of group 3 set
+    build_answer(cycle - 1, 3'b000, '0, flip_lowest(image_before, 3, 1'b0));
+    send_readback(0);
+    clock(2);
+    expect_alarm("held end beat, readback of frame k-1", 32'h0000_0008, rises + 1, faults);
+    expect_pair("held end beat, readback of frame k-1", checks + 1, dropped);
+
+    // frame k sent whole, frame k+1 held on its header
+    ready_hold = 1'b0;
+    clock();
+    ready_hold = 1'b1;
+    clock(3);
+    if (basis_cycle[0] != cycle || !open || frame_cycle != cycle + 1 || presented != 1) begin
+      fail("held end beat: frame k not sent whole ahead of the header of frame k+1");
+    end
+    build_answer(cycle, 3'b110, '0, flip_lowest(image_held, 4, 1'b0));
+    send_readback(0);
+    clock(2);
+    expect_alarm("held end beat, readback of frame k", 32'h0000_0010, rises + 2, faults);
+    expect_pair("held end beat, readback of frame k", checks + 2, dropped);
+    if (pulse_result != result_before) begin
+      fail("held end beat: pulse result of a standby frame taken");
+    end
+
+    // frame k+1, an output cleared in a changed group, then in a kept group
+    ready_hold = 1'b0;
+    wait_idle();
+    if (basis_cycle[0] != cycle + 1) begin
+      fail("held end beat: frame k+1 not sent whole");
+    end
+    build_answer(cycle + 1, 3'b000, '0, flip_lowest(image_after, ChangedGroup, 1'b1));
+    send_readback(0);
+    clock(2);
+    expect_alarm("held end beat, frame k+1, changed group cleared", 32'(1) << ChangedGroup,
+                 rises + 3, faults);
+    expect_pair("held end beat, frame k+1, changed group cleared", checks + 3, dropped);
+    build_answer(cycle + 1, 3'b000, '0, flip_lowest(image_after, KeptGroup, 1'b1));
+    send_readback(0);
+    clock(2);
+    expect_alarm("held end beat, frame k+1, kept group cleared", 32'(1) << KeptGroup, rises + 4,
+                 faults);
+    expect_pair("held end beat, frame k+1, kept group cleared", checks + 4, dropped + 1);
+
+    out_role <= ROLE_ALONE;
+    answer_on();
+    clock(100);
+  endtask
+
+  // The trip frame of cycle k is sent whole, and the tripped per-cycle frame of cycle k is sent
+  // whole while the readback of the trip frame is received. Both readbacks are compared with
+  // the zero image. The trip comes a few clocks after pass k starts while the link still holds
+  // the frame before, or, with held low, 100 clocks after evaluation k begins and before its
+  // vote pass. A group given below -1 has one output set in the readback of the trip frame.
+  task automatic trip_readback_overlap(bit held, int group);
+    logic [NumGroups*32-1:0] image;
+    logic [NumGroups-1:0] alarm;
+    logic [31:0] cycle;
+    logic [15:0] faults;
+    int rises;
+    int events;
+    string what;
+    what = held ? "trip readback overlap, pass first" : "trip readback overlap, trip first";
+    answer_off();
+
+    // the frame before, answered as sent
+    faults = readback_faults;
+    rises  = alarm_rises;
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    build_answer(next_cycle - 1, 3'b000, '0, driven_image());
+    send_readback(0);
+    clock(2);
+    expect_alarm({what, ", frame before"}, '0, rises, faults);
+    events = readback_events;
+
+    if (held) begin
+      fork
+        vote_pass(0, 0, 1'b1);
+      join_none
+      while (!(open && presented == FrameLen - 1)) clock();
+      ready_hold = 1'b1;
+      wait fork;
+      clock(5);
+      cycle = next_cycle;
+      fork
+        vote_pass();
+      join_none
+      clock(5);
+      trip();
+      clock(10);
+      ready_hold = 1'b0;
+      while (!trip_frame_accepted) clock();
+      clock(10);
+    end else begin
+      cycle = next_cycle;
+      eval_cycle <= cycle;
+      clock(100);
+      trip();
+      while (!trip_frame_accepted) clock();
+      fork
+        vote_pass();
+      join_none
+      clock(10);
+    end
+
+    // readback of the trip frame, while the per-cycle frame ends
+    image = '0;
+    alarm = '0;
+    if (group >= 0) begin
+      image[32*group+6] = 1'b1;
+      alarm[group] = 1'b1;
+    end
+    build_answer(cycle, 3'b001, '0, image);
+    send_readback(0);
+    if (!basis_valid[1] || basis_cycle[1] != cycle || !basis_per_cycle[1] ||
+        basis_done_time[1] < rx_first_time) begin
+      fail($sformatf("%s: per-cycle frame of cycle %0d not sent whole during the readback", what,
+                     cycle));
+    end
+    clock(2);
+    expect_alarm({what, ", trip frame"}, alarm, rises + ((group >= 0) ? 1 : 0), faults);
+    if (group >= 0) begin
+      expect_readback_event(what, events, group, cycle);
+    end
+
+    // readback of the per-cycle frame
+    clock(10);
+    build_answer(cycle, 3'b001, '0, '0);
+    send_readback(0);
+    clock(2);
+    expect_alarm({what, ", per-cycle frame"}, '0, rises + ((group >= 0) ? 1 : 0), faults);
+    wait fork;
+    wait_idle();
+    release_trip();
+    answer_on();
+    clock(100);
+  endtask
+
   // bus holds in clocks for the trip frame timing, up to the longest that still meets it
   localparam logic [5*32-1:0] Holds = {32'd61, 32'd30, 32'd10, 32'd1, 32'd0};
   localparam logic [71:0] CheckText = "123456789";
@@ -1525,6 +1899,10 @@ module tb_out_ctrl;
     wait_idle();
 
     readback_after_trip();
+    late_readback(1'b1);
+    late_readback(1'b0);
+    trip_readback_overlap(1'b1, -1);
+    trip_readback_overlap(1'b0, 7);
 
     // trip frame offered in time with the bus held at several lengths
     begin
@@ -2049,6 +2427,9 @@ module tb_out_ctrl;
     end
     wait_idle();
     clock(300);
+
+    // held end beat, after the reset has cleared the saturated fault count
+    held_end_beat();
 
     if (rb_pending_m != '0) begin
       fail("readback events missing");
