@@ -228,6 +228,11 @@ change once, with ``decide_done``, within 16 clocks.
 The voters take one vote word per clock and answer two clocks later.
 The output controller stores the 32 image words and streams the frame
 from them, so backpressure on the output link never stalls the sweep.
+The next vote pass can overwrite those words while the module still
+holds the end beat of a frame. The readback unit therefore copies the
+image of a frame without the trip flag on the clock on which its end
+beat is generated, and that copy becomes the readback basis once the
+frame is sent whole.
 
 The peer link samples its held words on ``vote_start`` and answers
 each vote word combinationally with the peer trip word of its group
@@ -776,9 +781,9 @@ at the match point.
        ``ery_out_readback`` keeps with the last frame sent whole without
        the trip flag whether it was marked STANDBY, its unchanged group
        mask and its pulsed group. A group counts as changed when a vote
-       pass since the last per-cycle frame sent whole stored a different
-       word in it, and no group counts as unchanged after a frame with
-       the trip flag. On the clock after the last beat of a good readback
+       pass stored a different word in it after the end beat of the
+       per-cycle frame before was generated, and no group counts as
+       unchanged after a frame with the trip flag. On the clock after the last beat of a good readback
        of a per-cycle frame, ``readback_good_o`` pulses and
        ``readback_cycle_o`` takes its cycle. ``readback_checked_o`` pulses
        with it when the pair check applies, and ``readback_fault_o`` when
