@@ -2948,18 +2948,18 @@ units, the cycle sequencer's M022 and M023 included.
 Layout and gate level
 ---------------------
 
-The block synthesizes to 279,773 cells (46,693 registers) and meets
+The block synthesizes to 286,405 cells (48,770 registers) and meets
 the 64 MHz clock with 0.45 ns to spare by the estimate of synthesis
-(``make synth``, on this tree at ``7b31d47``), the latest path running
-from the active core bank of the register file's commit unit
-(``u_regfile.u_cfg.u_commit.active_q[576]``) into the sequence number
-of the pair link transmitter (``u_pair_ctrl.u_tx.seq_q[31]``). That is
-past the 40,000 cells up to which the block may
-be laid out whole, so it is placed and routed unit by unit. Every unit
-instantiated by ``ery_top`` is synthesized alone and taken through the
-OpenROAD flow on IHP SG13G2 from one config (``syn/config.mk``) and one
-SDC (``syn/ery.sdc``), which also serves ``make synth``. The tools behind
-each step are listed in ``tools/README.rst``.
+(``make synth``, on this tree at ``dce272a``), the latest path running
+from the read data of the proof tracker's entry RAM (pin ``A_DOUT[12]``
+of its 512x64 macro in ``u_proof_track.u_entries``) into its work
+register (``u_proof_track.work_q[25]``). That is past the 40,000 cells
+up to which the block may be laid out whole, so it is placed and routed
+unit by unit. Every unit instantiated by ``ery_top`` is synthesized
+alone and taken through the OpenROAD flow on IHP SG13G2 from one config
+(``syn/config.mk``) and one SDC (``syn/ery.sdc``), which also serves
+``make synth``. The tools behind each step are listed in
+``tools/README.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -3007,18 +3007,15 @@ with their default parameters.
 the reports. It fails on a missing report, an unparsed line or a unit
 that does not pass.
 
-Every unit of ``PNR_UNITS`` was laid out with the constraints above in
-one build folder, and ``make pnr-table`` prints the table below from
-those reports and passes. The units were run as ``make pnr/<unit>
-PNR_THREADS=3``, up to two at a time on a shared machine, and each took
-42 s to 199 s from synthesis to the end of its proof. All 26 pass at both
-corners and are proved equal to their RTL. ``regfile``,
-``safe_state``, ``diag_sched`` and ``cycle_seq`` were laid out from the
-sources of this tree at ``7b31d47``. ``proof_track``, ``out_ctrl`` and
-``diag_port`` were laid out from their mended sources before one
-interrupt constant was added to the package, which they do not read,
-and the other 19 units from the tree at ``8e31ef1``, whose sources for
-them differ from this tree by that constant alone.
+Every unit of ``PNR_UNITS`` was laid out from this tree at ``dce272a``
+with the constraints above in one build folder, and ``make pnr-table``
+prints the table below from those reports and passes. The units were run
+as ``make pnr/<unit>``, two at a time with ``PNR_THREADS=2`` beside a
+third with ``PNR_THREADS=1``, on a shared machine. Each took 40 s to
+170 s from synthesis to the end of its proof, and all 26 took
+12 minutes. All 26 pass at both corners and are proved equal to their
+RTL. ``out_ctrl``, whose readback holds two more copies of the 1,024-bit
+output image, keeps 2.287 ns of setup slack at the slow corner.
 
 The output minimum delay asks every unit to hold its outputs for 5 %
 of the period, and most units meet it with hold buffers at their
@@ -3271,14 +3268,14 @@ macros. Slack is the worst of each corner in ns after routing.
      - 0
      - yes
    * - ``out_ctrl``
-     - 16,674
+     - 26,978
      - 0
-     - 253,477
-     - 0.58
-     - 2.043
-     - 0.281
-     - 4.337
-     - 0.180
+     - 441,106
+     - 0.59
+     - 2.287
+     - 0.296
+     - 4.454
+     - 0.168
      - 0
      - 0
      - yes
@@ -3392,9 +3389,9 @@ if an enable, ``tready``, ``tvalid``, ``pready``, ``tdo_oe_o``,
 reported and does not fail the target.
 
 The runs are from one ``make synth`` and one whole ``make gls`` on this
-tree at ``7b31d47`` (279,773 cells, 0.45 ns slack), one run at a time on
-a shared machine. The first run of each start includes the build of its
-image. ``pair_alone`` waits on the role output of ``ery_pair_ctrl``
+tree at ``dce272a`` (286,405 cells, 0.45 ns slack), one run at a time on
+a shared machine, 4 minutes in all. The first run of each start includes
+the build of its image. ``pair_alone`` waits on the role output of ``ery_pair_ctrl``
 through the RTL hierarchy and fails at once at gate level, as the
 configuration force of ``trip_cfg_crc`` does, so ``make gls`` does not
 run either. Pairing stays off in the four tests, as it
@@ -3414,25 +3411,25 @@ is after reset, so no run covers a paired hub at gate level.
      - ``smoke``
      - 1, 2, 3
      - random
-     - pass (72, 405, 50 s)
+     - pass (47, 39, 32 s)
      - known
    * - ``gls_power_up``
      - ``port_power_up``
      - 1, 2, 3
      - random
-     - pass (7, 8, 9 s)
+     - pass (16, 16, 15 s)
      - known
    * - ``gls_x_smoke``
      - ``smoke``
      - 1
      - all unknown
-     - test passed (55 s)
+     - test passed (40 s)
      - ``trng_ready_o`` unknown
    * - ``gls_x_trip_software``
      - ``trip_software``
      - 0
      - all unknown
-     - test passed (63 s)
+     - test passed (36 s)
      - ``trng_ready_o`` unknown
 
 From the random start every control output is known in every run,

@@ -150,10 +150,10 @@ hold and port buffers of the flow take its layout to 42,932
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 90.77% (copy A, 20,989 of 23,124), 90.48% (copy B, 20,489 of 22,644) with an exchange pair of exchange, held clock and exchange and with the load of the primary's state in 87 of the 256 health rows, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
 | line and branch coverage of `rtl/` | 90% each | 98.9% of lines (6,418 of 6,492) and 98.7% of branches (1,569 of 1,590) over the 184 passing runs of `make regress` on the tree before the pairing units were wired in, the safety layer units at 100% | `make regress`, `make coverage` |
 | test-plan cover points | every point hit | 97 of 97 over the same runs, the 28 peer link points included | `make coverage` |
-| synthesis estimate | 15.625 ns | 279,773 cells (46,693 registers), 0.45 ns slack, on this tree at `7b31d47`, the latest path running from the register file's active core bank into the pair link transmitter's sequence number | `make synth` |
-| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass, laid out in one build folder with outputs held for 5% of the period and the keystream FIFO crossings bounded to one clock period, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; worst setup slack 0.002 ns (`ery_health`, slow corner), worst hold slack 0.091 ns (`ery_proof_track`, slow corner) and 0.138 ns at the fast corner (`ery_pair_ctrl`); `ery_xcheck` and `ery_soe` at the reduced sizes above; the seven units changed by the mends laid out from their mended sources, the other 19 from the tree at `8e31ef1`, whose sources for them differ by one unused package constant (`doc/verification.rst`) | `make pnr/<unit>`, `make pnr-table` |
-| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree at `7b31d47` (pairing off, as after reset) | `make gls` |
-| gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree at `7b31d47`; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
+| synthesis estimate | 15.625 ns | 286,405 cells (48,770 registers), 0.45 ns slack, on this tree at `dce272a`, the latest path running from the read data of the proof tracker's entry RAM into its work register | `make synth` |
+| layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass, laid out from this tree at `dce272a` in one build folder with outputs held for 5% of the period and the keystream FIFO crossings bounded to one clock period, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; worst setup slack 0.002 ns (`ery_health`, slow corner), worst hold slack 0.091 ns (`ery_proof_track`, slow corner) and 0.138 ns at the fast corner (`ery_pair_ctrl`); `ery_xcheck` and `ery_soe` at the reduced sizes above (`doc/verification.rst`) | `make pnr/<unit>`, `make pnr-table` |
+| gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree at `dce272a` (pairing off, as after reset) | `make gls` |
+| gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree at `dce272a`; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | all 14 proofs and the two netlist checks of the synchronizer inputs pass in the eight-core CI run of the tree at `7b31d47` (three of the proofs are cover runs); the eight unit benches with the properties bound pass in the simulator | `make formal` |
 | planted faults | every row killed, at most two waived | 66 killed, 0 survived, 2 waived, 4 proved equivalent, 0 not run over the 72 rows, in the eight-core CI run of the tree at `7b31d47`; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci` |
 | Icarus Verilog | every bench and four top tests | `out_ctrl` passes on this tree (seed 1), `pair_ctrl` and `pair_smoke` on the tree before the mends of this tree (seed 1), and `safety`, `peer_link` and `cycle_seq` passed on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
