@@ -1385,6 +1385,18 @@ rotates the channel assignment so that every channel takes every fault.
        that follows it, then the trip frame's readback, and the same
        with one output of group 10 wrong: ``READBACK_ALARM`` and
        ``IRQ_STATUS`` bit 6 against the basis of each readback's trip flag
+   * - ``readback_late_basis``
+     - the readback of frame k, one output of group 5 wrong, begins
+       64,600 clocks after frame k and ends while the module stalls frame
+       k+1 for 2,500 clocks, then the readback of frame k+1 ends inside
+       frame k+2 on a free link: ``READBACK_ALARM``, ``READBACK_FAULTS``,
+       ``IRQ_STATUS`` bit 6 and the ``EV_READBACK`` records against the
+       image of the answered frame
+   * - ``readback_trip_overlap``
+     - a trip by ``SW_TRIP`` 100 clocks into evaluation k, then one by
+       the hash split of its decision: the tripped per-cycle frame of
+       cycle k ends during the readback of the trip frame, and both
+       readbacks are compared with the zero image without a fault
    * - ``ack_refuse_irq``
      - three confirms refused after reset with bit 7 of ``IRQ_STATUS``
        cleared between them, each setting it again

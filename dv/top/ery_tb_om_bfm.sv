@@ -39,6 +39,8 @@ module ery_tb_om_bfm
   int unsigned frame_beats;
   bit frame_trip;
   int unsigned readbacks_sent;
+  longint unsigned readback_first;
+  longint unsigned readback_last;
 
   // readback frames waiting to be sent, a ring of whole frames
   logic [31:0] readback_words[ReadbackFrames][ReadbackFrameWords];
@@ -175,7 +177,9 @@ module ery_tb_om_bfm
         rx_tdata_o <= readback_words[slot][i];
         rx_tlast_o <= (i == ReadbackFrameWords - 1);
         do @(posedge clk_i); while (!rx_tready_i);
+        if (i == 0) readback_first = clk_count;
       end
+      readback_last = clk_count;
       readback_head++;
       readbacks_sent++;
       rx_tvalid_o <= 1'b0;

@@ -1234,6 +1234,369 @@
     readback_across_trip(int'((seed * 7 + 3) % NumGroups));
   endtask
 
+  // evaluation start of a cycle as the hub takes it: the clock after the last expected frame of
+  // the window ended, or the clock after the close
+  task automatic wait_eval_start(int unsigned cycle, output longint unsigned start);
+    bit ended;
+    longint unsigned close_clock;
+    close_clock = tick_clock(cycle) + cfg_win_close;
+    forever begin
+      @(posedge clk);
+      ended = 1'b1;
+      start = 0;
+      for (int c = 0; c < NumChan; c++) begin
+        if (!u_model.is_voting(u_model.state[c]) && u_model.state[c] != CH_PROBATION) continue;
+        if (u_model.win_cycle[c] != cycle || !u_model.win_ended[c]) ended = 1'b0;
+        else if (u_model.win_end[c] + 1 > start) start = u_model.win_end[c] + 1;
+      end
+      if (ended) break;
+      if (clk_count > close_clock) begin
+        start = close_clock + 1;
+        break;
+      end
+    end
+    wait_until(start);
+  endtask
+
+  // one held readback let go at a clock, followed to its last beat
+  task automatic release_readback(longint unsigned when, output longint unsigned first,
+                                  output longint unsigned last);
+    int unsigned sent;
+    sent = u_om.readbacks_sent;
+    wait_until(when);
+    readback_release = 1;
+    while (u_om.readbacks_sent == sent) @(posedge clk);
+    first = u_om.readback_first;
+    last = u_om.readback_last;
+  endtask
+
+  // bit 1 of every group forced alike on every channel, from the next SYNC frame on
+  function automatic void force_demand_bit1(bit value);
+    for (int c = 0; c < NumChan; c++) begin
+      for (int w = 0; w < DemandWords; w++) begin
+        demand_force_one[c][w] = value ? 32'h2 : 32'h0;
+        demand_force_zero[c][w] = value ? 32'h0 : 32'h2;
+      end
+    end
+  endfunction
+
+  function automatic void release_demand();
+    for (int c = 0; c < NumChan; c++) begin
+      for (int w = 0; w < DemandWords; w++) begin
+        demand_force_one[c][w] = '0;
+        demand_force_zero[c][w] = '0;
+      end
+    end
+  endfunction
+
+  function automatic bit image_bit1_is(logic [31:0] words[OutFrameWords], bit value);
+    for (int g = 0; g < NumGroups; g++) if (words[HeaderWords+2+g][1] != value) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit image_zero(logic [31:0] words[OutFrameWords]);
+    for (int g = 0; g < NumGroups; g++) if (words[HeaderWords+2+g] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // READBACK_ALARM, READBACK_FAULTS and IRQ_STATUS bit 6 after a readback, and the model's count
+  // of compared and rejected readbacks
+  task automatic check_readback(string label, logic [31:0] expected, logic [31:0] faults,
+                                bit irq_expected, int unsigned compares, int unsigned rejected);
+    logic [31:0] alarm;
+    logic [31:0] irq_bits;
+    wait_clocks(4);
+    reg_read(RegReadbackAlarm, alarm);
+    reg_read(RegIrqStatus, irq_bits);
+    $display("%s: READBACK_ALARM %08h, IRQ_STATUS %08h", label, alarm, irq_bits);
+    expect_equal({label, ": READBACK_ALARM"}, alarm, expected);
+    expect_equal({label, ": READBACK_ALARM against the model"}, alarm, u_model.rb_alarm);
+    expect_equal({label, ": IRQ_STATUS readback alarm"}, irq_bits, {25'b0, irq_expected, 6'b0},
+                 32'h0000_0040);
+    reg_check({label, ": READBACK_FAULTS"}, RegReadbackFaults, faults);
+    if (u_model.rb_compares != compares || u_model.rb_faults != rejected) begin
+      tb_fail($sformatf("%s: model compared %0d and rejected %0d readbacks, expected %0d and %0d",
+                        label, u_model.rb_compares, u_model.rb_faults, compares, rejected));
+    end
+  endtask
+
+  // The readback of frame k, wrong in group 5, is held until about 64,600 clocks after the last
+  // beat of frame k, and the module stalls frame k+1 for 2,500 clocks from its first offer, so
+  // the readback ends while frame k+1 is in flight. The readback of frame k+1, wrong in another
+  // group, then ends inside frame k+2 on a free link. Bit 1 of every group changes from frame to
+  // frame, so a compare with a later image would show in every group.
+  task automatic test_readback_late_basis();
+    int unsigned cycle;
+    int unsigned k;
+    int unsigned group;
+    int unsigned latency;
+    int unsigned compares;
+    int unsigned rejected;
+    logic [31:0] faults;
+    logic [31:0] frame[OutFrameWords];
+    logic [31:0] next_frame[OutFrameWords];
+    logic [31:0] third[OutFrameWords];
+    longint unsigned first;
+    longint unsigned frame_end;
+    longint unsigned next_start;
+    longint unsigned next_offer;
+    longint unsigned next_first;
+    longint unsigned next_end;
+    longint unsigned third_start;
+    longint unsigned third_first;
+    longint unsigned third_end;
+    longint unsigned answer_first[2];
+    longint unsigned answer_last[2];
+    bit whole;
+
+    // frames of fixed timing, so that each evaluation starts a period after the one before
+    om_ready_pct = 100;
+    send_offset_random = 1'b0;
+    for (int c = 0; c < NumChan; c++) tx_gap_pct[c] = 0;
+    group = (seed * 11 + 17) % NumGroups;
+    if (group == 5) group = 6;
+    bring_up();
+    u_rec.clear_expected();
+
+    // frame k with bit 1 clear, its readback held
+    force_demand_bit1(1'b0);
+    next_cycle(cycle);
+    k = cycle + 1;
+    wait_clocks(200);
+    if (u_om.readbacks_sent != u_om.frames_whole) tb_fail("late basis: readbacks waiting before frame k");
+    readback_gate = 1'b1;
+    readback_release = 0;
+    readback_flip[32*5+9] = 1'b1;
+    do follow_output_frame(frame, first, frame_end, whole);
+    while (!whole || frame[HeaderWords][0]);
+    @(posedge clk);
+    readback_flip = '0;
+    readback_flip[32*group+20] = 1'b1;
+    force_demand_bit1(1'b1);
+    $display("late basis: frame of cycle %0d from %0d to %0d", frame[1], first, frame_end);
+    if (frame[1] != k) tb_fail($sformatf("late basis: frame of cycle %0d, expected %0d", frame[1], k));
+    if (!image_bit1_is(frame, 1'b0)) tb_fail("late basis: bit 1 set in a group of frame k");
+    reg_write(RegIrqStatus, 32'h0000_0040);
+    soe_discard();
+    reg_read(RegReadbackFaults, faults);
+    compares = u_model.rb_compares;
+    rejected = u_model.rb_faults;
+
+    // frame k+1 stalled from its first offer, the readback of frame k ending inside it
+    wait_until(tick_clock(k + 1) + cfg_win_open);
+    om_hold = 1'b1;
+    wait_eval_start(k + 1, next_start);
+    while (!om_tx_tvalid) @(posedge clk);
+    next_offer = clk_count;
+    fork
+      begin
+        wait_until(next_offer + 2500);
+        om_hold = 1'b0;
+      end
+    join_none
+    release_readback(frame_end + 64598, answer_first[0], answer_last[0]);
+    $display("late basis: evaluation %0d started at %0d, frame offered at %0d", k + 1, next_start,
+             next_offer);
+    $display("late basis: readback of frame %0d from %0d to %0d, %0d and %0d clocks after its last beat",
+             k, answer_first[0], answer_last[0], answer_first[0] - frame_end,
+             answer_last[0] - frame_end);
+    check_readback("late basis: readback of frame k", 32'h0000_0020, faults, 1'b1, compares + 1,
+                   rejected);
+    follow_output_frame(next_frame, next_first, next_end, whole);
+    $display("late basis: frame of cycle %0d from %0d to %0d, %0d clocks after the readback", next_frame[1],
+             next_first, next_end, next_end - answer_last[0]);
+    if (!whole || next_frame[1] != k + 1 || next_frame[HeaderWords][0]) begin
+      tb_fail($sformatf("late basis: frame after frame k is not a whole frame of cycle %0d", k + 1));
+    end
+    if (!image_bit1_is(next_frame, 1'b1)) tb_fail("late basis: bit 1 clear in a group of frame k+1");
+    if (answer_last[0] <= next_offer || answer_last[0] >= next_end) begin
+      tb_fail("late basis: readback of frame k did not end while frame k+1 was in flight");
+    end
+
+    // the readback of frame k+1 ends after vote pass k+2 has started and before frame k+2 ends
+    @(posedge clk);
+    readback_flip = '0;
+    force_demand_bit1(1'b0);
+    reg_write(RegIrqStatus, 32'h0000_0040);
+    compares = u_model.rb_compares;
+    rejected = u_model.rb_faults;
+    latency = int'(next_offer - next_start);
+    wait_eval_start(k + 2, third_start);
+    fork
+      follow_output_frame(third, third_first, third_end, whole);
+      release_readback(third_start + latency - 21, answer_first[1], answer_last[1]);
+    join
+    $display("late basis: evaluation %0d started at %0d, frame of cycle %0d from %0d to %0d",
+             k + 2, third_start, third[1], third_first, third_end);
+    $display("late basis: readback of frame %0d from %0d to %0d", k + 1, answer_first[1],
+             answer_last[1]);
+    if (!whole || third[1] != k + 2 || third[HeaderWords][0]) begin
+      tb_fail($sformatf("late basis: frame after frame k+1 is not a whole frame of cycle %0d", k + 2));
+    end
+    if (!image_bit1_is(third, 1'b0)) tb_fail("late basis: bit 1 set in a group of frame k+2");
+    if (answer_last[1] <= third_first || answer_last[1] >= third_end) begin
+      tb_fail("late basis: readback of frame k+1 did not end inside frame k+2");
+    end
+    check_readback("late basis: readback of frame k+1", 32'h1 << group, faults, 1'b1, compares + 1,
+                   rejected);
+
+    // the readback of frame k+2 at once
+    readback_gate = 1'b0;
+    while (u_om.readbacks_sent != u_om.frames_whole) @(posedge clk);
+    check_readback("late basis: readback of frame k+2", 32'h0, faults, 1'b1, compares + 2, rejected);
+
+    u_rec.expect_event(EV_READBACK, 6'd5, k, answer_first[0], answer_last[0] + 16,
+                       "late readback of frame k");
+    u_rec.expect_event(EV_READBACK, 6'(group), k + 1, answer_first[1], answer_last[1] + 16,
+                       "readback of frame k+1 inside frame k+2");
+    soe_read_all();
+    u_rec.check_records(1'b0);
+
+    release_demand();
+    next_cycle(cycle);
+    if (cycle != k + 2) tb_fail($sformatf("late basis: evaluation %0d, expected %0d", cycle, k + 2));
+    if (u_model.eval_start_of(k + 1) != next_start || u_model.eval_start_of(k + 2) != third_start) begin
+      tb_fail($sformatf("late basis: evaluations started at %0d and %0d, the model has %0d and %0d",
+                        next_start, third_start, u_model.eval_start_of(k + 1),
+                        u_model.eval_start_of(k + 2)));
+    end
+    run_cycles(1);
+  endtask
+
+  // Trip in evaluation k, by software about 100 clocks after its start or by its decision. The
+  // trip frame of cycle k is sent whole, and its readback, wrong in one group, is let go 23
+  // clocks after the per-cycle frame of cycle k is offered, so that this frame ends during the
+  // reception. The readback of the per-cycle frame follows 20 clocks after it.
+  task automatic readback_trip_overlap(bit software, int unsigned group);
+    string label;
+    int unsigned cycle;
+    int unsigned k;
+    int unsigned compares;
+    int unsigned rejected;
+    logic [31:0] faults;
+    logic [31:0] alarm;
+    logic [31:0] model_alarm;
+    logic [31:0] trip[OutFrameWords];
+    logic [31:0] frame[OutFrameWords];
+    longint unsigned start;
+    longint unsigned trip_first;
+    longint unsigned trip_end;
+    longint unsigned offer;
+    longint unsigned first;
+    longint unsigned frame_end;
+    longint unsigned answer_first[2];
+    longint unsigned answer_last[2];
+    bit whole;
+    bit frame_whole;
+    label = software ? "software trip" : "decision trip";
+
+    // a hash split latched by the decision of evaluation k
+    k = u_model.eval_cycle + 1;
+    if (!software) begin
+      hash_xor[rotate(0)] = 64'h5;
+      hash_xor[rotate(1)] = 64'h5;
+    end
+    wait_clocks(200);
+    if (u_om.readbacks_sent != u_om.frames_whole) tb_fail({label, ": readbacks waiting before the trip"});
+    reg_write(RegIrqStatus, 32'h0000_0040);
+    reg_read(RegReadbackFaults, faults);
+    compares = u_model.rb_compares;
+    rejected = u_model.rb_faults;
+    readback_gate = 1'b1;
+    readback_release = 0;
+    readback_flip = '0;
+    readback_flip[32*group+3] = 1'b1;
+
+    wait_eval_start(k, start);
+    if (software) begin
+      wait_until(start + 100);
+      software_trip();
+      $display("%s: evaluation %0d started at %0d, SW_TRIP written at %0d", label, k, start,
+               u_apb.last_done);
+    end else begin
+      $display("%s: evaluation %0d started at %0d", label, k, start);
+    end
+    follow_output_frame(trip, trip_first, trip_end, whole);
+    @(posedge clk);
+    readback_flip = '0;
+    $display("%s: trip frame of cycle %0d from %0d to %0d", label, trip[1], trip_first, trip_end);
+    if (!whole || !trip[HeaderWords][0] || trip[1] != k || !image_zero(trip)) begin
+      tb_fail($sformatf("%s: first frame after the trip is not a whole trip frame of cycle %0d", label, k));
+    end
+
+    // the per-cycle frame of cycle k ends during the trip frame's readback
+    fork
+      follow_output_frame(frame, first, frame_end, frame_whole);
+      begin
+        while (!om_tx_tvalid) @(posedge clk);
+        offer = clk_count;
+        release_readback(offer + 23, answer_first[0], answer_last[0]);
+      end
+    join
+    $display("%s: frame of cycle %0d from %0d to %0d (%0d clocks after the evaluation start)", label,
+             frame[1], first, frame_end, frame_end - start);
+    $display("%s: readback of the trip frame from %0d to %0d (%0d and %0d clocks after the evaluation start)",
+             label, answer_first[0], answer_last[0], answer_first[0] - start, answer_last[0] - start);
+    if (!frame_whole || !frame[HeaderWords][0] || frame[1] != k || !image_zero(frame)) begin
+      tb_fail($sformatf("%s: frame after the trip frame is not a whole tripped frame of cycle %0d",
+                        label, k));
+    end
+    if (first != offer) tb_fail($sformatf("%s: frame offered at %0d, first beat at %0d", label, offer, first));
+    if (answer_first[0] >= frame_end || answer_last[0] <= frame_end) begin
+      tb_fail({label, ": per-cycle frame did not end during the trip frame's readback"});
+    end
+    if (!software && (answer_first[0] < trip_end + 20 || answer_first[0] > trip_end + 200)) begin
+      tb_fail($sformatf("%s: trip frame answered %0d clocks after its last beat", label,
+                        answer_first[0] - trip_end));
+    end
+
+    // the per-cycle frame's readback 20 clocks after the first, the alarm read between them
+    fork
+      release_readback(answer_last[0] + 18, answer_first[1], answer_last[1]);
+      begin
+        wait_clocks(2);
+        reg_read(RegReadbackAlarm, alarm);
+        model_alarm = u_model.rb_alarm;
+      end
+    join
+    $display("%s: READBACK_ALARM %08h after the trip frame's readback, read at %0d", label, alarm,
+             u_apb.last_done);
+    $display("%s: readback of the per-cycle frame from %0d to %0d", label, answer_first[1],
+             answer_last[1]);
+    if (u_apb.last_done >= answer_first[1]) tb_fail({label, ": READBACK_ALARM read after the second readback began"});
+    expect_equal({label, ": READBACK_ALARM after the trip frame's readback"}, alarm, 32'h1 << group);
+    expect_equal({label, ": READBACK_ALARM against the model"}, alarm, model_alarm);
+    check_readback({label, ": readback of the per-cycle frame"}, 32'h0, faults, 1'b1, compares + 2,
+                   rejected);
+    readback_gate = 1'b0;
+
+    // release once the model has evaluated cycle k, and for the split a cycle without it
+    hash_xor[rotate(0)] = '0;
+    hash_xor[rotate(1)] = '0;
+    next_cycle(cycle);
+    if (cycle != k) tb_fail($sformatf("%s: evaluation %0d, expected %0d", label, cycle, k));
+    if (u_model.eval_start_of(k) != start) begin
+      tb_fail($sformatf("%s: evaluation started at %0d, the model has %0d", label, start,
+                        u_model.eval_start_of(k)));
+    end
+    if (!software) begin
+      if (!u_model.trip_latched[TC_HASH_SPLIT]) tb_fail({label, ": model latched no hash split"});
+      next_cycle(cycle);
+    end
+    acknowledge(0);
+    run_cycles(2);
+    if (!out_enable) tb_fail({label, ": outputs not enabled after the acknowledge"});
+  endtask
+
+  task automatic test_readback_trip_overlap();
+    int unsigned group;
+    om_ready_pct = 100;
+    bring_up();
+    group = (seed * 5 + 2) % NumGroups;
+    readback_trip_overlap(1'b1, group);
+    readback_trip_overlap(1'b0, (group + 9) % NumGroups);
+  endtask
+
   // every refused confirm sets IRQ_STATUS bit 7, also when STATUS bits 11:9 already show its reasons
   task automatic test_ack_refuse_irq();
     logic [31:0] data;
@@ -1490,6 +1853,8 @@
   `ERY_TB_TEST("perf", test_perf())
   `ERY_TB_TEST("readback", test_readback())
   `ERY_TB_TEST("readback_trip_basis", test_readback_trip_basis())
+  `ERY_TB_TEST("readback_late_basis", test_readback_late_basis())
+  `ERY_TB_TEST("readback_trip_overlap", test_readback_trip_overlap())
   `ERY_TB_TEST("ack_refuse_irq", test_ack_refuse_irq())
   `ERY_TB_TEST("campaign", begin cycle_limit = campaign_cycles + 80; test_campaign(campaign_cycles); end)
   `ERY_TB_TEST("campaign_long", begin

@@ -248,6 +248,10 @@
     end
   endtask
 
+  task automatic soe_discard();
+    reg_write(RegSoeCtrl, 32'h2);
+  endtask
+
   // tests
 
   // vectors, GETIV and enciphered accesses at two TCK rates
