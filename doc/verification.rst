@@ -3492,6 +3492,13 @@ measured, the checks not yet run and the weaknesses found so far.
      - the checks accept a reset synchronizer's output and do not look at
        the asynchronous clears of the reset synchronizers, and only
        ``ery_diag_port`` is checked at gate level
+   * - top-level bench under Icarus Verilog
+     - the top-level testbench does not build under Icarus 13 on this
+       tree. ``iverilog`` aborts on an internal assertion at line 104 of
+       ``ery_regfile_commit.sv``, after it warns of an implicit net
+       ``RS_ROLE`` at line 611 of ``ery_resync.sv``, where a package name
+       stands in an expression, so ``make test-icarus`` runs no top-level
+       test. The cause in the commit unit is not yet found
    * - peer tests under Icarus Verilog
      - the peer tests were not run under Icarus Verilog, where the peer
        files build

@@ -156,7 +156,7 @@ hold and port buffers of the flow take its layout to 42,932
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree at `dce272a`; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
 | formal proofs | every proof passes | all 14 proofs and the two netlist checks of the synchronizer inputs pass in the eight-core CI run of the tree at `7b31d47` (three of the proofs are cover runs); the eight unit benches with the properties bound pass in the simulator | `make formal` |
 | planted faults | every row killed, at most two waived | 66 killed, 0 survived, 2 waived, 4 proved equivalent, 0 not run over the 72 rows, in the eight-core CI run of the tree at `7b31d47`; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci` |
-| Icarus Verilog | every bench and four top tests | `out_ctrl` passes on this tree (seed 1), `pair_ctrl` and `pair_smoke` on the tree before the mends of this tree (seed 1), and `safety`, `peer_link` and `cycle_seq` passed on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each; the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
+| Icarus Verilog | every bench and four top tests | `out_ctrl` passes on this tree (seed 1), `pair_ctrl` and `pair_smoke` on the tree before the mends of this tree (seed 1), and `safety`, `peer_link` and `cycle_seq` passed on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each, and the top-level bench does not build under Icarus on this tree (known issue `icarus_top_build`); the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
 | CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 28 min 48 s on eight cores for the tree at `7b31d47`, with 172 minutes of processor time, while five seeds of the long campaign ran beside it; 77 min 20 s for the tree at `b44a947` pinned to two cores while the other six were busy, with 142 minutes of processor time; the two-core time of this tree was **not measured**; no paired run is in the CI set yet (known issue `pair_bench_build`) | `./.ci/run` and `taskset -c 0,1 ./.ci/run` on a clean clone with an empty home folder |
 | tests | all pass | the CI set passes on the tree at `7b31d47`: 107 runs passed, 0 failed (`make test`), with 98.8% of lines (7,463 of 7,556) and 98.4% of branches (1,880 of 1,910) of `rtl/` (`make coverage-ci`); top-level tests whose CI runs hit no line, branch or cover point of their own run in `make regress` only (`dv/top/regress_only.txt`); `make regress` was not run to its end on this tree (`doc/verification.rst` gives the runs that were), and the paired runs were left out of it; the paired bench runs are given above and in `doc/verification.rst`, each on the tree of its own tests, and the paired bench with all of them merged has not been built (known issue) | `make test`, `make coverage-ci`, `make regress` |
 
