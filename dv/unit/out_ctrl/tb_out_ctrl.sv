@@ -1557,6 +1557,20 @@ module tb_out_ctrl;
     flip_rate   = 20;
   endtask
 
+  // a frame of a fresh pass, answered as sent, so that the alarm is clear after it
+  task automatic answered_frame(string what);
+    logic [15:0] faults;
+    int rises;
+    faults = readback_faults;
+    rises  = alarm_rises;
+    vote_pass(0, 0, 1'b1);
+    wait_idle();
+    build_answer(next_cycle - 1, 3'b000, '0, driven_image());
+    send_readback(0);
+    clock(2);
+    expect_alarm(what, '0, rises, faults);
+  endtask
+
   // Frame k carries a software pulse test and is answered only after pass k+1 has started,
   // either while the link holds the first beat of frame k+1 or, with the link free, while the
   // late words of pass k+1 keep frame k+1 open. The readback is compared with the image of
@@ -1576,15 +1590,7 @@ module tb_out_ctrl;
     group     = held ? 9 : 14;
     fail_mask = held ? 32'h0000_0300 : 32'h0004_0000;
 
-    // frame k-1, answered as sent, so that the alarm starts clear
-    faults = readback_faults;
-    rises  = alarm_rises;
-    vote_pass(0, 0, 1'b1);
-    wait_idle();
-    build_answer(next_cycle - 1, 3'b000, '0, driven_image());
-    send_readback(0);
-    clock(2);
-    expect_alarm({what, ", frame k-1"}, '0, rises, faults);
+    answered_frame({what, ", frame k-1"});
 
     // frame k with the pulse test
     arm_pulse(group, 32'h0000_0F00 << (held ? 0 : 8));
@@ -1657,16 +1663,8 @@ module tb_out_ctrl;
     out_role <= ROLE_STANDBY;
     clock();
 
-    // frame k-1, answered as sent
-    faults = readback_faults;
-    rises  = alarm_rises;
-    vote_pass(0, 0, 1'b1);
-    wait_idle();
+    answered_frame("held end beat, frame k-1");
     image_before = driven_image();
-    build_answer(next_cycle - 1, 3'b000, '0, image_before);
-    send_readback(0);
-    clock(2);
-    expect_alarm("held end beat, frame k-1", '0, rises, faults);
 
     // frame k with a job pulse, held on its end beat
     arm_job(JobGroup, 1'b0, 16'h00FF);
@@ -1769,15 +1767,9 @@ module tb_out_ctrl;
     what = held ? "trip readback overlap, pass first" : "trip readback overlap, trip first";
     answer_off();
 
-    // the frame before, answered as sent
+    answered_frame({what, ", frame before"});
     faults = readback_faults;
     rises  = alarm_rises;
-    vote_pass(0, 0, 1'b1);
-    wait_idle();
-    build_answer(next_cycle - 1, 3'b000, '0, driven_image());
-    send_readback(0);
-    clock(2);
-    expect_alarm({what, ", frame before"}, '0, rises, faults);
     events = readback_events;
 
     if (held) begin
