@@ -783,8 +783,9 @@ at the match point.
        mask and its pulsed group. A group counts as changed when a vote
        pass stored a different word in it after the end beat of the
        per-cycle frame before was generated, and no group counts as
-       unchanged after a frame with the trip flag. On the clock after the last beat of a good readback
-       of a per-cycle frame, ``readback_good_o`` pulses and
+       unchanged after a frame with the trip flag. On the clock after
+       the last beat of a good readback of a per-cycle frame,
+       ``readback_good_o`` pulses and
        ``readback_cycle_o`` takes its cycle. ``readback_checked_o`` pulses
        with it when the pair check applies, and ``readback_fault_o`` when
        the check fails. The pulse results in the readback of a frame
