@@ -2923,9 +2923,8 @@ in 122 s pinned to two cores (1 min 21 s user and 11 s system), and the
 unit is listed in ``dv/mutants/ci_units.txt``. M081 and M082 take
 longest, 73 s and 64 s each to build and run, because they run the
 bench to its last test.
-The whole table was not run again. Adding the 122 s to the 527 s of the
-step at ``81feb54`` gives an estimate of about 11 minutes for ``make
-mutants-ci`` on two cores.
+The whole table took 401 s in the two-core CI run of ``60b5ad8``
+(``make mutants-ci``, see Results).
 
 The rows M079 to M081 moved two lines up when the tick correction port
 was widened. ``dv/mutants/run.sh pair_ctrl cycle_seq`` then gave 7
