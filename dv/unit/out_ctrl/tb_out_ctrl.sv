@@ -2365,13 +2365,7 @@ module tb_out_ctrl;
     out_role <= ROLE_ALONE;
     side <= 1'b0;
     epoch <= '0;
-    answer_cycle.delete();
-    answer_flags.delete();
-    answer_image.delete();
-    answering   = 1'b1;
-    answer_rate = 85;
-    fault_rate  = 15;
-    flip_rate   = 20;
+    answer_on();
     $display("pairing: %0d standby frames, %0d pair checks, %0d failed", standby_frames,
              pair_checks, pair_faults);
     if (standby_frames < 30 || pair_checks < 20 || pair_faults < 3 || pair_checks == pair_faults ||
