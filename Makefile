@@ -110,7 +110,9 @@ flatten = awk 'function flat(list, line, word) { \
     else if (line !~ /^[ \t]*($$|\/\/)/ && word[1] !~ /\.vlt$$/) print line } \
   close(list) } BEGIN { flat(ARGV[1]) }' $(1)
 
-# one bench: build once, then run each of its tests from that build
+# one bench: build once, then run each of its tests from that build. The objects and
+# precompiled headers, most of a bench's disk space, are dropped once the program is linked;
+# a rebuild takes them back from the compiler cache.
 $(BUILD)/sim/%/$(SIM)/built: $(SOURCES)
 	@mkdir -p $(@D)
 	@if [ "$*" = top ]; then list=dv/top/tb.f; top=tb_top; \
@@ -118,6 +120,7 @@ $(BUILD)/sim/%/$(SIM)/built: $(SOURCES)
 	  else list=dv/unit/$*/tb.f; top=tb_$*; fi; \
 	start=$$(date +%s); \
 	if $(call SIM_BUILD_$(SIM),$$list,$$top,$(@D),$(if $(filter top pair,$*),$(TOP_JOBS),$(JOBS))) > $(@D)/build.log 2>&1; then \
+	  rm -f $(@D)/*.o $(@D)/*.a $(@D)/*.gch; \
 	  echo $$(($$(date +%s) - start)) > $@; \
 	else echo "build of $* failed, see $(@D)/build.log"; rm -f $@; fi
 

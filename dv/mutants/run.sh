@@ -29,6 +29,7 @@ run_row() {
   cp -r Makefile rtl dv tools "$copy"/
 
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    rm -rf "${copy:?}"/{Makefile,rtl,dv,tools}
     echo "NOTRUN $id stale: $file:$line no longer holds the drawn text"
     return
   fi
@@ -43,6 +44,9 @@ run_row() {
   [ -f "dv/unit/$test/tb.f" ] || run=(flock build/mutants/top.lock "${run[@]}")
   "${run[@]}" > "$copy/run.log" 2>&1
   result=$(cat "$copy/build/results/$sim/$test".* 2>/dev/null | cut -d' ' -f1 | sort -u | tr '\n' ' ')
+  # only the logs of a copy are kept, since its bench build takes hundreds of megabytes
+  cp "$copy"/build/sim/*/"$sim"/{build.log,"$test".*.log} "$copy"/ 2>/dev/null
+  rm -rf "${copy:?}"/{Makefile,rtl,dv,tools,build}
   case $result in
     *BUILD-FAIL*|*TIMEOUT*|*KNOWN*|"") ;;
     *FAIL*) result=FAIL ;;
