@@ -960,19 +960,32 @@ unknown, and they do not fail the run.
 Results
 ~~~~~~~
 
-The tree at ``60b5ad8`` passed all six steps of ``.ci/run`` on a clean
+The tree at ``7044211`` passed all six steps of ``.ci/run`` on a clean
 clone with an empty home folder, pinned to two cores of an otherwise
-idle machine (``taskset -c 0,1 ./.ci/run``), in 68 min 31 s with
-128 min 55 s user and 7 min 41 s system processor time: 109 runs
+idle machine (``taskset -c 0,1 ./.ci/run``), in 78 min 52 s with
+148 min 51 s user and 8 min 22 s system processor time: 109 runs
 passed and none failed, the CI set covered 7,463 of 7,552 lines
 (98.8%) and 1,878 of 1,908 branches (98.4%) of ``rtl/``, the 14 proofs
 and two netlist checks passed, and the planted faults gave 66 killed,
 0 survived, 2 waived and 4 proved equivalent over the 72 rows.
 The same command on all eight cores of the idle machine (``./.ci/run``,
-on the tree at ``f7d2f6c``, which differs from ``60b5ad8`` in the
-documents alone) passed all six steps in 20 min 31 s with 132 min 20 s
-user and 8 min 26 s system processor time: test 935 s, formal 150 s,
-planted faults 137 s, with the same runs, coverage and rows.
+same tree) passed all six steps in 21 min 2 s with 137 min 19 s user
+and 8 min 54 s system processor time: test 963 s, formal 145 s,
+planted faults 145 s, with the same runs, coverage and rows. The tree
+at ``60b5ad8``, which differs in the build folder's clean-up alone,
+took 68 min 31 s with 136 min 36 s of processor time pinned to two
+cores. The clean-up runs only after each build and adds no compile or
+run; the ten minutes more came with 21 minutes more processor time in
+the same steps, 18 of them in the test step, and were not traced
+further.
+
+Each bench drops its objects and precompiled headers once it is
+linked, and each planted-fault copy keeps only its logs once its
+verdict is in. The build folder held 2.2 GB at the end of both runs,
+and the disk in use, sampled every 5 s during the eight-core run, rose
+by at most 3.4 GiB; the tree before this clean-up left 20 GB (13 GB of
+planted-fault copies, 6.3 GB of bench objects), which filled the disk
+of a CI machine.
 
 The tree of the health manager's exchange (commit ``a361c0c``) took
 96 min 31 s the same way, pinned to two cores of an idle machine. The
@@ -994,52 +1007,61 @@ and cover point of the CI set kept:
 
 .. list-table:: Two-core runs on an idle machine
    :header-rows: 1
-   :widths: 22 26 26 26
+   :widths: 16 20 20 22 22
 
    * - Step
      - Command
      - ``a361c0c``
      - ``60b5ad8``
+     - ``7044211``
    * - lint
      - ``make lint``
      - 3 s
+     - 5 s
      - 5 s
    * - test
      - ``make test``
      - 4,092 s, 117 runs
      - 3,553 s, 109 runs, 6,821 s user and 282 s system
+     - 4,093 s, 109 runs, 7,883 s user and 300 s system
    * - elab
      - ``make elab``
+     - 1 s
      - 1 s
      - 1 s
    * - coverage
      - ``make coverage-ci``
      - 2 s
      - 1 s
+     - 1 s
    * - formal
      - ``make formal``
      - 363 s
      - 148 s, 285 s user
+     - 155 s, 298 s user
    * - planted faults
      - ``make mutants-ci``
      - 1,327 s; 62 killed, 2 waived, 3 proved equivalent
      - 401 s, 621 s user and 173 s system; 66 killed, 2 waived, 4
        proved equivalent over the 72 rows
+     - 474 s, 741 s user and 195 s system; the same verdicts
    * - all
      - ``.ci/run``
      - 96 min 31 s
      - 68 min 31 s
+     - 78 min 52 s
 
-The 68 min 31 s are within the 80 minutes set for the CI run before the
-pairing's runs join it. No paired run is in the CI set yet (known issue
-``pair_bench_build``).
+The 78 min 52 s are within the 80 minutes set for the CI run before
+the pairing's runs join it, with little to spare. No paired run is in
+the CI set yet (known issue ``pair_bench_build``).
 
 ``make regress`` without the paired runs (``PAIR_TESTS`` set empty,
 since the paired bench with all its tests has not been built, known
 issue ``pair_bench_build``) was run on this tree at ``f7d2f6c`` on
 eight cores: 197 runs (34 unit benches and 163 top-level runs, every
 seed of every list with the ten seeds of the long campaign), every one
-passing, in 45 min 39 s. ``make coverage`` over these runs gives 7,466
+passing, in 45 min 39 s, and again on the tree at ``7044211`` in
+45 min 56 s. ``make coverage`` over either set of runs gives 7,466
 of 7,552 lines (98.9%) and 1,879 of 1,908 branches (98.5%) of
 ``rtl/``, and every one of the 97 cover points of the test plan, the 28
 of the peer link and the six of
@@ -1076,7 +1098,9 @@ listed below.
        count
 
 The ten seeds of the long campaign passed on this tree at ``f7d2f6c``,
-run as part of ``make regress`` on eight cores. Together they evaluated 2,502
+run as part of ``make regress`` on eight cores, and again with the same
+totals on the tree at ``7044211``, where each seed took 711 to 750 s
+of wall-clock time beside the other runs. Together they evaluated 2,502
 safety cycles and injected 225 faults, with no isolation miss, no voted
 output mismatch and no independent output mismatch in any seed, and no
 restart. Every faulty channel left the vote at the decision of the cycle

@@ -148,17 +148,17 @@ hold and port buffers of the flow take its layout to 42,932
 | 64 KiB resync, rejoining link ready half the time | within a cycle of 64,000 clocks | 34,821 clocks, votes 17 cycles later | `make test`, test `resync_full` |
 | safety peer link faults at the top level | each transport fault detected, DR-23 to DR-27 shown | all 26 runs of the 18 peer tests pass on this tree within `make regress` (corruption, misrouting both ways, repetition, deletion, insertion, reordering, a delaying queue, short and long telegrams, babbling across a trip, mutual mapping with trip and acknowledge on each side, a one-peer-cycle demand, a silent peer, a cut, sequence wrap, commits, reset, a waiting telegram replaced); under the delaying queue the oldest applied telegram was at most 85,910, 188,656 and 1,350,481 clocks old (seeds 1, 2, 3) against bounds of 281,600, 419,968 and 2,815,744 | `make test`, `make run/top/<test>:<seed>` for the list `dv/top/tests_peer.list` |
 | self-test stuck-at coverage | 90% of each unit | voter 91.27% (copy A, 4,456 of 4,882), 92.17% (copy B, 5,040 of 5,468); health manager 90.77% (copy A, 20,989 of 23,124), 90.48% (copy B, 20,489 of 22,644) with an exchange pair of exchange, held clock and exchange and with the load of the primary's state in 87 of the 256 health rows, a fault counted only when it is detected from both start states | `make stuck-at-voter-a stuck-at-voter-b stuck-at-health-a stuck-at-health-b` |
-| line and branch coverage of `rtl/` | 90% each | 98.9% of lines (7,466 of 7,552) and 98.5% of branches (1,879 of 1,908) over the 197 passing runs of `make regress` on the tree at `f7d2f6c`, the paired runs left out | `make regress`, `make coverage` |
+| line and branch coverage of `rtl/` | 90% each | 98.9% of lines (7,466 of 7,552) and 98.5% of branches (1,879 of 1,908) over the 197 passing runs of `make regress` on the trees at `f7d2f6c` and `7044211` alike, the paired runs left out | `make regress`, `make coverage` |
 | test-plan cover points | every point hit | 97 of 97 over the same runs, the 28 peer link points included | `make coverage` |
 | synthesis estimate | 15.625 ns | 286,405 cells (48,770 registers), 0.45 ns slack, on this tree at `dce272a`, the latest path running from the read data of the proof tracker's entry RAM into its work register | `make synth` |
 | layout, unit by unit, slow and fast corners | no DRC, no unrouted net, no negative slack | all 26 units pass, laid out from this tree at `dce272a` in one build folder with outputs held for 5% of the period and the keystream FIFO crossings bounded to one clock period, each with no router DRC violation and no unrouted net, and each proved equal to its RTL; worst setup slack 0.002 ns (`ery_health`, slow corner), worst hold slack 0.091 ns (`ery_proof_track`, slow corner) and 0.138 ns at the fast corner (`ery_pair_ctrl`); `ery_xcheck` and `ery_soe` at the reduced sizes above (`doc/verification.rst`) | `make pnr/<unit>`, `make pnr-table` |
 | gate level from a random start | every control output known after reset | `smoke` and `port_power_up` pass on seeds 1 to 3, every control output known, on the netlist of this tree at `dce272a` (pairing off, as after reset) | `make gls` |
 | gate level from X | every control output known after reset | `smoke` and `trip_software` pass on the netlist of this tree at `dce272a`; `trng_ready_o` stays unknown from the undefined previous-IV compare, **missed**, a documented exception (known issue) | `make gls` |
-| formal proofs | every proof passes | all 14 proofs and the two netlist checks of the synchronizer inputs pass in the CI runs of the tree at `60b5ad8` (three of the proofs are cover runs); the eight unit benches with the properties bound pass in the simulator | `make formal` |
-| planted faults | every row killed, at most two waived | 66 killed, 0 survived, 2 waived, 4 proved equivalent, 0 not run over the 72 rows, in the CI runs of the tree at `60b5ad8`; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci` |
+| formal proofs | every proof passes | all 14 proofs and the two netlist checks of the synchronizer inputs pass in the CI runs of the tree at `7044211` (three of the proofs are cover runs); the eight unit benches with the properties bound pass in the simulator | `make formal` |
+| planted faults | every row killed, at most two waived | 66 killed, 0 survived, 2 waived, 4 proved equivalent, 0 not run over the 72 rows, in the CI runs of the tree at `7044211`; `ery_sync_bit_free` has no row, since none of its lines holds an operator of the draw | `make mutants-ci` |
 | Icarus Verilog | every bench and four top tests | `out_ctrl` passes on this tree (seed 1), `pair_ctrl` and `pair_smoke` on the tree before the mends of this tree (seed 1), and `safety`, `peer_link` and `cycle_seq` passed on their changed RTL (`make run/unit/<bench> SIM=icarus`); the other unit benches passed on the tree before the pairing units (seed 1); `resync_full`, `smoke`, `trip_software` and `two_faults` last passed to their end on the tree before the health manager's exchange and the safety layer units, in 25 to 54 minutes each, and the top-level bench does not build under Icarus on this tree (known issue `icarus_top_build`); the concurrent assertions and cover points do not run there | `make test-icarus`, `make -j2 test-icarus-top` |
-| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 68 min 31 s pinned to two cores of an idle machine for the tree at `60b5ad8`, with 137 minutes of processor time; 20 min 31 s on the eight cores of the idle machine for the tree at `f7d2f6c` (the same but for the documents), with 141 minutes; no paired run is in the CI set yet (known issue `pair_bench_build`) | `taskset -c 0,1 ./.ci/run` and `./.ci/run` on a clean clone with an empty home folder |
-| tests | all pass | the CI set passes on the tree at `60b5ad8`: 109 runs passed, 0 failed (`make test`), with 98.8% of lines (7,463 of 7,552) and 98.4% of branches (1,878 of 1,908) of `rtl/` (`make coverage-ci`); top-level tests whose CI runs hit no line, branch or cover point of their own run in `make regress` only (`dv/top/regress_only.txt`); `make regress` on the tree at `f7d2f6c` passed all 197 runs (34 unit benches, 163 top-level runs) in 45 min 39 s on eight cores, with the paired runs left out; the paired bench runs are given above and in `doc/verification.rst`, each on the tree of its own tests, and the paired bench with all of them merged has not been built (known issue) | `make test`, `make coverage-ci`, `make regress` |
+| CI time | under 100 minutes pinned to two cores, under 30 minutes on eight as the aim, 80 minutes on two before the pairing runs join | 78 min 52 s pinned to two cores of an idle machine for the tree at `7044211`, with 157 minutes of processor time; 21 min 2 s on the eight cores of the idle machine for the same tree, with 146 minutes; the build folder held 2.2 GB at the end of each; no paired run is in the CI set yet (known issue `pair_bench_build`) | `taskset -c 0,1 ./.ci/run` and `./.ci/run` on a clean clone with an empty home folder |
+| tests | all pass | the CI set passes on the tree at `7044211`: 109 runs passed, 0 failed (`make test`), with 98.8% of lines (7,463 of 7,552) and 98.4% of branches (1,878 of 1,908) of `rtl/` (`make coverage-ci`); top-level tests whose CI runs hit no line, branch or cover point of their own run in `make regress` only (`dv/top/regress_only.txt`); `make regress` on the tree at `7044211` passed all 197 runs (34 unit benches, 163 top-level runs) in 45 min 56 s on eight cores, with the paired runs left out; the paired bench runs are given above and in `doc/verification.rst`, each on the tree of its own tests, and the paired bench with all of them merged has not been built (known issue) | `make test`, `make coverage-ci`, `make regress` |
 
 The known issues, with the targets missed and the checks not yet run,
 are listed in `doc/verification.rst`.
