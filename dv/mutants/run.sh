@@ -25,14 +25,13 @@ run_row() {
   IFS=$'\t' read -r id unit file line kind test old new <<< "$1"
   copy=build/mutants/$id
   rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r Makefile rtl dv tools "$copy"/
-
-  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    rm -rf "${copy:?}"/{Makefile,rtl,dv,tools}
+  if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
     echo "NOTRUN $id stale: $file:$line no longer holds the drawn text"
     return
   fi
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv tools "$copy"/
+
   NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$file" > "$copy/$file"
 
