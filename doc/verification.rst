@@ -972,7 +972,8 @@ The same command on all eight cores of the idle machine (``./.ci/run``,
 same tree) passed all six steps in 21 min 2 s with 137 min 19 s user
 and 8 min 54 s system processor time: test 963 s, formal 145 s,
 planted faults 145 s, with the same runs, coverage and rows. The tree
-at ``60b5ad8``, which differs in the build folder's clean-up alone,
+at ``60b5ad8``, which differs in the build folder's clean-up, the
+documents and one unit-bench task that now calls ``answer_on()``,
 took 68 min 31 s with 136 min 36 s of processor time pinned to two
 cores. The clean-up runs only after each build and adds no compile or
 run; the ten minutes more came with 21 minutes more processor time in
